@@ -1,0 +1,989 @@
+Omegna-LPM interface specification
+===================================
+
+Omegna-LPM answers one longest-prefix-match lookup per clock for IPv4 and IPv6 keys in 4,096 VRFs. Every lookup
+takes the same number of cycles. The forwarding table lives in on-chip memory as address-block bins found through a
+perfect hash, with up to four hybrid trie-trees per bin (one per prefix-length group), a short-prefix table and a
+VRF default table. Software changes the table by posting commands on a ring in host memory. Lookups never stop for
+an update, and every lookup answers from exactly one committed version of the table.
+
+This document specifies everything that is visible at the ports and in the registers. Field positions are given
+once here and are repeated, as named constants, in the include files of the RTL (``rtl/include``).
+
+Conventions
+-----------
+
+* Key bit position *p* (0 to 127) counts from the most significant address bit. Position *p* is bit 127 − *p* of
+  the normalized 128-bit key.
+* An IPv4 address is normalized by moving its 32 bits to positions 0 to 31 (key bits 127:96) and clearing the rest.
+  Prefix lengths run from 0 to 32 for IPv4 and 0 to 128 for IPv6, and always count from position 0.
+* Memory words hold 256 data bits. Their fields are listed from bit 255 downwards. Command beats, completion
+  records and small table entries are little-endian and their fields are listed from bit 0 upwards.
+* Every RAM stores SECDED (72,64) codewords with the check bits above the 64 data bits. A word of *n* × 64 data bits
+  is stored as *n* codewords, codeword *k* holding data bits 64\ *k* + 63 to 64\ *k*. The all-zero codeword is
+  valid, so a cleared RAM reads as zero data.
+* A *stage* is counted in rising clock edges after the edge at which a key transferred on the key port. The
+  lookup is in stage *n* during the cycle after the *n*-th such edge.
+
+Geometry
+--------
+
+The design has eight memory levels and four group engines at every size. The other sizes are parameters of
+``om_top``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Full
+     - Simulation
+     - Place and route
+   * - ``TILE_BITS`` (tiles per level = 2^TILE_BITS)
+     - 4
+     - 4
+     - 1
+   * - ``WORD_BITS`` (words per tile)
+     - 10
+     - 8
+     - 8
+   * - ``RECORD_BITS`` (bin records)
+     - 14
+     - 14
+     - 10
+   * - ``BUCKET_BITS`` (displacement buckets)
+     - 12
+     - 12
+     - 8
+
+Short-prefix entries (256) and VRF defaults (8,192) are the same at every size. A pointer is 14 bits at every size,
+tile in bits 13:10 and word in bits 9:0. A pointer whose tile is not below 2^TILE_BITS or whose word is not below
+2^WORD_BITS is out of range.
+
+Ports
+-----
+
+There is one clock and one active-low asynchronous reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Clock, 400 MHz in the reference flow
+   * - ``rst_n``
+     - in
+     - 1
+     - Asynchronous reset, active low, released synchronously inside
+   * - ``s_key_tvalid``, ``s_key_tready``
+     - in, out
+     - 1, 1
+     - Key stream handshake
+   * - ``s_key_tdata``
+     - in
+     - 160
+     - Key, packed as below
+   * - ``m_res_tvalid``, ``m_res_tready``
+     - out, in
+     - 1, 1
+     - Result stream handshake
+   * - ``m_res_tdata``
+     - out
+     - 48
+     - Result, packed as below
+   * - ``s_axil_*``
+     - slave
+     - 32-bit data, 12-bit address
+     - AXI4-Lite control port (AW, W, B, AR, R channels with PROT; no other optional signals)
+   * - ``m_axi_*``
+     - master
+     - 256-bit data, 64-bit address, 4-bit ID
+     - AXI4 master for the command and completion rings (AR, R, AW, W, B channels with ID, ADDR, LEN, SIZE, BURST,
+       DATA, STRB, LAST, RESP)
+   * - ``irq``
+     - out
+     - 1
+     - Interrupt, level, active high
+
+Key and result packing
+~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stream
+     - Bits
+     - Field
+   * - key
+     - 127:0
+     - Address. An IPv4 address is in bits 31:0; bits 127:32 are ignored for IPv4.
+   * - key
+     - 143:128
+     - Tag, returned with the result
+   * - key
+     - 155:144
+     - VRF
+   * - key
+     - 156
+     - Family: 0 IPv4, 1 IPv6
+   * - key
+     - 159:157
+     - Ignored
+   * - result
+     - 19:0
+     - Result index (0 unless the status is hit)
+   * - result
+     - 27:20
+     - Matched prefix length (0 unless the status is hit)
+   * - result
+     - 29:28
+     - Status: 0 miss, 1 hit, 2 poison
+   * - result
+     - 31:30
+     - Zero
+   * - result
+     - 47:32
+     - Tag of the key
+
+Results leave in key order. A transfer on either stream follows the AXI4-Stream rules: once tvalid is high, tdata
+holds until the transfer.
+
+Latency and rate
+~~~~~~~~~~~~~~~~
+
+With ``m_res_tready`` held high, the result of a key that transfers at clock edge *n* transfers at edge *n* + 52.
+The latency is 52 cycles for every key, table, configuration and update activity. The key port can accept a key in
+every cycle. The only flow control is at the key port: ``s_key_tready`` is low when
+
+* the block is in reset or its power-up clearing sweep is not done, or ``CTRL.LOOKUP_EN`` is 0;
+* all 64 result slots are reserved (a key is admitted only with a free slot in the result FIFO, so result
+  backpressure never loses a result and never changes the latency of a result that finds ``m_res_tready`` high);
+* a forced write bubble is due (see `Write slots`_).
+
+``s_key_tready`` does not depend on ``s_key_tvalid`` in the same cycle.
+
+Reset
+~~~~~
+
+The reset clears every register, counter, FIFO and queue, the tile map (to its reset value), the displacement bank
+select and the ring state. During reset ``s_key_tready``, ``m_res_tvalid``, every AXI4-Lite ready and valid, every
+AXI4 master valid and ``irq`` are low. After reset a clearing sweep writes every RAM (tiles, bin records, both
+displacement banks, VRF defaults) with zero data and valid check bits; short-prefix entries are reset to invalid.
+``STATUS.INIT_DONE`` rises when the sweep is done.
+
+During the sweep the AXI4-Lite port works normally. The AXI4 master issues nothing, and a write to ``CMD_PROD`` is
+kept, so commands posted then are fetched only after the sweep. The key port is closed until the sweep is done and
+``CTRL.LOOKUP_EN`` is 1. The sweep takes at most 8,192 cycles.
+
+The block has one clock domain, so a reset always resets all of it. A key, an AXI4-Lite access or a doorbell in the
+first cycle after the sweep is handled normally.
+
+Lookup
+------
+
+A lookup proceeds as follows.
+
+1. Normalize the key and take the bin bits: the top *W* bits of the normalized key (positions 0 to *W* − 1), right
+   aligned in 24 bits, where *W* is ``SHAPE.W_IPV4`` or ``SHAPE.W_IPV6``.
+2. Hash {VRF, family, bin bits} to a bucket *g* and two values *h1*, *h2*; read the bucket's displacement pair
+   (*d0*, *d1*) from the active bank; compute the record slot.
+3. Read the bin record at the slot. If its key matches, the bin hits and the record gives a bin default and four
+   root descriptors. Otherwise the bin misses.
+4. On a bin hit, each of the four engines walks its tree from its root, one memory level per step, and reports its
+   longest matching entry.
+5. Resolve: the longest of the engines and the bin default on a bin hit, the short-prefix table on a bin miss, and
+   the VRF default when nothing longer matched.
+
+Hash and slot
+~~~~~~~~~~~~~
+
+The hash key is 37 bits: VRF in bits 36:25, family in bit 24 and the bin bits in bits 23:0. With *x* the hash key
+zero-extended to 40 bits and every step taken modulo 2^40:
+
+* *y1* = *x* xor (*x* << 11) xor (*x* << 23)
+* *y2* = *y1* xor (*y1* >> 7) xor (*y1* >> 19)
+* *y3* = *y2* xor (*y2* << 5) xor (*y2* << 29)
+* *g* = *y3* [39:28], *h1* = *y3* [27:14], *h2* = *y3* [13:0]
+
+Each step is invertible, so distinct hash keys give distinct (*g*, *h1*, *h2*). The bucket index is the low
+``BUCKET_BITS`` bits of *g*. The slot is
+
+  *slot* = *h1* xor (*d0* · *h2*) xor *d1*
+
+where the product is taken in GF(2^14) with the polynomial *x*\ ^14 + *x*\ ^5 + *x*\ ^3 + *x* + 1, and the record
+index is the low ``RECORD_BITS`` bits of *slot*. Two hash keys of one bucket can collide for at most one value of
+*d0*, so software can always separate them.
+
+Example: VRF 5, IPv6, *W* = 23, address 2001:db8::1. The bin bits are 0x100086 and the hash key is 0x00B100086.
+Then *y3* = 0x6BE86F3D45, *g* = 1726, *h1* = 0x21BC, *h2* = 0x3D45. With *d0* = 0x0123 and *d1* = 0x0456 the
+product is 0x3141 and the slot is 0x14AB.
+
+Displacement entry
+~~~~~~~~~~~~~~~~~~
+
+Each bank holds one codeword per bucket: *d0* in bits 27:14 and *d1* in bits 13:0 of the data; bits 63:28 are
+zero. Bank 0 is active after reset.
+
+Bin record
+~~~~~~~~~~
+
+A record is 192 data bits in three codewords.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 191
+     - Key valid
+   * - 190:179
+     - VRF
+   * - 178
+     - Family
+   * - 177:154
+     - Bin bits, right aligned (bits at and above *W* are zero)
+   * - 153
+     - Bin default valid
+   * - 152:145
+     - Bin default length
+   * - 144:125
+     - Bin default result
+   * - 124:102
+     - Root descriptor of engine 0
+   * - 101:79
+     - Root descriptor of engine 1
+   * - 78:56
+     - Root descriptor of engine 2
+   * - 55:33
+     - Root descriptor of engine 3
+   * - 32:0
+     - Reserved, zero
+
+The bin hits when the key valid bit is set and VRF, family and all 24 bin bits equal those of the key.
+
+A root descriptor is 23 bits:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 22:21
+     - Type: 0 empty, 1 trie node, 2 leaf, 3 reserved
+   * - 20:18
+     - Start level (0 to 7)
+   * - 17:16
+     - Packing of a leaf root: 0 full word, 1 two slots per word, 2 four slots per word, 3 reserved
+   * - 15:14
+     - Slot of a packed leaf root
+   * - 13:0
+     - Pointer
+
+The engine's walk begins at the start level; it reads nothing at the levels above. A node root reads a trie node
+word. A leaf root with packing 0 reads a leaf first word; with packing 1 or 2 it reads slot *k* of a packed word
+(*k* must be below the number of slots). The packing and slot fields of a node root are ignored.
+
+Memory words
+~~~~~~~~~~~~
+
+Every memory word starts with a type in bits 255:254: 0 invalid, 1 trie node, 2 leaf, 3 reserved.
+
+Trie node:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 255:254
+     - Type 1
+   * - 253:250
+     - Stride *s* (1 to 10)
+   * - 249:243
+     - Offset *o*: key position of the first stride bit
+   * - 242:240
+     - LtoH count *nL* (0 to 5)
+   * - 239:237
+     - HtoL count *nH* (0 to 5)
+   * - 236:235
+     - Child packing: 0 one child per word, 1 two, 2 four, 3 reserved
+   * - 234:221
+     - Child base pointer
+   * - 220:171
+     - LtoH[0] to LtoH[4], 10 bits each, LtoH[0] in bits 220:211
+   * - 170:121
+     - HtoL[0] to HtoL[4], 10 bits each, HtoL[0] in bits 170:161
+   * - 120:0
+     - Reserved, ignored
+
+Leaf first word:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 255:254
+     - Type 2
+   * - 253:250
+     - Entry count of this word
+   * - 249:243
+     - Suffix width *w* (0 to 127)
+   * - 242:236
+     - Offset *o*
+   * - 235
+     - Continuation flag
+   * - 234:221
+     - Continuation pointer
+   * - 220:0
+     - Entries, the first starting at bit 220 (221 bits of space)
+
+Continuation word:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 255:254
+     - Type 2
+   * - 253:250
+     - Entry count of this word
+   * - 249
+     - Continuation flag
+   * - 248:235
+     - Continuation pointer
+   * - 234:0
+     - Entries, the first starting at bit 234 (235 bits of space)
+
+A continuation word takes *w* and *o* from its first word.
+
+Packed word. A word that holds packed leaf slots is divided into *p* slots of *S* = 256 / *p* bits (*p* = 2 or 4);
+slot *k* occupies bits 255 − *kS* down to 256 − (*k* + 1)\ *S*. Within its slot, from the slot's top bit down, a
+packed leaf holds type (2 bits, must be 2), entry count (4), suffix width *w* (7), offset *o* (7), and then its
+entries, the first starting right below the offset field. The entry space is 108 bits for *p* = 2 and 44 bits for
+*p* = 4. A packed leaf has no continuation.
+
+Leaf entry. An entry is *w* + 28 bits: from its top bit down, the suffix (*w* bits), the prefix length *L*
+(8 bits, 0 to 128) and the result index (20 bits). Suffix bit *i* (counted from the top) is compared with key
+position *o* + *i*. Entry *j* of a word starts *j* (*w* + 28) bits below the first entry.
+
+Trie node walk
+~~~~~~~~~~~~~~
+
+The node reads the stride value *c*: the key bits at positions *o* to *o* + *s* − 1, position *o* being the most
+significant bit of *c*. The node's offset is stored, not derived, so a node may skip key bits that no prefix below
+it distinguishes; the leaves below check those bits again.
+
+The child index *i* follows Algorithm 5 of "SHIP: A Scalable High-performance IPv6 Lookup Algorithm that Exploits
+Prefix Characteristics" (Section V.D), with the comparison directions fixed by its worked example. LtoH[*j*] is the
+highest region of the *j*-th region merged from the low end and HtoL[*j*] the lowest region of a region merged from
+the high end, both in increasing order. Only the first *nL* and *nH* entries count. Let *a* = LtoH[*nL* − 1] when
+*nL* > 0 and *a* = −1 when *nL* = 0.
+
+* If *nL* > 0 and *c* ≤ *a*: *i* = the number of LtoH entries below *c*.
+* Else, if *nH* > 0 and *c* ≥ HtoL[0]: *i* = (the number of HtoL entries at or below *c*) − 1 + HtoL[0] − *a* +
+  *nL* − 1.
+* Else: *i* = *c* − *a* + *nL* − 1.
+
+Worked example (the document's Figure 4): *s* = 4, LtoH = 1, 2, 3 and HtoL = 9, 10, 12 merge 16 regions into 11
+children.
+
+.. list-table::
+   :header-rows: 1
+
+   * - *c*
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+     - 8
+     - 9
+     - 10
+     - 11
+     - 12
+     - 13
+     - 14
+     - 15
+   * - *i*
+     - 0
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+     - 8
+     - 9
+     - 9
+     - 10
+     - 10
+     - 10
+     - 10
+
+With both counts zero the node is a plain multibit trie node and *i* = *c*.
+
+With child packing *p*, child *i* is slot *i* mod *p* of the word at word address (base word + ⌊*i* / *p*⌋) in the
+base pointer's tile, at the next level. The sum must not carry out of the word field. With *p* = 1 the child word's
+own type decides whether it is a node or a leaf first word. With *p* = 2 or 4 the child is a packed leaf.
+
+Leaf match
+~~~~~~~~~~
+
+An entry with index below the word's count matches when *L* ≤ *o*, or when key positions *o* to *L* − 1 equal
+suffix bits 0 to *L* − *o* − 1. An entry of length at most *o* matches without comparison because the bin and the
+nodes above checked positions 0 to *o* − 1. The leaf answers with its longest matching entry over all its words;
+between entries of equal length the earlier one (earlier word, then lower index) wins.
+
+A leaf may continue over up to four words. Word *k* of a leaf that starts at level *l* is read at level *l* + *k*
+through the continuation pointer of word *k* − 1. A leaf holds at most 12 entries in all.
+
+Format checks
+~~~~~~~~~~~~~
+
+A lookup that meets any of the following is poisoned:
+
+* a root descriptor of type 3, or a packed leaf root with packing 3 or a slot not below the number of slots;
+* a word of type 0 or 3 read by the walk (a packed slot whose type is not 2 counts the same);
+* a node with *s* = 0 or *s* > 10, *o* + *s* > 128, *nL* > 5, *nH* > 5, child packing 3, a negative child index, or
+  a child word address that carries out of the word field or is not below 2^WORD_BITS;
+* a node read at level 7;
+* a leaf word or slot whose count × (*w* + 28) exceeds its entry space, whose *o* + *w* exceeds 128, or one of whose
+  first *count* entries has *L* > 128 or *L* > *o* + *w*;
+* a continuation flag in a word read at level 7, or a continuation word of a type other than 2;
+* a pointer out of range, or a read of a tile that the tile map does not give to the reading engine at that level
+  (a map fault);
+* an uncorrectable error in any word read: displacement word, any codeword of the record, any codeword of a memory
+  word of the walk, or the VRF default entry.
+
+Reserved fields of memory words are not checked.
+
+Short prefixes and VRF defaults
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A prefix of length 1 to *W* − 1 is short. Software expands it into the bins it covers, as their bin default, and also
+writes it into the short-prefix table, which answers only when the key hits no bin. A /0 is the VRF default of its
+VRF and family.
+
+Short-prefix entry (64 bits, 256 entries):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 0
+     - Valid
+   * - 12:1
+     - VRF
+   * - 13
+     - Family
+   * - 18:14
+     - Length *L* (1 to 24)
+   * - 42:19
+     - Prefix: bit 42 is key position 0, bit 41 position 1, and so on
+   * - 62:43
+     - Result
+   * - 63
+     - Reserved, zero
+
+An entry matches a key when it is valid, its VRF and family equal the key's, and key positions 0 to *L* − 1 equal
+its top *L* prefix bits. The longest matching entry answers; between equal lengths the lower index wins.
+
+VRF default entry (one codeword, 8,192 entries at index family × 4,096 + VRF): valid in bit 20 and result in bits
+19:0; bits 63:21 are zero.
+
+Resolution
+~~~~~~~~~~
+
+1. A poisoned lookup (see `Format checks`_) returns status poison with result and length 0.
+2. On a bin hit the candidates are the four engines' answers and the bin default (when valid). The longest wins;
+   equal lengths go to the lower engine, and engines go before the bin default.
+3. On a bin miss the candidate is the short-prefix table's answer.
+4. When no candidate matched, a valid VRF default answers with length 0.
+5. Otherwise the status is miss, with result and length 0.
+
+Memory and tile map
+-------------------
+
+Each level has 2^TILE_BITS tiles of 2^WORD_BITS words. A tile map gives each tile of each level to one engine;
+engine *e* may read at level *l* only the tiles mapped to it, so no tile has two readers in a cycle. After reset,
+tile *t* of every level is mapped to engine *t* mod 4. The reassign command moves one tile; software moves only
+tiles that hold no live word.
+
+Updates
+-------
+
+Software posts commands on the command ring, a circular array of 2^CMD_SIZE beats of 32 bytes in host memory at
+``CMD_BASE``. ``CMD_PROD`` is the index of the beat after the last one written by software; writing it rings the
+doorbell. ``CMD_CONS`` is the index of the first beat of the next command to execute. The ring is empty when they are
+equal. The block fetches with INCR bursts of up to 16 beats, ARSIZE 5 (32 bytes), that never cross a 4 KiB boundary
+or the end of the ring, and keeps up to eight bursts in flight. ``CMD_BASE`` must be 4 KiB aligned. ARID and AWID are
+0, and the other optional AXI4 fields are driven 0.
+
+Commands execute in ring order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Opcode
+     - Command
+     - Beats
+   * - 0x01
+     - Write node words
+     - 1 + the sum of the targets' counts
+   * - 0x02
+     - Write bin record
+     - 1
+   * - 0x03
+     - Write short-prefix or VRF-default entry
+     - 1
+   * - 0x04
+     - Reassign tile
+     - 1
+   * - 0x05
+     - Flip displacement
+     - 1 + ⌈*n* / 6⌉
+   * - 0x06
+     - Fence
+     - 1
+
+Every command begins with the opcode in bits 7:0 of its first beat. Bits that this section calls reserved must be
+zero.
+
+Write node words (0x01). Bits 11:8 hold the target count *n* (1 to 8) and bits 23:12 are reserved. Target *k*
+(0 to 7) occupies the 29 bits starting at bit 24 + 29\ *k*: level in bits 3:0, tile in bits 7:4, first word in bits
+17:8, count minus one in bits 27:18 and the commit flag in bit 28. Targets *n* to 7 are reserved. The payload follows,
+one beat per word in target order, each beat the 256 data bits of the word (beat bit *i* is word bit *i*). A target
+with the commit flag must have a count of 1.
+
+Write bin record (0x02). Bits 21:8 hold the slot and bits 63:22 are reserved. Bits 255:64 hold the record (beat bit
+64 + *i* is record bit *i*). Record bits 32:0 are reserved.
+
+Write entry (0x03). Bit 8 selects the table (0 short-prefix, 1 VRF default), bits 15:9 are reserved, bits 31:16 hold
+the index, bits 63:32 are reserved, bits 127:64 hold the entry, and bits 255:128 are reserved. Reserved bits of the
+entry must be zero.
+
+Reassign tile (0x04). Level in bits 11:8, tile in bits 15:12, engine in bits 18:16; bits 255:19 are reserved.
+
+Flip displacement (0x05). Bits 13:8 hold the entry count *n* (1 to 32); bits 255:14 are reserved. Payload beats
+hold six entries each, entry *k* of a beat in the 40 bits starting at bit 40\ *k*: bucket in bits 11:0, *d0* in bits
+25:12 and *d1* in bits 39:26. Bits 255:240 of each payload beat and the entries after the *n*-th are reserved.
+
+Fence (0x06). Bits 63:8 are reserved, bits 127:64 hold a 64-bit cookie, bits 255:128 are reserved.
+
+Versions
+~~~~~~~~
+
+Writes fall into two kinds.
+
+* A *posted* write is a node-word target without the commit flag. It goes to a free word, one that no lookup can
+  reach in any version that may be in force. Posted writes land in memory cycles that lookups leave idle, in
+  command order per level and in any order across levels.
+* A *commit* is a node-word target with the commit flag (an in-place rewrite of one word), a bin record, a
+  short-prefix or VRF-default entry, a tile reassign, or the bank toggle of a flip.
+
+Each commit is carried by a token that enters the lookup pipeline at the key port's position, in a cycle in which
+no key is admitted, and performs its write in the stage at which lookups read that RAM. Tokens enter in command order,
+and a commit's token enters only after every posted write that precedes it in the ring has landed.
+
+A lookup therefore sees exactly the commits whose tokens entered before it, and answers from exactly one version:
+the table after some prefix of the commits in ring order. A later key never sees an older version than an earlier
+key. The version a lookup sees includes every commit that preceded a fence whose completion was written before the
+key transferred, and no commit whose command had not been fully fetched when the key transferred.
+
+A fence waits until every earlier posted write has landed and every earlier commit's token has entered, then sends
+its own token. When that token has passed the last memory read of the pipeline, every lookup admitted before it has
+finished reading memory, and the completion is written. A fence token passes the last memory read 44 cycles
+after it entered.
+
+Software rules. Software must follow these rules; the block does not check them.
+
+* A posted write goes only to a free word.
+* A word that a commit makes unreachable may be reused, by posted writes or commits, only after the completion of a
+  fence that follows the commit. The same holds for a record slot that a commit or a flip vacates.
+* A continuation word is never rewritten in place.
+* The new slots of a flip are free in the version in which the flip's toggle lands. Software writes the records of
+  those slots (commits, not yet reachable) before the flip.
+* A slot vacated by a flip is written invalid (a record with key valid 0) after the fence that follows the flip
+  and before the next flip of the same bucket. Until then a stale record could be exposed by a later displacement
+  that maps its old bin back to it.
+* A tile is reassigned only when it holds no word that any version in force can reach.
+
+Flip. The block reads the whole flip, checks every payload beat and entry, and only then writes its entries into the
+inactive bank, so a flip that fails changes no bank. Its toggle is a commit. After the toggle the block copies the
+same entries into the bank that has just become inactive, so both banks agree before the next flip starts.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - Lookup read, posted write and scrub on one tile in one cycle
+     - The lookup reads. The write and the scrub wait for a cycle in which the tile has no read. A tile is never read
+       and written in one cycle.
+   * - Commit write against lookups
+     - The commit writes in its token's own slot, so it never meets a lookup read. Lookups before the token see the
+       old word, lookups after it the new word.
+   * - Bin record write against a lookup
+     - A record write is a commit, as above.
+   * - Flip against a lookup between its displacement read and its record read
+     - The lookup uses the bank that was active when it read the displacement and the records as they were at its
+       record read. Both are consistent with the version before the toggle because tokens keep their order in the
+       pipeline.
+   * - Two writes to one word
+     - They land in command order.
+   * - A commit against earlier posted writes
+     - The commit's token enters only after those writes have landed.
+   * - Posted writes against a later commit to another level
+     - Free order. Posted writes to free words are not visible.
+   * - Reassign against lookups in flight
+     - The map changes as the token passes the level. Lookups before it use the old map, lookups after it the new.
+   * - Scrub write-back against an update of the same word
+     - The write-back is dropped.
+   * - Doorbell during the clearing sweep
+     - ``CMD_PROD`` is stored; nothing is fetched until the sweep is done.
+   * - Doorbell during a ring reset
+     - ``CMD_PROD`` is stored; nothing is fetched until ``RING_RESET_DONE``.
+   * - Two commands in the ring
+     - They execute in ring order; a command's effects are as if it ran alone, after every earlier one.
+
+Completions
+~~~~~~~~~~~
+
+The completion ring holds 2^CPL_SIZE records of 32 bytes at ``CPL_BASE``. The block writes a record at index
+``CPL_PROD`` and then advances it; software advances ``CPL_CONS`` as it consumes. The ring is full when
+``CPL_PROD`` + 1 equals ``CPL_CONS`` modulo the size, and the block then waits before writing. The phase bit is 1 in
+records written in the first pass through the ring and is inverted in each later pass.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 63:0
+     - Cookie of the fence (0 in an error completion)
+   * - 95:64
+     - Ring index of the command's first beat
+   * - 103:96
+     - Code: 0 for a fence, otherwise the error code
+   * - 111:104
+     - Opcode of the command
+   * - 127:112
+     - Zero
+   * - 128
+     - Phase
+   * - 255:129
+     - Zero
+
+Errors on the ring
+~~~~~~~~~~~~~~~~~~
+
+A command is checked before any of its writes is made. The first failing check, in this order, gives the code.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Cause
+   * - 1
+     - OPCODE
+     - Unknown opcode
+   * - 2
+     - RESERVED
+     - A reserved field of the command is not zero
+   * - 6
+     - COUNT
+     - Node targets: *n* = 0 or *n* > 8. Flip: *n* = 0 or *n* > 32.
+   * - 3
+     - LEVEL
+     - A level of 8 or more (node target or reassign)
+   * - 4
+     - TILE
+     - A tile out of range for the geometry
+   * - 5
+     - WORD
+     - A first word out of range, or a target that runs past the end of its tile
+   * - 6
+     - COUNT
+     - A target with the commit flag and a count other than 1
+   * - 7
+     - SLOT
+     - A record slot out of range
+   * - 8
+     - ENTRY
+     - A short-prefix index above 255, a VRF-default index above 8,191, or a valid short-prefix entry with length 0
+       or above 24
+   * - 9
+     - ENGINE
+     - A reassign to engine 4 or more
+   * - 10
+     - BUCKET
+     - A flip entry with a bucket out of range
+   * - 11
+     - SLVERR
+     - A beat of the command was fetched with SLVERR
+   * - 12
+     - DECERR
+     - A beat of the command was fetched with DECERR
+
+Node targets are checked in target order, each target's checks in the order of the table. A fetch error on a beat is
+acted on when execution reaches the command that the beat belongs to. If the command's opcode is unknown its length
+is too, and the command is the one that halts.
+
+On an error the block completes the earlier commands and waits for their drain as a fence does, stops fetching,
+waits for every outstanding read burst, discards every fetched beat, writes an error completion, sets
+``STATUS.RING_HALTED`` and ``HALT_INFO``, and raises the RING_HALT interrupt cause. Lookups continue. ``CMD_CONS``
+points at the failing command. While the ring is halted, or ``CTRL.RING_EN`` is 0, software may write ``CMD_CONS``.
+Writing 1 to ``CTRL.RING_RESTART`` clears the halt; fetching resumes at ``CMD_CONS``. A restart while not halted is
+ignored.
+
+A write response other than OKAY on a completion sets the CPL_WRITE_ERROR cause and halts the ring without a
+completion; ``HALT_INFO`` then holds code 0.
+
+Ring reset
+~~~~~~~~~~
+
+Writing 1 to ``CTRL.RING_RESET`` clears ``STATUS.RING_RESET_DONE``. The block issues no new AXI4 request, waits for
+every outstanding read burst up to its last beat and for every outstanding write response, discards them and every
+fetched beat, and lets commands already under execution finish. A command is either performed whole or not started.
+It then sets ``CMD_CONS`` and ``CPL_PROD`` to 0 and the phase to 1, clears the halt, and sets ``RING_RESET_DONE``
+and the RING_RESET_DONE interrupt cause. Until then a restart is ignored, a doorbell is stored but not acted on, and
+``CMD_CONS`` cannot be written. ``RING_RESET_DONE`` is 1 after reset.
+
+Write slots
+-----------
+
+Lookups always win a RAM. Posted writes and the scrubber use tiles that no lookup reads in that cycle, and commits
+use their own token slots. The key port counts consecutive admitted keys; when the count has reached ``BUBBLE`` (1
+to 63, 63 after reset) and any write or token is waiting, ``s_key_tready`` is low for one cycle. So every tile,
+every directory RAM and the VRF-default RAM sees a cycle without a lookup at least once in every 64 cycles, and a
+token can enter. Below that load the natural gaps serve. A forced bubble is counted as a stall.
+
+Registers
+---------
+
+The AXI4-Lite port has a 12-bit byte address; registers are 32 bits at word-aligned offsets. A write's strobes select
+bytes. Reads of unmapped offsets return 0 with SLVERR, writes to them are ignored with SLVERR, and writes to
+read-only registers are ignored with OKAY.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x4F4C504D
+     - Identity
+   * - 0x004
+     - VERSION
+     - RO
+     - 0x00010000
+     - Major in 31:16, minor in 15:0
+   * - 0x008
+     - GEOMETRY
+     - RO
+     - per build
+     - 3:0 levels (8), 7:4 TILE_BITS, 11:8 WORD_BITS, 15:12 engines (4), 19:16 RECORD_BITS, 23:20 BUCKET_BITS,
+       31:24 latency (52)
+   * - 0x00C
+     - CTRL
+     - RW
+     - 0
+     - 0 LOOKUP_EN, 1 RING_EN, 2 RING_RESET (write 1, reads 0), 3 RING_RESTART (write 1, reads 0)
+   * - 0x010
+     - STATUS
+     - RO
+     - —
+     - 0 INIT_DONE, 1 RING_HALTED, 2 RING_RESET_DONE, 3 RING_IDLE, 4 PIPE_EMPTY
+   * - 0x014
+     - SHAPE
+     - RW
+     - 0x1710
+     - 4:0 W_IPV4 (16), 12:8 W_IPV6 (23)
+   * - 0x018
+     - BUBBLE
+     - RW
+     - 63
+     - 5:0 consecutive admitted keys before a forced bubble
+   * - 0x01C
+     - SCRUB
+     - RW
+     - 0
+     - 15:0 cycles between scrub reads of each RAM, 0 off
+   * - 0x020, 0x024
+     - CMD_BASE_LO, CMD_BASE_HI
+     - RW
+     - 0
+     - Command ring base; bits 11:0 read 0
+   * - 0x028
+     - CMD_SIZE
+     - RW
+     - 4
+     - 4:0 log2 of the ring size in beats, 4 to 20
+   * - 0x02C
+     - CMD_PROD
+     - RW
+     - 0
+     - 19:0 producer index (doorbell)
+   * - 0x030
+     - CMD_CONS
+     - RW
+     - 0
+     - 19:0 consumer index; writable while halted or RING_EN is 0, else SLVERR
+   * - 0x034
+     - HALT_INFO
+     - RO
+     - 0
+     - 7:0 code, 15:8 opcode of the last halt
+   * - 0x040, 0x044
+     - CPL_BASE_LO, CPL_BASE_HI
+     - RW
+     - 0
+     - Completion ring base; bits 4:0 read 0
+   * - 0x048
+     - CPL_SIZE
+     - RW
+     - 2
+     - 4:0 log2 of the ring size in records, 2 to 20
+   * - 0x04C
+     - CPL_PROD
+     - RO
+     - 0
+     - 19:0 producer index
+   * - 0x050
+     - CPL_CONS
+     - RW
+     - 0
+     - 19:0 consumer index
+   * - 0x060
+     - INT_STATUS
+     - W1C
+     - 0
+     - 0 COMPLETION, 1 RING_HALT, 2 CPL_WRITE_ERROR, 3 ECC_CORRECTED, 4 ECC_UNCORRECTABLE, 5 LOG_OVERFLOW,
+       6 SHAPE_REFUSED, 7 RING_RESET_DONE
+   * - 0x064
+     - INT_ENABLE
+     - RW
+     - 0
+     - Same bits as INT_STATUS
+   * - 0x068
+     - INT_COALESCE
+     - RW
+     - 0x00000001
+     - 7:0 COUNT, 31:16 TIMER
+   * - 0x100 + 8 *i*
+     - COUNTER *i* LO, HI at +4
+     - RO
+     - 0
+     - 64-bit counters, see below
+   * - 0x200
+     - ERRLOG_STATUS
+     - RO
+     - 0
+     - 7:0 entries held, 23:16 overflow count (saturates at 255)
+   * - 0x204
+     - ERRLOG_DATA0
+     - RO
+     - 0
+     - Head entry: 19:0 address, 27:20 syndrome, 29:28 codeword
+   * - 0x208
+     - ERRLOG_DATA1
+     - RO
+     - 0
+     - Head entry: 3:0 RAM, 5:4 kind, 6 scrub; 31 valid
+   * - 0x20C
+     - ERRLOG_POP
+     - WO
+     - —
+     - Write 1 to drop the head entry
+   * - 0x220
+     - UELOG_PENDING
+     - W1C
+     - 0
+     - One bit per RAM: an uncorrectable address is held
+   * - 0x240 + 4 *r*
+     - UELOG_ADDR *r*
+     - RO
+     - 0
+     - 19:0 first uncorrectable address of RAM *r* since its pending bit was cleared
+
+Shape changes. A write to SHAPE while LOOKUP_EN is 1 or the pipeline is not empty (STATUS.PIPE_EMPTY is 0), or with
+a width outside 8 to 24, is refused: nothing changes, the response is SLVERR and the SHAPE_REFUSED cause is set.
+BUBBLE refuses 0 and CMD_SIZE and CPL_SIZE refuse values outside their ranges the same way, without an interrupt
+cause.
+
+STATUS. RING_IDLE is 1 when nothing is fetched, in flight or executing. PIPE_EMPTY is 1 when no lookup or token is
+in the pipeline and the result FIFO is empty.
+
+Interrupt. ``irq`` is high while any bit of INT_STATUS & INT_ENABLE is set. COMPLETION is set when INT_COALESCE.COUNT
+completions have been written since it was last set (a COUNT of 0 acts as 1), or when TIMER cycles have passed since
+the first completion that has not yet set it (TIMER 0 disables the timer). The other causes are set by their events.
+
+Counters. Counter *i* is 64 bits; reading LO captures HI for the next read of HI. Counters clear on reset and wrap.
+
+.. list-table::
+   :header-rows: 1
+
+   * - *i*
+     - Counter
+   * - 0
+     - Lookups (results delivered)
+   * - 1
+     - Hits
+   * - 2
+     - Misses
+   * - 3
+     - Poisoned results
+   * - 4
+     - Results answered by the short-prefix table
+   * - 5
+     - Cycles the key port stalled with tvalid high for want of a result slot
+   * - 6
+     - Cycles stalled with tvalid high for a forced bubble
+   * - 7
+     - Cycles stalled with tvalid high while disabled or in the clearing sweep
+   * - 8
+     - Commands executed
+   * - 9
+     - Node words written
+   * - 10
+     - Corrected errors
+   * - 11
+     - Uncorrectable errors
+   * - 12
+     - Scrub passes completed
+
+Error log. Every corrected or uncorrectable error, format error and map fault found by a lookup or the scrubber is
+reported with its RAM (0 to 7 the memory levels, 8 bin records, 9 displacement, 10 VRF defaults), address (pointer,
+slot, bank × 2^BUCKET_BITS + bucket, or index), kind (0 corrected, 1 uncorrectable, 2 format, 3 map fault), source
+(scrub or lookup), syndrome and codeword. Entries wait in a 16-entry FIFO read through ERRLOG_DATA0, ERRLOG_DATA1 and
+ERRLOG_POP. A corrected error at an address that is already in the FIFO is not entered again. An entry that finds the
+FIFO full is counted in the overflow count and sets LOG_OVERFLOW. Independently, the first uncorrectable address of
+each RAM is held in UELOG_ADDR until software clears its pending bit, so a full FIFO cannot hide an uncorrectable word.
+
+Scrubbing
+---------
+
+A scrubber per memory level, one for the directory RAMs and one for the VRF-default RAM reads one word every SCRUB
+cycles in idle slots. A correctable word is written back corrected in a later idle slot, unless a write reached that
+word after the scrub read, in which case the write-back is dropped. Uncorrectable words are logged and left alone.
