@@ -1,0 +1,59 @@
+"""Hsiao SECDED (72,64) code used by every on-chip RAM.
+
+The parity-check matrix is built here from its definition, independently of the RTL:
+data bits 0 to 55 take every 8-bit column of weight 3 in ascending numeric order,
+data bits 56 to 63 take 0x1F rotated left by 0 to 7, and check bit k has the column 1 << k.
+A codeword holds the data in bits 63:0 and the check bits in bits 71:64.
+"""
+
+from itertools import combinations
+
+DATA_BITS = 64
+CHECK_BITS = 8
+CODE_BITS = DATA_BITS + CHECK_BITS
+
+
+def _rotate_left(value, amount):
+    amount %= CHECK_BITS
+    return ((value << amount) | (value >> (CHECK_BITS - amount))) & 0xFF
+
+
+def build_columns():
+    weight3 = sorted(sum(1 << bit for bit in bits) for bits in combinations(range(CHECK_BITS), 3))
+    data_columns = weight3 + [_rotate_left(0x1F, amount) for amount in range(8)]
+    check_columns = [1 << bit for bit in range(CHECK_BITS)]
+    columns = data_columns + check_columns
+    assert len(columns) == CODE_BITS
+    assert len(set(columns)) == CODE_BITS
+    assert all(bin(column).count("1") % 2 == 1 for column in columns)
+    return columns
+
+
+COLUMNS = build_columns()
+ROW_MASKS = [sum(1 << bit for bit, column in enumerate(COLUMNS) if column >> row & 1) for row in range(CHECK_BITS)]
+_BIT_OF_SYNDROME = {column: bit for bit, column in enumerate(COLUMNS)}
+
+
+def _parity(value):
+    return bin(value).count("1") & 1
+
+
+def syndrome_of(code):
+    return sum(_parity(code & ROW_MASKS[row]) << row for row in range(CHECK_BITS))
+
+
+def encode(data):
+    data &= (1 << DATA_BITS) - 1
+    check = syndrome_of(data)
+    return (check << DATA_BITS) | data
+
+
+def decode(code):
+    """Return (data, single, double, syndrome) for a 72-bit codeword."""
+    syndrome = syndrome_of(code)
+    bit = _BIT_OF_SYNDROME.get(syndrome) if syndrome else None
+    single = bit is not None
+    double = syndrome != 0 and not single
+    if single:
+        code ^= 1 << bit
+    return code & ((1 << DATA_BITS) - 1), single, double, syndrome

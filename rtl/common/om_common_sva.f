@@ -1,0 +1,2 @@
+rtl/common/om_fifo_sva.sv
+rtl/common/om_fifo_ram_sva.sv

@@ -1,0 +1,22 @@
+module om_rst_sync (
+    input  clk,
+    input  rst_n_in,
+    output rst_n_out
+);
+
+  reg meta_q;
+  reg sync_q;
+
+  always @(posedge clk or negedge rst_n_in) begin
+    if (!rst_n_in) begin
+      meta_q <= 1'b0;
+      sync_q <= 1'b0;
+    end else begin
+      meta_q <= 1'b1;
+      sync_q <= meta_q;
+    end
+  end
+
+  assign rst_n_out = sync_q;
+
+endmodule

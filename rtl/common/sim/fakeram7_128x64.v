@@ -1,0 +1,22 @@
+module fakeram7_128x64 (
+    input         clk,
+    input         ce_in,
+    input         we_in,
+    input  [ 6:0] addr_in,
+    input  [63:0] wd_in,
+    output [63:0] rd_out
+);
+
+  om_fakeram_model #(
+      .ADDR_BITS(7),
+      .DATA_BITS(64)
+  ) u_model (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
+  );
+
+endmodule
