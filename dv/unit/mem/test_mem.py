@@ -1,0 +1,677 @@
+import os
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
+
+from mem_model import (CODE_BITS, ENGINES, ERR_INFO_BITS, ERRK_CORRECTED, ERRK_UNCORRECTABLE, LEVELS, PTR_WORD_BITS,
+                       MemModel, decode_word, encode_word, make_ptr, slot, split_info)
+
+TILE_BITS = int(os.environ.get("MEM_TILE_BITS", "4"))
+WORD_BITS = int(os.environ.get("MEM_WORD_BITS", "8"))
+RANDOM_CYCLES = int(os.environ.get("MEM_RANDOM_CYCLES", "6000"))
+STORED_BITS = 288
+RESP_WAIT = 6
+
+
+class Bench:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.model = None
+        self.scrub_interval = 0
+        self.last = None
+        self.probe = None
+        self.probed = None
+
+    def ram(self, level, tile):
+        return self.dut.g_level[level].u_level.g_tile[tile].u_tile.u_ram.mem
+
+    def peek(self, level, tile, word):
+        return int(self.ram(level, tile)[word].value)
+
+    def poke(self, level, tile, word, value):
+        self.ram(level, tile)[word].value = value
+
+    def drive(self, stim):
+        dut = self.dut
+        dut.mem_req_valid.value = stim.get("req_valid", 0)
+        ptr = 0
+        for index, value in stim.get("req_ptr", {}).items():
+            ptr |= value << (14 * index)
+        dut.mem_req_ptr.value = ptr
+        dut.mem_tok_node.value = stim.get("tok_node", 0)
+        dut.mem_tok_map.value = stim.get("tok_map", 0)
+        write = stim.get("wr")
+        if write is None:
+            dut.mem_wr_valid.value = 0
+        else:
+            level, tile, word, data, commit = write
+            dut.mem_wr_valid.value = 1
+            dut.mem_wr_level.value = level
+            dut.mem_wr_tile.value = tile
+            dut.mem_wr_word.value = word
+            dut.mem_wr_data.value = data
+            dut.mem_wr_commit.value = int(commit)
+        map_write = stim.get("map_wr")
+        if map_write is None:
+            dut.mem_map_wr_valid.value = 0
+        else:
+            dut.mem_map_wr_valid.value = 1
+            dut.mem_map_wr_level.value = map_write[0]
+            dut.mem_map_wr_tile.value = map_write[1]
+            dut.mem_map_wr_engine.value = map_write[2]
+        dut.mem_scrub_interval.value = self.scrub_interval
+        for level, tile, word, mask in stim.get("inject", ()):
+            self.poke(level, tile, word, self.peek(level, tile, word) ^ mask)
+
+    def sample(self):
+        dut = self.dut
+        due = self.model.expected.get(self.model.cycle, {})
+        return {
+            "init_done": int(dut.mem_init_done.value),
+            "write_waiting": int(dut.mem_write_waiting.value),
+            "wr_ready": int(dut.mem_wr_ready.value),
+            "map_ready": int(dut.mem_map_wr_ready.value),
+            "landed": int(dut.mem_posted_landed.value),
+            "cnt": int(dut.mem_cnt_node_word.value),
+            "data": int(dut.mem_resp_data.value) if "resp" in due else 0,
+            "ue": int(dut.mem_resp_ue.value),
+            "fault": int(dut.mem_resp_fault.value),
+            "err_valid": int(dut.mem_err_valid.value),
+            "err_info": int(dut.mem_err_info.value),
+        }
+
+    async def cycle(self, stim=None):
+        # drive at the falling edge, after the rising edge has updated every register and RAM word
+        stim = stim or {}
+        await FallingEdge(self.dut.clk)
+        self.drive(stim)
+        await ReadOnly()
+        obs = self.sample()
+        number = self.model.cycle
+        errors, accept, map_accept = self.model.step(stim, obs)
+        assert not errors, f"cycle {number}: " + "; ".join(errors[:6])
+        self.last = obs
+        if self.probe is not None:
+            self.probed = self.probe()
+        await RisingEdge(self.dut.clk)
+        return obs, accept, map_accept
+
+    async def reset(self, prefill=0):
+        dut = self.dut
+        dut.rst_n.value = 0
+        for name in ("mem_wr_level", "mem_wr_tile", "mem_wr_word", "mem_wr_data", "mem_wr_commit",
+                     "mem_map_wr_level", "mem_map_wr_tile", "mem_map_wr_engine"):
+            getattr(dut, name).value = 0
+        self.drive({})
+        await ClockCycles(dut.clk, 2)
+        garbage = {}
+        for _ in range(prefill):
+            key = (self.rng.randrange(LEVELS), self.rng.randrange(1 << TILE_BITS), self.rng.randrange(1 << WORD_BITS))
+            garbage[key] = self.rng.getrandbits(STORED_BITS) | 1
+            self.poke(*key, garbage[key])
+        await ClockCycles(dut.clk, 2)
+        dut.rst_n.value = 1
+        self.model = MemModel(TILE_BITS, WORD_BITS)
+        return garbage
+
+    async def start(self, prefill=0):
+        cocotb.start_soon(Clock(self.dut.clk, 2500, unit="ps").start())
+        garbage = await self.reset(prefill)
+        while not self.model.init_done():
+            await self.cycle()
+        return garbage
+
+    async def write(self, level, tile, word, data, commit=False, extra=None):
+        """Offer one write until it is taken; returns the cycle number of acceptance."""
+        while True:
+            stim = dict(extra or {})
+            stim["wr"] = (level, tile, word, data, commit)
+            number = self.model.cycle
+            _, accept, _ = await self.cycle(stim)
+            if accept:
+                return number
+
+    async def idle(self, cycles):
+        for _ in range(cycles):
+            await self.cycle()
+
+    def read_stim(self, reads):
+        valid = 0
+        ptrs = {}
+        for level, engine, ptr in reads:
+            valid |= 1 << slot(level, engine)
+            ptrs[slot(level, engine)] = ptr
+        return {"req_valid": valid, "req_ptr": ptrs}
+
+    async def drain(self):
+        """Land every queued write; commits get tokens in slots with no lookup."""
+        for _ in range(200):
+            if not any(self.model.posted[level] or self.model.commit[level] for level in range(LEVELS)):
+                break
+            tokens = sum(1 << level for level in range(LEVELS) if self.model.commit[level])
+            await self.cycle({"tok_node": tokens})
+        assert not any(self.model.posted[level] or self.model.commit[level] for level in range(LEVELS))
+        await self.idle(6)
+
+    def compare_memory(self, keys):
+        bad = []
+        for level, tile, word in keys:
+            got = self.peek(level, tile, word)
+            want = self.model.code(level, tile, word)
+            if got != want:
+                bad.append(f"level {level} tile {tile} word {word}: {got:#x} expected {want:#x}")
+        assert not bad, "memory differs from the model: " + "; ".join(bad[:4])
+
+
+def owned_tiles(model, level, engine):
+    return [tile for tile in range(model.tiles) if model.map[level][tile] == engine]
+
+
+class Traffic:
+    """Random lookups, posted and commit writes, reassigns and tokens."""
+
+    def __init__(self, bench, p_req=0.55, p_token=0.08, p_write=0.5, p_commit=0.25, p_map=0.01, hot_words=12,
+                 p_inject=0.0):
+        self.bench = bench
+        self.rng = bench.rng
+        self.p_req = p_req
+        self.p_token = p_token
+        self.p_write = p_write
+        self.p_commit = p_commit
+        self.p_map = p_map
+        self.hot_words = hot_words
+        self.p_inject = p_inject
+        self.pending_write = None
+        self.pending_map = None
+        self.touched = set()
+
+    def word(self):
+        model = self.bench.model
+        if self.rng.random() < 0.85:
+            return self.rng.randrange(min(self.hot_words, model.words))
+        return self.rng.randrange(model.words)
+
+    def ptr(self, level, engine):
+        model = self.bench.model
+        choice = self.rng.random()
+        owned = owned_tiles(model, level, engine)
+        if choice < 0.82 and owned:
+            return make_ptr(self.rng.choice(owned), self.word())
+        if choice < 0.94:
+            return make_ptr(self.rng.randrange(model.tiles), self.word())
+        if choice < 0.97:
+            return make_ptr(self.rng.randrange(1 << 4), self.word())
+        return make_ptr(self.rng.randrange(model.tiles), self.rng.randrange(1 << PTR_WORD_BITS))
+
+    def next(self):
+        model = self.bench.model
+        stim = {"req_valid": 0, "req_ptr": {}, "tok_node": 0, "tok_map": 0}
+        for level in range(LEVELS):
+            draw = self.rng.random()
+            if draw < self.p_token and model.commit[level]:
+                stim["tok_node"] |= 1 << level
+                continue
+            if draw < self.p_token * 1.5 and model.mapq[level]:
+                stim["tok_map"] |= 1 << level
+                continue
+            for engine in range(ENGINES):
+                if self.rng.random() < self.p_req:
+                    index = slot(level, engine)
+                    stim["req_valid"] |= 1 << index
+                    stim["req_ptr"][index] = self.ptr(level, engine)
+        if self.pending_write is None and self.rng.random() < self.p_write:
+            level = self.rng.randrange(LEVELS)
+            tile = self.rng.randrange(model.tiles)
+            word = self.word()
+            self.pending_write = (level, tile, word, self.rng.getrandbits(256), self.rng.random() < self.p_commit)
+            self.touched.add((level, tile, word))
+        if self.pending_map is None and self.rng.random() < self.p_map:
+            self.pending_map = (self.rng.randrange(LEVELS), self.rng.randrange(model.tiles),
+                                self.rng.randrange(ENGINES))
+        if self.rng.random() < self.p_inject:
+            bits = 1 if self.rng.random() < 0.8 else 2
+            mask = 0
+            codeword = self.rng.randrange(4)
+            for bit in self.rng.sample(range(CODE_BITS), bits):
+                mask |= 1 << (CODE_BITS * codeword + bit)
+            key = (self.rng.randrange(LEVELS), self.rng.randrange(model.tiles), self.word())
+            stim["inject"] = [(*key, mask)]
+            self.touched.add(key)
+        if self.pending_write is not None:
+            stim["wr"] = self.pending_write
+        if self.pending_map is not None:
+            stim["map_wr"] = self.pending_map
+        return stim
+
+    async def run(self, cycles):
+        for _ in range(cycles):
+            _, accept, map_accept = await self.bench.cycle(self.next())
+            if accept:
+                self.pending_write = None
+            if map_accept:
+                self.pending_map = None
+
+
+@cocotb.test()
+async def clearing_sweep(dut):
+    """Every word is the zero codeword after the sweep; no write is taken before init done."""
+    bench = Bench(dut, 11)
+    cocotb.start_soon(Clock(dut.clk, 2500, unit="ps").start())
+    garbage = await bench.reset(prefill=300)
+    assert garbage
+    offered = (1, 2 % (1 << TILE_BITS), 3, 0x1234, False)
+    while not bench.model.init_done():
+        obs, accept, _ = await bench.cycle({"wr": offered})
+        assert not accept and obs["init_done"] == 0
+    assert bench.model.cycle == 1 << WORD_BITS
+    obs, accept, _ = await bench.cycle({})
+    assert obs["init_done"] == 1
+    keys = [(level, tile, word) for level in range(LEVELS) for tile in range(1 << TILE_BITS)
+            for word in range(1 << WORD_BITS)]
+    bench.compare_memory(keys)
+    for key in garbage:
+        assert bench.peek(*key) == 0
+    reads = [(level, engine, make_ptr(engine, 5 + level)) for level in range(LEVELS) for engine in range(ENGINES)]
+    await bench.cycle(bench.read_stim(reads))
+    await bench.idle(RESP_WAIT)
+    dut._log.info("sweep cleared %d prefilled words", len(garbage))
+
+
+
+@cocotb.test()
+async def random_traffic(dut):
+    """Random lookups with posted writes, commits and reassigns, every response checked."""
+    bench = Bench(dut, 1234)
+    await bench.start()
+    traffic = Traffic(bench, p_inject=0.02)
+    await traffic.run(RANDOM_CYCLES)
+    traffic.pending_write = None
+    traffic.pending_map = None
+    await bench.drain()
+    bench.compare_memory(sorted(traffic.touched))
+    stats = bench.model.stats
+    dut._log.info("stats %s", stats)
+    assert stats["reads"] > RANDOM_CYCLES * 5
+    assert stats["faults"] > 50 and stats["landed"] > 100 and stats["commits"] > 50 and stats["maps"] > 5
+    assert stats["blocked"] > 20 and stats["corrected"] > 100 and stats["ue"] > 20
+
+
+@cocotb.test()
+async def posted_write_waits_for_idle_tile(dut):
+    """A posted write waits while its tile is read every cycle and lands in the first idle cycle."""
+    bench = Bench(dut, 7)
+    await bench.start()
+    level, tile, word = 2, 5 % (1 << TILE_BITS), 7
+    engine = bench.model.map[level][tile]
+    data = bench.rng.getrandbits(256)
+
+    def busy(read_word):
+        return bench.read_stim([(level, engine, make_ptr(tile, read_word))])
+
+    stim = busy(1)
+    stim["wr"] = (level, tile, word, data, False)
+    _, accept, _ = await bench.cycle(stim)
+    assert accept
+    for cycle in range(40):
+        obs, _, _ = await bench.cycle(busy(cycle % 16))
+        assert not (obs["landed"] >> level) & 1, "posted write landed while its tile was read"
+        assert obs["write_waiting"] == 1
+    # a faulting request to the tile and a read of another tile leave the slot idle
+    other_engine = (engine + 1) % ENGINES
+    reads = [(level, other_engine, make_ptr(tile, 3))]
+    other = [t for t in owned_tiles(bench.model, level, other_engine) if t != tile]
+    if other:
+        reads.append((level, (other_engine + 1) % ENGINES, make_ptr(other[0], 3)))
+    await bench.cycle(bench.read_stim(reads))
+    obs, _, _ = await bench.cycle()
+    assert (obs["landed"] >> level) & 1, "posted write did not land in the first idle cycle"
+    assert obs["write_waiting"] == 0
+    await bench.cycle(busy(word))
+    await bench.idle(RESP_WAIT)
+    assert bench.model.stats["blocked"] >= 40
+
+
+@cocotb.test()
+async def commit_by_token(dut):
+    """A commit is written exactly in its token cycle, posted writes behind it go on landing."""
+    bench = Bench(dut, 21)
+    await bench.start()
+    level, tile, word = 6, 3 % (1 << TILE_BITS), 9
+    engine = bench.model.map[level][tile]
+    first = bench.rng.getrandbits(256)
+    second = bench.rng.getrandbits(256)
+    await bench.write(level, tile, word, first, commit=True)
+    await bench.write(level, tile, word, second, commit=True)
+    read = bench.read_stim([(level, engine, make_ptr(tile, word))])
+    for _ in range(10):
+        await bench.cycle(read)
+    await bench.cycle({"tok_node": 1 << level})
+    for _ in range(5):
+        await bench.cycle(read)
+    await bench.cycle({"tok_node": 1 << level})
+    await bench.cycle(read)
+    await bench.idle(RESP_WAIT)
+    assert decode_word(bench.model.code(level, tile, word))[0] == second
+    assert bench.peek(level, tile, word) == encode_word(second)
+
+
+@cocotb.test()
+async def reassign_by_token(dut):
+    """A reassign waits in its queue until the level's map token, then moves the tile."""
+    bench = Bench(dut, 5)
+    await bench.start()
+    level, tile = 4, 6 % (1 << TILE_BITS)
+    old_engine = bench.model.map[level][tile]
+    new_engine = (old_engine + 2) % ENGINES
+    ptr = make_ptr(tile, 2)
+
+    def both():
+        return bench.read_stim([(level, old_engine, ptr), (level, new_engine, ptr)])
+
+    _, _, map_accept = await bench.cycle({"map_wr": (level, tile, new_engine), **both()})
+    assert map_accept
+    for _ in range(6):
+        obs, _, _ = await bench.cycle(both())
+    assert (obs["fault"] >> slot(level, new_engine)) & 1
+    assert not (obs["fault"] >> slot(level, old_engine)) & 1
+    await bench.cycle({"tok_map": 1 << level})
+    for _ in range(6):
+        obs, _, _ = await bench.cycle(both())
+    assert (obs["fault"] >> slot(level, old_engine)) & 1
+    assert not (obs["fault"] >> slot(level, new_engine)) & 1
+    assert bench.model.map[level][tile] == new_engine
+    # the reset map elsewhere is untouched, and the queue holds four reassigns
+    for count in range(5):
+        _, _, map_accept = await bench.cycle({"map_wr": (level, tile, count % ENGINES)})
+        assert map_accept == (count < 4)
+    for _ in range(4):
+        await bench.cycle({"tok_map": 1 << level})
+    await bench.idle(RESP_WAIT)
+
+
+@cocotb.test()
+async def ecc_errors(dut):
+    """Single-bit errors are corrected and logged, double-bit errors flagged, one event per level."""
+    bench = Bench(dut, 99)
+    await bench.start()
+    rng = bench.rng
+    level = 3
+    tiles = 1 << TILE_BITS
+    words = {}
+    for engine in range(ENGINES):
+        tile = engine % tiles
+        for word in range(8):
+            data = rng.getrandbits(256)
+            words[(tile, word)] = data
+            await bench.write(level, tile, word, data)
+    await bench.drain()
+
+    # one flip per codeword position, data and check bits alike
+    owner = {tile: bench.model.map[level][tile] for tile in range(tiles)}
+    for bit in list(range(0, STORED_BITS, 7)) + [64, 71, 72 + 70, 3 * 72 + 71]:
+        tile, word = (0, bit % 8)
+        await bench.cycle({"inject": [(level, tile, word, 1 << bit)]})
+        await bench.cycle(bench.read_stim([(level, owner[tile], make_ptr(tile, word))]))
+        await bench.cycle({"inject": [(level, tile, word, 1 << bit)]})
+    await bench.idle(RESP_WAIT)
+    corrected = bench.model.stats["corrected"]
+    assert corrected >= 40
+
+    # double flips in one codeword, and two codewords with single flips (the lower one is logged)
+    for k in range(4):
+        mask = (1 << (72 * k + 5)) | (1 << (72 * k + 66))
+        await bench.cycle({"inject": [(level, 0, 1, mask)]})
+        obs, _, _ = await bench.cycle(bench.read_stim([(level, owner[0], make_ptr(0, 1))]))
+        await bench.cycle({"inject": [(level, 0, 1, mask)]})
+    mask = (1 << (72 * 1 + 9)) | (1 << (72 * 3 + 30))
+    await bench.cycle({"inject": [(level, 0, 2, mask)]})
+    await bench.cycle(bench.read_stim([(level, owner[0], make_ptr(0, 2))]))
+    # two uncorrectable codewords beside a corrected one: the lowest uncorrectable one is logged
+    mask = (1 << 3) | (1 << (72 * 1 + 2)) | (1 << (72 * 1 + 12)) | (1 << (72 * 2 + 40)) | (1 << (72 * 2 + 41))
+    await bench.cycle({"inject": [(level, 0, 3, mask)]})
+    await bench.cycle(bench.read_stim([(level, owner[0], make_ptr(0, 3))]))
+    await bench.idle(3)
+    obs, _, _ = await bench.cycle()
+    info = split_info((obs["err_info"] >> (ERR_INFO_BITS * level)) & ((1 << ERR_INFO_BITS) - 1))
+    assert info["kind"] == ERRK_UNCORRECTABLE and info["codeword"] == 1, info
+    await bench.idle(RESP_WAIT)
+    assert bench.model.stats["ue"] == 5
+
+    # several engines in one cycle: the lowest engine with an error is logged
+    if tiles >= ENGINES:
+        injects = [(level, 1, 4, 1 << 100), (level, 3, 4, (1 << 10) | (1 << 11))]
+        await bench.cycle({"inject": injects})
+        reads = [(level, owner[tile], make_ptr(tile, 4)) for tile in range(ENGINES)]
+        await bench.cycle(bench.read_stim(reads))
+        await bench.idle(3)
+        obs, _, _ = await bench.cycle()
+        info = split_info((obs["err_info"] >> (ERR_INFO_BITS * level)) & ((1 << ERR_INFO_BITS) - 1))
+        assert (obs["err_valid"] >> level) & 1
+        assert info["kind"] == ERRK_CORRECTED and info["addr"] == make_ptr(1, 4), info
+        # a fault on engine 0 beside an uncorrectable read on engine 3
+        reads = [(level, 0, make_ptr(1, 4)), (level, owner[3], make_ptr(3, 4))]
+        await bench.cycle(bench.read_stim(reads))
+        await bench.idle(3)
+        obs, _, _ = await bench.cycle()
+        info = split_info((obs["err_info"] >> (ERR_INFO_BITS * level)) & ((1 << ERR_INFO_BITS) - 1))
+        assert info["kind"] == 3 and info["addr"] == make_ptr(1, 4), info
+        await bench.cycle({"inject": injects})
+    await bench.idle(RESP_WAIT)
+    dut._log.info("stats %s", bench.model.stats)
+
+
+@cocotb.test()
+async def scrubber(dut):
+    """The scrubber logs and repairs single-bit errors and logs uncorrectable words."""
+    bench = Bench(dut, 31)
+    await bench.start()
+    rng = bench.rng
+    bench.model.allow_scrub_events = True
+    tiles = 1 << TILE_BITS
+    singles = {}
+    doubles = {}
+    for level in (0, 5):
+        for _ in range(6):
+            key = (level, rng.randrange(tiles), rng.randrange(16, 1 << WORD_BITS))
+            if key in singles or key in doubles:
+                continue
+            k = rng.randrange(4)
+            singles[key] = 1 << (72 * k + rng.randrange(72))
+        key = (level, rng.randrange(tiles), rng.randrange(16, 1 << WORD_BITS))
+        if key not in singles:
+            doubles[key] = (1 << 7) | (1 << 40)
+    # neighbours, so that a result finds the write-back buffer full
+    for word in range(100, 116):
+        singles[(5, 1, word)] = 1 << (72 * (word % 4) + word % 72)
+    await bench.cycle({"inject": [(*key, mask) for key, mask in {**singles, **doubles}.items()]})
+    bench.scrub_interval = 1
+    # light lookup traffic on the other levels while two passes run
+    words_per_level = tiles << WORD_BITS
+    traffic = Traffic(bench, p_req=0.3, p_token=0.0, p_write=0.0, p_map=0.0)
+    scrub = dut.g_level[5].u_level.u_scrub
+    bench.probe = lambda: (int(scrub.rewind.value), int(scrub.scan_addr.value))
+    rewinds = 0
+    last_scan = 0
+    first_wrap = None
+    for count in range(2 * words_per_level + 200):
+        stim = traffic.next()
+        stim["req_valid"] &= ~sum(1 << slot(level, engine) for level in (0, 5) for engine in range(ENGINES))
+        # keep tile 1 of level 5 busy with clean words so that write-backs wait
+        if rng.random() < 0.5:
+            owner = bench.model.map[5][1]
+            stim["req_valid"] |= 1 << slot(5, owner)
+            stim["req_ptr"][slot(5, owner)] = make_ptr(1, rng.randrange(16))
+        await bench.cycle(stim)
+        rewinds += bench.probed[0]
+        if first_wrap is None and last_scan >= words_per_level - 4 and bench.probed[1] < 4:
+            first_wrap = count
+        last_scan = bench.probed[1]
+        # one pass repairs every word it passed, rewound reads included
+        if first_wrap is not None and count == first_wrap + 12:
+            for key, mask in singles.items():
+                if key[0] == 5 and (key[1] << WORD_BITS) + key[2] < words_per_level - 16:
+                    assert bench.peek(*key) == bench.model.code(*key) ^ mask, f"{key} not repaired in the first pass"
+    bench.probe = None
+    assert first_wrap is not None
+    assert rewinds > 0, "no scrub result found its buffer full"
+    bench.scrub_interval = 0
+    await bench.idle(10)
+    seen = {}
+    for _, level, fields in bench.model.scrub_events:
+        tile = fields["addr"] >> PTR_WORD_BITS
+        word = fields["addr"] & ((1 << PTR_WORD_BITS) - 1)
+        seen.setdefault((level, tile, word), []).append(fields)
+    for key, mask in singles.items():
+        events = seen.get(key, [])
+        assert len(events) == 1 and events[0]["kind"] == ERRK_CORRECTED, (key, events)
+        assert bench.peek(*key) == bench.model.code(*key) ^ mask, f"{key} not repaired"
+    for key in doubles:
+        events = seen.get(key, [])
+        assert len(events) >= 2 and all(event["kind"] == ERRK_UNCORRECTABLE for event in events), (key, events)
+        assert decode_word(bench.peek(*key))[2]
+    assert set(seen) == set(singles) | set(doubles)
+    for key, events in seen.items():
+        _, _, _, syndrome, codeword = decode_word(bench.model.code(*key))
+        assert all(event["syndrome"] == syndrome and event["codeword"] == codeword for event in events), (key, events)
+    dut._log.info("scrub events %d", len(bench.model.scrub_events))
+
+
+@cocotb.test()
+async def scrub_writeback_dropped_after_write(dut):
+    """A write that lands between a scrub read and its write-back wins over the write-back."""
+    bench = Bench(dut, 41)
+    await bench.start()
+    bench.model.allow_scrub_events = True
+    level, tile, word = 1, 1, 20
+    scrub = dut.g_level[level].u_level.u_scrub
+    target = (tile << WORD_BITS) | word
+    await bench.cycle({"inject": [(level, tile, word, 1 << 33)]})
+    bench.scrub_interval = 1
+    new_data = bench.rng.getrandbits(256)
+    bench.probe = lambda: int(scrub.issue_valid_s1.value) == 1 and int(scrub.addr_s1.value) == target
+    issued = False
+    for _ in range(3 * (1 << (TILE_BITS + WORD_BITS))):
+        await bench.cycle()
+        issued = bench.probed
+        if issued:
+            break
+    bench.probe = None
+    assert issued, "scrub never read the target word"
+    await bench.write(level, tile, word, new_data)
+    bench.scrub_interval = 0
+    await bench.idle(20)
+    assert bench.peek(level, tile, word) == encode_word(new_data)
+    events = [fields for _, lvl, fields in bench.model.scrub_events if lvl == level]
+    assert any(fields["addr"] == make_ptr(tile, word) for fields in events)
+
+
+@cocotb.test()
+async def write_bursts(dut):
+    """Idle tiles take a posted burst at one word per cycle; full queues hold the write back."""
+    bench = Bench(dut, 57)
+    await bench.start()
+    rng = bench.rng
+    tiles = 1 << TILE_BITS
+    for index in range(64):
+        _, accept, _ = await bench.cycle({"wr": (0, index % tiles, index // tiles, rng.getrandbits(256), False)})
+        assert accept, f"burst word {index} refused"
+    await bench.idle(4)
+
+    # a tile read every cycle fills its level's posted queue
+    level, tile = 3, 2 % tiles
+    engine = bench.model.map[level][tile]
+    refused = 0
+    for index in range(12):
+        stim = bench.read_stim([(level, engine, make_ptr(tile, 40 + index))])
+        stim["wr"] = (level, tile, index, rng.getrandbits(256), False)
+        _, accept, _ = await bench.cycle(stim)
+        refused += not accept
+    assert refused == 4 and len(bench.model.posted[level]) == 8
+    await bench.drain()
+
+    # the commit queue holds four
+    accepted = 0
+    for index in range(6):
+        _, accept, _ = await bench.cycle({"wr": (7, 1, index, rng.getrandbits(256), True)})
+        accepted += accept
+    assert accepted == 4
+    await bench.drain()
+
+
+@cocotb.test()
+async def scrub_under_traffic(dut):
+    """The scrubber shares tiles with lookups, posted writes and commits without a collision."""
+    bench = Bench(dut, 73)
+    await bench.start()
+    rng = bench.rng
+    bench.model.allow_scrub_events = True
+    tiles = 1 << TILE_BITS
+    hot = 16
+    # cold words get single-bit errors that only the scrubber sees and repairs
+    singles = {}
+    for _ in range(40):
+        key = (rng.randrange(LEVELS), rng.randrange(tiles), rng.randrange(hot, 1 << WORD_BITS))
+        singles[key] = 1 << rng.randrange(STORED_BITS)
+    await bench.cycle({"inject": [(*key, mask) for key, mask in singles.items()]})
+    bench.scrub_interval = 1
+    traffic = Traffic(bench, p_req=0.5, p_write=0.7, p_commit=0.2, p_map=0.0, hot_words=hot)
+    traffic.word = lambda: rng.randrange(hot)
+    await traffic.run(3 * (tiles << WORD_BITS) + 400)
+    traffic.pending_write = None
+    bench.scrub_interval = 0
+    await bench.drain()
+    bench.compare_memory(sorted(traffic.touched))
+    repaired = sum(bench.peek(*key) == bench.model.code(*key) ^ mask for key, mask in singles.items())
+    assert repaired == len(singles), f"{repaired} of {len(singles)} cold words repaired"
+    corrected = [fields for _, _, fields in bench.model.scrub_events if fields["kind"] == ERRK_CORRECTED]
+    assert len(corrected) >= len(singles)
+    dut._log.info("stats %s", bench.model.stats)
+
+
+@cocotb.test()
+async def reset_in_traffic(dut):
+    """A reset in mid-traffic empties the queues, restores the map and sweeps again."""
+    bench = Bench(dut, 87)
+    await bench.start()
+    traffic = Traffic(bench, p_map=0.05, p_inject=0.02)
+    await traffic.run(700)
+    assert any(bench.model.posted[level] or bench.model.commit[level] for level in range(LEVELS)) or \
+        bench.model.stats["landed"] > 0
+    moved = [(level, tile) for level in range(LEVELS) for tile in range(bench.model.tiles)
+             if bench.model.map[level][tile] != tile % ENGINES]
+    assert moved, "no reassign took effect before the reset"
+
+    # reset in the middle of a cycle, with traffic on the inputs
+    await FallingEdge(dut.clk)
+    bench.drive(traffic.next())
+    dut.rst_n.value = 0
+    await ReadOnly()
+    assert int(dut.mem_init_done.value) == 0 and int(dut.mem_wr_ready.value) == 0
+    await ClockCycles(dut.clk, 3)
+    await ReadOnly()
+    for name in ("mem_init_done", "mem_wr_ready", "mem_err_valid", "mem_posted_landed", "mem_resp_ue",
+                 "mem_resp_fault", "mem_write_waiting", "mem_cnt_node_word"):
+        assert int(getattr(dut, name).value) == 0, f"{name} not cleared in reset"
+    await RisingEdge(dut.clk)
+    await bench.reset()
+
+    # first cycle after reset: a write waits for the sweep, a reassign is queued
+    level, tile = moved[0]
+    new_engine = (tile + 1) % ENGINES
+    _, accept, map_accept = await bench.cycle({"wr": (level, tile, 1, 0xABC, False),
+                                               "map_wr": (level, tile, new_engine)})
+    assert not accept and map_accept
+    while not bench.model.init_done():
+        await bench.cycle()
+    keys = [(lvl, t, word) for lvl in range(LEVELS) for t in range(bench.model.tiles)
+            for word in range(1 << WORD_BITS)]
+    bench.compare_memory(keys)
+    reads = [(level, engine, make_ptr(tile, 1)) for engine in range(ENGINES)]
+    await bench.cycle(bench.read_stim(reads))
+    await bench.cycle({"tok_map": 1 << level})
+    await bench.cycle(bench.read_stim(reads))
+    await bench.idle(RESP_WAIT)
+    assert bench.model.map[level][tile] == new_engine

@@ -1,0 +1,376 @@
+module om_mem_level #(
+    parameter TILE_BITS = 4,
+    parameter WORD_BITS = 10
+) (
+    input  wire                 clk,
+    input  wire                 rst_n,
+    input  wire                 level_init_done,
+    input  wire                 level_sweep,
+    input  wire [WORD_BITS-1:0] level_sweep_word,
+    input  wire [          3:0] level_req_valid,
+    input  wire [         55:0] level_req_ptr,
+    output reg  [       1023:0] level_resp_data,
+    output reg  [          3:0] level_resp_ue,
+    output reg  [          3:0] level_resp_fault,
+    input  wire                 level_tok_node,
+    input  wire                 level_tok_map,
+    input  wire                 level_push_posted,
+    input  wire                 level_push_commit,
+    input  wire [TILE_BITS-1:0] level_push_tile,
+    input  wire [WORD_BITS-1:0] level_push_word,
+    input  wire [        287:0] level_push_code,
+    output wire                 level_posted_full,
+    output wire                 level_commit_full,
+    output reg                  level_posted_landed,
+    input  wire                 level_map_push,
+    input  wire [TILE_BITS-1:0] level_map_tile,
+    input  wire [          1:0] level_map_engine,
+    output wire                 level_map_full,
+    input  wire [         15:0] level_scrub_interval,
+    output wire                 level_write_waiting,
+    output reg                  level_err_valid,
+    output reg  [         32:0] level_err_info
+);
+
+  `include "om_defs.vh"
+  `include "om_regs.vh"
+
+  localparam TILES = 1 << TILE_BITS;
+  localparam ENTRY_BITS = TILE_BITS + WORD_BITS + OM_STORED_WORD_BITS;
+  localparam MAP_ENTRY_BITS = TILE_BITS + OM_ENGINE_BITS;
+  localparam POSTED_DEPTH_BITS = 3;
+  localparam COMMIT_DEPTH_BITS = 2;
+  localparam MAP_DEPTH_BITS = 2;
+
+  // write queues
+  // occupancy is read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [    POSTED_DEPTH_BITS:0] posted_count;
+  wire [    COMMIT_DEPTH_BITS:0] commit_count;
+  wire [       MAP_DEPTH_BITS:0] map_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire                           posted_empty;
+  wire [         ENTRY_BITS-1:0] posted_head;
+  wire                           posted_land;
+  wire                           commit_empty;
+  wire [         ENTRY_BITS-1:0] commit_head;
+  wire                           commit_write;
+  wire [         ENTRY_BITS-1:0] push_entry = {level_push_tile, level_push_word, level_push_code};
+
+  wire [          TILE_BITS-1:0] posted_tile = posted_head[ENTRY_BITS-1-:TILE_BITS];
+  wire [          WORD_BITS-1:0] posted_word = posted_head[OM_STORED_WORD_BITS+:WORD_BITS];
+  wire [OM_STORED_WORD_BITS-1:0] posted_code = posted_head[OM_STORED_WORD_BITS-1:0];
+  wire [          TILE_BITS-1:0] commit_tile = commit_head[ENTRY_BITS-1-:TILE_BITS];
+  wire [          WORD_BITS-1:0] commit_word = commit_head[OM_STORED_WORD_BITS+:WORD_BITS];
+  wire [OM_STORED_WORD_BITS-1:0] commit_code = commit_head[OM_STORED_WORD_BITS-1:0];
+
+  om_fifo #(
+      .WIDTH     (ENTRY_BITS),
+      .DEPTH_BITS(POSTED_DEPTH_BITS)
+  ) u_posted_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (level_push_posted),
+      .push_data(push_entry),
+      .full     (level_posted_full),
+      .pop      (posted_land),
+      .pop_data (posted_head),
+      .empty    (posted_empty),
+      .count    (posted_count)
+  );
+
+  om_fifo #(
+      .WIDTH     (ENTRY_BITS),
+      .DEPTH_BITS(COMMIT_DEPTH_BITS)
+  ) u_commit_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (level_push_commit),
+      .push_data(push_entry),
+      .full     (level_commit_full),
+      .pop      (commit_write),
+      .pop_data (commit_head),
+      .empty    (commit_empty),
+      .count    (commit_count)
+  );
+
+  assign level_write_waiting = ~posted_empty | ~commit_empty;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      level_posted_landed <= 1'b0;
+    end else begin
+      level_posted_landed <= posted_land;
+    end
+  end
+
+  // tile map
+  wire                      map_empty;
+  wire [MAP_ENTRY_BITS-1:0] map_head;
+  wire                      map_apply = level_tok_map & ~map_empty;
+  wire [     TILE_BITS-1:0] map_head_tile = map_head[MAP_ENTRY_BITS-1-:TILE_BITS];
+  wire [OM_ENGINE_BITS-1:0] map_head_engine = map_head[OM_ENGINE_BITS-1:0];
+  reg  [       2*TILES-1:0] map_engine;
+
+  om_fifo #(
+      .WIDTH     (MAP_ENTRY_BITS),
+      .DEPTH_BITS(MAP_DEPTH_BITS)
+  ) u_map_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (level_map_push),
+      .push_data({level_map_tile, level_map_engine}),
+      .full     (level_map_full),
+      .pop      (map_apply),
+      .pop_data (map_head),
+      .empty    (map_empty),
+      .count    (map_count)
+  );
+
+  integer tile;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (tile = 0; tile < TILES; tile = tile + 1) begin
+        map_engine[2*tile+:2] <= tile[1:0];
+      end
+    end else if (map_apply) begin
+      map_engine[2*map_head_tile+:2] <= map_head_engine;
+    end
+  end
+
+  // scheduling
+  wire                           scrub_req_valid;
+  wire                           scrub_req_write;
+  wire [          TILE_BITS-1:0] scrub_req_tile;
+  wire [          WORD_BITS-1:0] scrub_req_word;
+  wire [OM_STORED_WORD_BITS-1:0] scrub_req_code;
+  wire                           scrub_grant;
+  wire [                    3:0] fault;
+  wire [   OM_ENGINES*TILES-1:0] read_select;
+  wire [              TILES-1:0] tile_read;
+  wire [    TILES*WORD_BITS-1:0] tile_read_word;
+  wire [              TILES-1:0] tile_commit;
+  wire [              TILES-1:0] tile_posted;
+  wire [              TILES-1:0] tile_scrub;
+
+  om_mem_sched #(
+      .TILE_BITS(TILE_BITS),
+      .WORD_BITS(WORD_BITS)
+  ) u_sched (
+      .sched_init_done     (level_init_done),
+      .sched_req_valid     (level_req_valid),
+      .sched_req_ptr       (level_req_ptr),
+      .sched_map           (map_engine),
+      .sched_tok_node      (level_tok_node),
+      .sched_commit_valid  (~commit_empty),
+      .sched_commit_tile   (commit_tile),
+      .sched_posted_valid  (~posted_empty),
+      .sched_posted_tile   (posted_tile),
+      .sched_scrub_valid   (scrub_req_valid),
+      .sched_scrub_tile    (scrub_req_tile),
+      .sched_fault         (fault),
+      .sched_read_select   (read_select),
+      .sched_tile_read     (tile_read),
+      .sched_tile_read_word(tile_read_word),
+      .sched_tile_commit   (tile_commit),
+      .sched_tile_posted   (tile_posted),
+      .sched_tile_scrub    (tile_scrub),
+      .sched_commit_write  (commit_write),
+      .sched_posted_land   (posted_land),
+      .sched_scrub_grant   (scrub_grant)
+  );
+
+  // tiles
+  wire [OM_STORED_WORD_BITS*TILES-1:0] tile_rdata;
+
+  genvar tile_index;
+  generate
+    for (tile_index = 0; tile_index < TILES; tile_index = tile_index + 1) begin : g_tile
+      om_mem_tile #(
+          .WORD_BITS(WORD_BITS)
+      ) u_tile (
+          .clk             (clk),
+          .tile_sweep      (level_sweep),
+          .tile_sweep_word (level_sweep_word),
+          .tile_read       (tile_read[tile_index]),
+          .tile_read_word  (tile_read_word[WORD_BITS*tile_index+:WORD_BITS]),
+          .tile_commit     (tile_commit[tile_index]),
+          .tile_commit_word(commit_word),
+          .tile_commit_code(commit_code),
+          .tile_posted     (tile_posted[tile_index]),
+          .tile_posted_word(posted_word),
+          .tile_posted_code(posted_code),
+          .tile_scrub_read (tile_scrub[tile_index] & ~scrub_req_write),
+          .tile_scrub_write(tile_scrub[tile_index] & scrub_req_write),
+          .tile_scrub_word (scrub_req_word),
+          .tile_scrub_code (scrub_req_code),
+          .tile_rdata      (tile_rdata[OM_STORED_WORD_BITS*tile_index+:OM_STORED_WORD_BITS])
+      );
+    end
+  endgenerate
+
+  // request stage to ram data stage
+  reg [            OM_ENGINES-1:0] fault_ram;
+  reg [      OM_ENGINES*TILES-1:0] select_ram;
+  reg [OM_ENGINES*OM_PTR_BITS-1:0] ptr_ram;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fault_ram  <= {OM_ENGINES{1'b0}};
+      select_ram <= {(OM_ENGINES * TILES) {1'b0}};
+    end else begin
+      fault_ram  <= fault;
+      select_ram <= read_select;
+    end
+  end
+
+  always @(posedge clk) begin
+    ptr_ram <= level_req_ptr;
+  end
+
+  // crossbar, an engine with no read gets the zero codeword
+  reg [OM_ENGINES*OM_STORED_WORD_BITS-1:0] xbar_code;
+  integer engine;
+  integer index;
+  always @(*) begin
+    xbar_code = {(OM_ENGINES * OM_STORED_WORD_BITS) {1'b0}};
+    for (engine = 0; engine < OM_ENGINES; engine = engine + 1) begin
+      for (index = 0; index < TILES; index = index + 1) begin
+        xbar_code[OM_STORED_WORD_BITS*engine+:OM_STORED_WORD_BITS] =
+            xbar_code[OM_STORED_WORD_BITS*engine+:OM_STORED_WORD_BITS] |
+            ({OM_STORED_WORD_BITS{select_ram[TILES*engine+index]}} &
+             tile_rdata[OM_STORED_WORD_BITS*index+:OM_STORED_WORD_BITS]);
+      end
+    end
+  end
+
+  reg [                    OM_ENGINES-1:0] fault_xbar;
+  reg [        OM_ENGINES*OM_PTR_BITS-1:0] ptr_xbar;
+  reg [OM_ENGINES*OM_STORED_WORD_BITS-1:0] code_xbar;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fault_xbar <= {OM_ENGINES{1'b0}};
+      code_xbar  <= {(OM_ENGINES * OM_STORED_WORD_BITS) {1'b0}};
+    end else begin
+      fault_xbar <= fault_ram;
+      code_xbar  <= xbar_code;
+    end
+  end
+
+  always @(posedge clk) begin
+    ptr_xbar <= ptr_ram;
+  end
+
+  // correction and response
+  wire [OM_ENGINES*OM_WORD_BITS-1:0] dec_data;
+  wire [             OM_ENGINES-1:0] dec_corrected;
+  wire [             OM_ENGINES-1:0] dec_ue;
+  wire [           OM_ENGINES*8-1:0] dec_syndrome;
+  wire [           OM_ENGINES*2-1:0] dec_codeword;
+
+  genvar engine_index;
+  generate
+    for (
+        engine_index = 0; engine_index < OM_ENGINES; engine_index = engine_index + 1
+    ) begin : g_engine
+      om_mem_ecc u_ecc (
+          .ecc_code     (code_xbar[OM_STORED_WORD_BITS*engine_index+:OM_STORED_WORD_BITS]),
+          .ecc_data     (dec_data[OM_WORD_BITS*engine_index+:OM_WORD_BITS]),
+          .ecc_corrected(dec_corrected[engine_index]),
+          .ecc_ue       (dec_ue[engine_index]),
+          .ecc_syndrome (dec_syndrome[8*engine_index+:8]),
+          .ecc_codeword (dec_codeword[2*engine_index+:2])
+      );
+    end
+  endgenerate
+
+  reg [OM_ENGINES-1:0] corrected_resp;
+  reg [OM_ENGINES*8-1:0] syndrome_resp;
+  reg [OM_ENGINES*2-1:0] codeword_resp;
+  reg [OM_ENGINES*OM_PTR_BITS-1:0] ptr_resp;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      level_resp_ue    <= {OM_ENGINES{1'b0}};
+      level_resp_fault <= {OM_ENGINES{1'b0}};
+      corrected_resp   <= {OM_ENGINES{1'b0}};
+    end else begin
+      level_resp_ue    <= dec_ue;
+      level_resp_fault <= fault_xbar;
+      corrected_resp   <= dec_corrected;
+    end
+  end
+
+  // data and log fields follow the reset codeword, so they need no reset of their own
+  always @(posedge clk) begin
+    level_resp_data <= dec_data;
+    syndrome_resp <= dec_syndrome;
+    codeword_resp <= dec_codeword;
+    ptr_resp <= ptr_xbar;
+  end
+
+  // one error event per cycle, the lowest engine first, the scrubber when no lookup has one
+  wire [OM_ENGINES-1:0] lookup_error = level_resp_fault | level_resp_ue | corrected_resp;
+  reg [OM_ERR_INFO_BITS-1:0] lookup_info;
+  always @(*) begin
+    lookup_info = {OM_ERR_INFO_BITS{1'b0}};
+    for (engine = OM_ENGINES - 1; engine >= 0; engine = engine - 1) begin
+      if (lookup_error[engine]) begin
+        lookup_info = {OM_ERR_INFO_BITS{1'b0}};
+        lookup_info[OM_ERRI_ADDR_LSB+:OM_PTR_BITS] = ptr_resp[OM_PTR_BITS*engine+:OM_PTR_BITS];
+        if (level_resp_fault[engine]) begin
+          lookup_info[OM_ERRI_KIND_MSB:OM_ERRI_KIND_LSB] = OM_ERRK_MAP_FAULT;
+        end else begin
+          lookup_info[OM_ERRI_SYND_MSB:OM_ERRI_SYND_LSB] = syndrome_resp[8*engine+:8];
+          lookup_info[OM_ERRI_CW_MSB:OM_ERRI_CW_LSB] = codeword_resp[2*engine+:2];
+          lookup_info[OM_ERRI_KIND_MSB:OM_ERRI_KIND_LSB] =
+              level_resp_ue[engine] ? OM_ERRK_UNCORRECTABLE : OM_ERRK_CORRECTED;
+        end
+      end
+    end
+  end
+
+  wire                        scrub_event_valid;
+  wire [OM_ERR_INFO_BITS-1:0] scrub_event_info;
+  wire                        scrub_event_taken = ~|lookup_error;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      level_err_valid <= 1'b0;
+      level_err_info  <= {OM_ERR_INFO_BITS{1'b0}};
+    end else begin
+      level_err_valid <= (|lookup_error) | scrub_event_valid;
+      level_err_info  <= (|lookup_error) ? lookup_info : scrub_event_info;
+    end
+  end
+
+  // scrubber
+  om_mem_scrub #(
+      .TILE_BITS(TILE_BITS),
+      .WORD_BITS(WORD_BITS)
+  ) u_scrub (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .scrub_init_done   (level_init_done),
+      .scrub_interval    (level_scrub_interval),
+      .scrub_req_valid   (scrub_req_valid),
+      .scrub_req_write   (scrub_req_write),
+      .scrub_req_tile    (scrub_req_tile),
+      .scrub_req_word    (scrub_req_word),
+      .scrub_req_code    (scrub_req_code),
+      .scrub_grant       (scrub_grant),
+      .scrub_tile_rdata  (tile_rdata),
+      .scrub_posted_valid(~posted_empty),
+      .scrub_posted_tile (posted_tile),
+      .scrub_posted_word (posted_word),
+      .scrub_commit_write(commit_write),
+      .scrub_commit_tile (commit_tile),
+      .scrub_commit_word (commit_word),
+      .scrub_event_valid (scrub_event_valid),
+      .scrub_event_info  (scrub_event_info),
+      .scrub_event_taken (scrub_event_taken)
+  );
+
+endmodule

@@ -1,0 +1,2 @@
+rtl/mem/om_mem_sva.sv
+rtl/mem/om_mem_level_sva.sv
