@@ -283,9 +283,11 @@ A root descriptor is 23 bits:
    * - 13:0
      - Pointer
 
-The engine's walk begins at the start level; it reads nothing at the levels above. A node root reads a trie node
-word. A leaf root with packing 0 reads a leaf first word; with packing 1 or 2 it reads slot *k* of a packed word
-(*k* must be below the number of slots). The packing and slot fields of a node root are ignored.
+The engine's walk begins at the start level; it reads nothing at the levels above. A node root, or a leaf root
+with packing 0, reads a full word at the pointer, and that word's own type decides whether it is walked as a trie
+node or a leaf first word, as for a child with one child per word. A leaf root with packing 1 or 2 reads slot *k* of
+a packed word (*k* must be below the number of slots). The packing and slot fields of a node root, and the slot
+field of a leaf root with packing 0, are ignored.
 
 Memory words
 ~~~~~~~~~~~~
@@ -466,7 +468,10 @@ A lookup that meets any of the following is poisoned:
 * an uncorrectable error in any word read: displacement word, any codeword of the record, any codeword of a memory
   word of the walk, or the VRF default entry.
 
-Reserved fields of memory words are not checked.
+Reserved fields of memory words are not checked. A packed slot's type is the type field of that slot only. A word
+that is uncorrectable or read through a map fault poisons the lookup without being decoded. The limits of four
+words and twelve entries per leaf are rules for software and are not checked; a longer chain is walked while levels
+remain.
 
 Short prefixes and VRF defaults
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
