@@ -1,0 +1,309 @@
+#!/usr/bin/env python3
+import argparse
+import os
+import re
+import shlex
+import signal
+import subprocess
+import sys
+import xml.etree.ElementTree as ElementTree
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+DEFAULT_TIMEOUT = 900
+TIMESCALE = "1ns/1ps"
+
+
+class ManifestError(Exception):
+    pass
+
+
+def read_rows(path):
+    rows = []
+    for number, line in enumerate(Path(path).read_text().splitlines(), 1):
+        text = line.split("#", 1)[0].strip()
+        if text:
+            rows.append((f"{path}:{number}", text.split(), text))
+    return rows
+
+
+def read_manifest(path):
+    tests = {}
+    for where, words, _ in read_rows(path):
+        if len(words) < 5:
+            raise ManifestError(f"{where}: need name, toplevel, file lists, test module and seed")
+        name, toplevel, files, module, seed = words[:5]
+        if name in tests:
+            raise ManifestError(f"{where}: test {name} is listed twice")
+        if not seed.isdigit():
+            raise ManifestError(f"{where}: seed {seed} is not a number")
+        test = {
+            "name": name,
+            "toplevel": toplevel,
+            "files": files.split(","),
+            "module": module,
+            "seed": int(seed),
+            "parameters": [],
+            "defines": [],
+            "env": {},
+            "filter": None,
+            "timeout": DEFAULT_TIMEOUT,
+            "random_init": False,
+        }
+        for word in words[5:]:
+            if word.startswith("+define+"):
+                test["defines"].append(word[len("+define+"):])
+            elif word.startswith("env:") and "=" in word:
+                key, value = word[4:].split("=", 1)
+                test["env"][key] = value
+            elif word.startswith("filter:"):
+                test["filter"] = word[len("filter:"):]
+            elif word.startswith("timeout:") and word[8:].isdigit():
+                test["timeout"] = int(word[8:])
+            elif word == "random-init":
+                test["random_init"] = True
+            elif "=" in word and not word.startswith(("-", "+")):
+                test["parameters"].append(word)
+            else:
+                raise ManifestError(f"{where}: cannot read option {word}")
+        tests[name] = test
+    return tests
+
+
+def read_known_issues(path, tests):
+    issues = {}
+    if not Path(path).exists():
+        return issues
+    for where, words, text in read_rows(path):
+        name = words[0]
+        if name not in tests:
+            raise ManifestError(f"{where}: {name} is not a test of the manifest")
+        if len(words) < 2:
+            raise ManifestError(f"{where}: {name} has no reason")
+        issues[name] = text.split(None, 1)[1]
+    return issues
+
+
+def cocotb_config(*words):
+    result = subprocess.run(
+        [sys.executable, "-m", "cocotb_tools.config", *words],
+        capture_output=True, text=True, check=True)
+    return result.stdout.strip()
+
+
+def test_environment(test, out_dir):
+    environment = dict(os.environ)
+    for key in ("COCOTB_TESTCASE", "COCOTB_TEST_FILTER", "COCOTB_TEST_MODULES",
+                "COCOTB_TOPLEVEL", "COCOTB_RESULTS_FILE", "COCOTB_RANDOM_SEED"):
+        environment.pop(key, None)
+
+    module = test["module"]
+    python_path = [str(ROOT / "dv")]
+    if module.endswith(".py"):
+        module_path = ROOT / module
+        python_path.insert(0, str(module_path.parent))
+        module = module_path.stem
+    if environment.get("PYTHONPATH"):
+        python_path.append(environment["PYTHONPATH"])
+
+    environment.update({
+        "PYTHONPATH": os.pathsep.join(python_path),
+        "PYTHONDONTWRITEBYTECODE": "1",
+        "COCOTB_TEST_MODULES": module,
+        "COCOTB_TOPLEVEL": test["toplevel"],
+        "COCOTB_RANDOM_SEED": str(test["seed"]),
+        "COCOTB_RESULTS_FILE": str(out_dir / "results.xml"),
+        "TEST_BUILD_DIR": str(out_dir),
+        "PYGPI_PYTHON_BIN": cocotb_config("--python-bin"),
+        "GPI_USERS": cocotb_config("--libpython") + ";" + cocotb_config("--pygpi-entry-point"),
+    })
+    if test["filter"]:
+        environment["COCOTB_TEST_FILTER"] = test["filter"]
+    environment.update(test["env"])
+    return environment
+
+
+def source_words(test):
+    words = []
+    for item in test["files"]:
+        if not (ROOT / item).is_file():
+            raise FileNotFoundError(f"{item} does not exist")
+        words += ["-f", item] if item.endswith(".f") else [item]
+    return words
+
+
+def poppy_commands(test, out_dir):
+    command = ["poppy", "sim", *source_words(test), "--top", test["toplevel"],
+               "--timescale", TIMESCALE, "--seed", str(test["seed"]),
+               "-vpi", cocotb_config("--lib-name-path", "vpi", "icarus")]
+    for parameter in test["parameters"]:
+        command += ["-G", parameter]
+    for define in test["defines"]:
+        command += ["-D", define]
+    if test["random_init"]:
+        command += [f"--two-state=random:{test['seed']}", "--two-state-module", test["toplevel"]]
+    return [command]
+
+
+def verilator_commands(test, out_dir, coverage):
+    library_dir = cocotb_config("--lib-dir")
+    object_dir = out_dir / "verilator"
+    build = ["verilator", "--cc", "--exe", "--build", "-j", "2", "--vpi", "--public-flat-rw",
+             "--prefix", "Vtop", "-o", "Vtop", "-Mdir", str(object_dir),
+             "--top-module", test["toplevel"], "--timescale", TIMESCALE,
+             "--timing", "--assert", "-Wno-fatal",
+             "-LDFLAGS", f"-Wl,-rpath,{library_dir} -L{library_dir} -lcocotbvpi_verilator"]
+    if coverage:
+        build += ["--coverage-line", "--coverage-user"]
+    if test["random_init"]:
+        build += ["--x-assign", "unique", "--x-initial", "unique"]
+    for parameter in test["parameters"]:
+        build.append("-G" + parameter)
+    for define in test["defines"]:
+        build.append("+define+" + define)
+    build += source_words(test)
+    build.append(cocotb_config("--share") + "/lib/verilator/verilator.cpp")
+
+    run = [str(object_dir / "Vtop"), f"+verilator+seed+{test['seed'] + 1}"]
+    if test["random_init"]:
+        run.append("+verilator+rand+reset+2")
+    if coverage:
+        run.append(f"+verilator+coverage+file+{out_dir / 'coverage.dat'}")
+    return [build, run]
+
+
+ERROR_LINE = re.compile(r"^\s*(%?error|fatal)|\berror:", re.IGNORECASE)
+
+
+def first_error(log_path, start):
+    with open(log_path, errors="replace") as log:
+        log.seek(start)
+        for line in log:
+            if ERROR_LINE.search(line):
+                return ": " + line.strip()[:160]
+    return ""
+
+
+def run_logged(command, environment, log, deadline):
+    log.write("$ " + shlex.join(command) + "\n")
+    log.flush()
+    process = subprocess.Popen(command, cwd=ROOT, env=environment, stdout=log,
+                               stderr=subprocess.STDOUT, start_new_session=True)
+    try:
+        return process.wait(timeout=deadline)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.wait()
+        return None
+
+
+def judge_results(path):
+    if not path.is_file():
+        return "no results file"
+    try:
+        root = ElementTree.parse(path).getroot()
+    except ElementTree.ParseError as error:
+        return f"results file unreadable ({error})"
+    cases = list(root.iter("testcase"))
+    if not cases:
+        return "no test ran"
+    problems = []
+    for case in cases:
+        for kind in ("failure", "error", "skipped"):
+            mark = case.find(kind)
+            if mark is not None:
+                message = (mark.get("message") or kind).splitlines()[0][:160]
+                problems.append(f"{case.get('name')} {kind}: {message}")
+    if problems:
+        return f"{len(problems)} of {len(cases)} failed: " + "; ".join(problems)
+    return None
+
+
+def run_test(test, out_dir, simulator, coverage):
+    out_dir.mkdir(parents=True, exist_ok=True)
+    results = out_dir / "results.xml"
+    results.unlink(missing_ok=True)
+    with open(out_dir / "sim.log", "w") as log:
+        try:
+            environment = test_environment(test, out_dir)
+            if simulator == "poppy":
+                commands = poppy_commands(test, out_dir)
+            else:
+                commands = verilator_commands(test, out_dir, coverage)
+        except (OSError, subprocess.CalledProcessError) as error:
+            return f"cannot set up: {error}"
+        for command in commands:
+            start = log.tell()
+            status = run_logged(command, environment, log, test["timeout"])
+            if status is None:
+                return f"timed out after {test['timeout']} s"
+            if status != 0:
+                return f"{Path(command[0]).name} exited with {status}" + first_error(log.name, start)
+    return judge_results(results)
+
+
+def summarize(tests, issues, out_root):
+    passed = failed = 0
+    blocking = False
+    for name in tests:
+        verdict_file = out_root / name / "verdict"
+        verdict = verdict_file.read_text().strip() if verdict_file.is_file() else "fail no verdict"
+        ok = verdict == "pass"
+        note = f" (known issue: {issues[name]})" if name in issues else ""
+        if ok:
+            passed += 1
+            print(f"PASS {name}" + (" (listed as a known issue)" if note else ""))
+        else:
+            failed += 1
+            blocking = blocking or not note
+            print(f"FAIL {name}: {verdict.removeprefix('fail ')}{note}")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if blocking or passed + failed == 0 else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description="cocotb tests on the simulator, judged from results.xml")
+    parser.add_argument("--manifest", default="dv/tests.txt")
+    parser.add_argument("--known-issues", default="dv/known_issues.txt")
+    parser.add_argument("--out", default="build/test", help="one folder per test below this")
+    parser.add_argument("--simulator", choices=("poppy", "verilator"), default="poppy")
+    parser.add_argument("--coverage", action="store_true", help="Verilator line and user coverage")
+    parser.add_argument("--seed", type=int, help="replace the manifest's seed")
+    action = parser.add_mutually_exclusive_group(required=True)
+    action.add_argument("--list", action="store_true", help="print the test names")
+    action.add_argument("--run", metavar="NAME", help="run one test and write its verdict")
+    action.add_argument("--summary", action="store_true", help="count the verdicts")
+    arguments = parser.parse_args()
+
+    out_root = Path(arguments.out).resolve()
+    try:
+        tests = read_manifest(Path(arguments.manifest).resolve())
+        issues = read_known_issues(Path(arguments.known_issues).resolve(), tests)
+    except (OSError, ManifestError) as error:
+        print(f"error: {error}", file=sys.stderr)
+        return 2
+    os.chdir(ROOT)
+
+    if arguments.list:
+        print("\n".join(tests))
+        return 0 if tests else 2
+    if arguments.summary:
+        return summarize(tests, issues, out_root)
+
+    test = tests.get(arguments.run)
+    if test is None:
+        print(f"error: {arguments.run} is not in {arguments.manifest}", file=sys.stderr)
+        return 2
+    if arguments.seed is not None:
+        test["seed"] = arguments.seed
+    out_dir = out_root / test["name"]
+    (out_dir / "verdict").unlink(missing_ok=True)
+    problem = run_test(test, out_dir, arguments.simulator, arguments.coverage)
+    verdict = "pass" if problem is None else f"fail {problem}"
+    (out_dir / "verdict").write_text(verdict + "\n")
+    print(("PASS " if problem is None else "FAIL ") + test["name"] + ("" if problem is None else f": {problem}"))
+    return 0 if problem is None else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
