@@ -215,8 +215,9 @@ Each step is invertible, so distinct hash keys give distinct (*g*, *h1*, *h2*). 
   *slot* = *h1* xor (*d0* · *h2*) xor *d1*
 
 where the product is taken in GF(2^14) with the polynomial *x*\ ^14 + *x*\ ^5 + *x*\ ^3 + *x* + 1, and the record
-index is the low ``RECORD_BITS`` bits of *slot*. Two hash keys of one bucket can collide for at most one value of
-*d0*, so software can always separate them.
+index is the low ``RECORD_BITS`` bits of *slot*. At the full and simulation sizes two hash keys of one bucket can
+collide for at most one value of *d0*, so software can always separate them. At the place-and-route size *g* and the
+slot are truncated and that guarantee does not hold.
 
 Example: VRF 5, IPv6, *W* = 23, address 2001:db8::1. The bin bits are 0x100086 and the hash key is 0x00B100086.
 Then *y3* = 0x6BE86F3D45, *g* = 1726, *h1* = 0x21BC, *h2* = 0x3D45. With *d0* = 0x0123 and *d1* = 0x0456 the
@@ -610,7 +611,8 @@ key transferred, and no commit whose command had not been fully fetched when the
 A fence waits until every earlier posted write has landed and every earlier commit's token has entered, then sends
 its own token. When that token has passed the last memory read of the pipeline, every lookup admitted before it has
 finished reading memory, and the completion is written. A fence token passes the last memory read 44 cycles
-after it entered.
+after it entered. A fence is a barrier: the commands after it start only once its completion has been
+written.
 
 Software rules. Software must follow these rules; the block does not check them.
 

@@ -1,0 +1,124 @@
+Omegna-LPM architecture
+=======================
+
+Omegna-LPM is a fixed-latency pipeline. A key enters at the intake, finds its address-block bin through a perfect
+hash in the directory, and is then looked up by four group engines in lockstep, each walking one hybrid trie-tree
+over eight memory levels. The resolution stage picks the longest answer. A short-prefix table and a VRF default
+table run beside the directory. Updates arrive as commands from host memory and are written either into memory
+cycles that lookups leave idle (posted writes) or by tokens that travel down the pipeline (commits). The method is
+the two-level scheme of "SHIP: A Scalable High-performance IPv6 Lookup Algorithm that Exploits Prefix
+Characteristics" (Sections IV and V), with the formats of the interface specification.
+
+.. code-block:: text
+
+    keys --> om_kin --> om_dir ------> om_eng 0..3 (8 levels) --> om_res --> results
+               |   ^       |   roots      |  requests ^ data        ^
+               |   |       +-> om_spt ----|-----------|-------------+
+               |   |                      v           |
+               |   |                   om_mem (8 levels x tiles, ECC)
+               |   | tokens               ^ posted and commit writes
+               |   +-------- om_upd ------+--> om_dir, om_spt
+               |                ^ AXI4 master (command and completion rings)
+               +------------ om_csr <-- AXI4-Lite; interrupt
+
+Pipeline
+--------
+
+The pipeline never stalls. Every stage register moves every cycle, so a lookup's latency is set by the stage count
+alone. The only flow control is the key port's ready, which is a register decided one cycle ahead from the result
+credits, the forced-bubble rule and the enables. A key accepted at an edge is in stage 0 after that edge.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stages
+     - Unit
+     - Work
+   * - 0 to 1
+     - om_kin
+     - Intake register, IPv4 normalization, bin bits per family
+   * - 1 to 8
+     - om_dir
+     - Hash (1), displacement read at 2, ECC (4), GF(2^14) slot (5), record read at 5, ECC (7), key check and root
+       decode (8)
+   * - 1 to 8
+     - om_spt
+     - Short-prefix entries sampled and the VRF default read at 5, parallel match and longest select by 8
+   * - 8 to 48
+     - om_eng
+     - Per level *l*: request at 8 + 5\ *l*, RAM data at 9 + 5\ *l*, crossbar register at 10 + 5\ *l*, ECC-corrected
+       word at 11 + 5\ *l*, decode at 12 + 5\ *l*, walk state for the next level at 13 + 5\ *l*
+   * - 48 to 51
+     - om_res
+     - Best engine (49), resolution and status (50), output register or FIFO (51)
+
+The result transfers 52 edges after its key. The key, tag and token fields travel in one context pipeline in
+om_top, which every unit taps at its stage; the directory and short-prefix answers wait for the engines in delay
+lines. The result FIFO holds 64 entries and is bypassed when empty, and the intake holds 64 credits, one per result
+slot, so a full FIFO closes the key port instead of losing a result.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Contents
+   * - om_kin
+     - Key port, credits, forced bubble, token insertion into free slots
+   * - om_dir
+     - Hash, two displacement banks with the bank select, flip buffer and copy-back, bin-record RAM, key check, root
+       decode, record commit queue
+   * - om_spt
+     - 256 short-prefix entries in registers with a parallel longest match, the VRF default RAM, commit queue
+   * - om_eng
+     - One group's walk over eight levels; each level holds an om_tnode (stride extraction at the node's offset,
+       Algorithm 5 child index, child address) and an om_leaf (entry extraction, parallel compare, longest select,
+       continuation)
+   * - om_mem
+     - Per level: tiles, tile-to-engine map, read crossbar, ECC, posted-write queue served in idle slots, commit
+       queue served by tokens, clearing sweep
+   * - om_res
+     - Resolution across engines, bin default, short-prefix table and VRF default; poison; result FIFO
+   * - om_upd
+     - Ring fetch, command checks, sequence accounting, token issue, fences, completions, halt, ring reset
+   * - om_csr
+     - AXI4-Lite registers, interrupt, counters, error log
+   * - om_top
+     - The units, the context pipeline, token strobes and delay lines
+
+Common modules sit in ``rtl/common``: the RAM wrappers (behavioral in simulation, ASAP7 macros in synthesis), the
+SECDED (72,64) encoder and decoder, FIFOs, the reset synchronizer and a delay line.
+
+Memory
+------
+
+Each of the eight levels has its own tiles of 288-bit words (256 data bits in four codewords). Level *l* holds every
+word that a walk reads at its *l*-th step. A tile belongs to one engine at a time through the tile map, so the read
+crossbar needs no arbitration: each tile sees at most one read per cycle, and a tile with no read that cycle can take
+a posted write. The children of a node sit in consecutive words of one tile at the next level, one, two or four to a
+word. A leaf that does not fit one word continues at the next level.
+
+Updates
+-------
+
+The update engine fetches commands ahead of execution and hands each write to the unit that owns the RAM. Posted
+writes go to per-level queues in om_mem and land in idle tile cycles. Commits go to a commit queue in their unit, and
+the update engine then sends a token to the intake. The token takes the next cycle in which no key is admitted and
+travels down the context pipeline; when it reaches the stage in which lookups read its RAM, the unit writes the head
+of its commit queue. Because a token occupies a slot that carries no lookup, the write never meets a read, and
+because tokens and lookups keep their order, every lookup sees exactly the commits ahead of it. A token is sent only
+when every posted write before it in the ring has landed, so a commit never links in a word that is not yet written.
+
+A fence sends its own token after all earlier writes have landed; when that token passes the last memory read (stage
+43), every earlier lookup has finished with memory and the completion is written. Under full load the forced bubble
+gives tokens and posted writes a free cycle at least once every 64 cycles.
+
+Verification
+------------
+
+The Python reference model in ``dv/model`` holds a synthetic table generator, a builder that follows the document's
+algorithms and writes images and command streams, and a versioned brute-force LPM from which every expected result
+comes. Unit testbenches cover om_tnode, om_leaf, om_dir, om_mem and om_upd; the common modules have their own small
+tests. The update-ordering protocol is model-checked in Murphi (``make model``).

@@ -1,0 +1,223 @@
+module om_res (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        res_valid_s48,
+    input  wire [15:0] res_tag_s48,
+    input  wire [ 3:0] res_eng_hit_s48,
+    input  wire [31:0] res_eng_len_s48,
+    input  wire [79:0] res_eng_result_s48,
+    input  wire [ 3:0] res_eng_poison_s48,
+    input  wire        res_bin_hit_s48,
+    input  wire        res_dir_poison_s48,
+    input  wire        res_def_valid_s48,
+    input  wire [ 7:0] res_def_len_s48,
+    input  wire [19:0] res_def_result_s48,
+    input  wire        res_spt_hit_s48,
+    input  wire [ 7:0] res_spt_len_s48,
+    input  wire [19:0] res_spt_result_s48,
+    input  wire        res_vdef_valid_s48,
+    input  wire [19:0] res_vdef_result_s48,
+    input  wire        res_vdef_poison_s48,
+    output wire        m_res_tvalid,
+    input  wire        m_res_tready,
+    output wire [47:0] m_res_tdata,
+    output wire        res_credit_return,
+    output wire        res_empty,
+    output wire        res_cnt_lookup,
+    output wire        res_cnt_hit,
+    output wire        res_cnt_miss,
+    output wire        res_cnt_poison,
+    output wire        res_cnt_spt
+);
+
+  `include "om_defs.vh"
+
+  localparam FIFO_DEPTH_BITS = 6;
+
+  integer e;
+
+  // stage 49: best engine and the other candidates
+  reg                      res_best_hit_c;
+  reg  [  OM_LEN_BITS-1:0] res_best_len_c;
+  reg  [OM_RESULT_BITS-1:0] res_best_result_c;
+
+  always @(*) begin
+    res_best_hit_c = 1'b0;
+    res_best_len_c = {OM_LEN_BITS{1'b0}};
+    res_best_result_c = {OM_RESULT_BITS{1'b0}};
+    for (e = 0; e < OM_ENGINES; e = e + 1) begin
+      if (res_eng_hit_s48[e] &&
+          (!res_best_hit_c || (res_eng_len_s48[OM_LEN_BITS*e+:OM_LEN_BITS] > res_best_len_c))) begin
+        res_best_hit_c = 1'b1;
+        res_best_len_c = res_eng_len_s48[OM_LEN_BITS*e+:OM_LEN_BITS];
+        res_best_result_c = res_eng_result_s48[OM_RESULT_BITS*e+:OM_RESULT_BITS];
+      end
+    end
+  end
+
+  reg                      res_valid_s49;
+  reg  [  OM_TAG_BITS-1:0] res_tag_s49;
+  reg                      res_poison_s49;
+  reg                      res_bin_hit_s49;
+  reg                      res_eng_hit_s49;
+  reg  [  OM_LEN_BITS-1:0] res_eng_len_s49;
+  reg  [OM_RESULT_BITS-1:0] res_eng_result_s49;
+  reg                      res_def_valid_s49;
+  reg  [  OM_LEN_BITS-1:0] res_def_len_s49;
+  reg  [OM_RESULT_BITS-1:0] res_def_result_s49;
+  reg                      res_spt_hit_s49;
+  reg  [  OM_LEN_BITS-1:0] res_spt_len_s49;
+  reg  [OM_RESULT_BITS-1:0] res_spt_result_s49;
+  reg                      res_vdef_valid_s49;
+  reg  [OM_RESULT_BITS-1:0] res_vdef_result_s49;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      res_valid_s49 <= 1'b0;
+    end else begin
+      res_valid_s49 <= res_valid_s48;
+    end
+  end
+
+  always @(posedge clk) begin
+    res_tag_s49 <= res_tag_s48;
+    res_poison_s49 <= res_dir_poison_s48 || res_vdef_poison_s48 || (|res_eng_poison_s48);
+    res_bin_hit_s49 <= res_bin_hit_s48;
+    res_eng_hit_s49 <= res_best_hit_c;
+    res_eng_len_s49 <= res_best_len_c;
+    res_eng_result_s49 <= res_best_result_c;
+    res_def_valid_s49 <= res_def_valid_s48;
+    res_def_len_s49 <= res_def_len_s48;
+    res_def_result_s49 <= res_def_result_s48;
+    res_spt_hit_s49 <= res_spt_hit_s48;
+    res_spt_len_s49 <= res_spt_len_s48;
+    res_spt_result_s49 <= res_spt_result_s48;
+    res_vdef_valid_s49 <= res_vdef_valid_s48;
+    res_vdef_result_s49 <= res_vdef_result_s48;
+  end
+
+  // stage 50: final answer
+  reg                      res_hit_c;
+  reg  [  OM_LEN_BITS-1:0] res_len_c;
+  reg  [OM_RESULT_BITS-1:0] res_result_c;
+  reg  [              1:0] res_status_c;
+  reg                      res_from_spt_c;
+
+  always @(*) begin
+    res_hit_c = 1'b0;
+    res_len_c = {OM_LEN_BITS{1'b0}};
+    res_result_c = {OM_RESULT_BITS{1'b0}};
+    res_from_spt_c = 1'b0;
+    if (res_bin_hit_s49) begin
+      if (res_eng_hit_s49 && (!res_def_valid_s49 || (res_eng_len_s49 >= res_def_len_s49))) begin
+        res_hit_c = 1'b1;
+        res_len_c = res_eng_len_s49;
+        res_result_c = res_eng_result_s49;
+      end else if (res_def_valid_s49) begin
+        res_hit_c = 1'b1;
+        res_len_c = res_def_len_s49;
+        res_result_c = res_def_result_s49;
+      end
+    end else if (res_spt_hit_s49) begin
+      res_hit_c = 1'b1;
+      res_len_c = res_spt_len_s49;
+      res_result_c = res_spt_result_s49;
+      res_from_spt_c = 1'b1;
+    end
+    if (!res_hit_c && res_vdef_valid_s49) begin
+      res_hit_c = 1'b1;
+      res_len_c = {OM_LEN_BITS{1'b0}};
+      res_result_c = res_vdef_result_s49;
+    end
+    if (res_poison_s49) begin
+      res_status_c = OM_STATUS_POISON;
+      res_len_c = {OM_LEN_BITS{1'b0}};
+      res_result_c = {OM_RESULT_BITS{1'b0}};
+      res_from_spt_c = 1'b0;
+    end else if (res_hit_c) begin
+      res_status_c = OM_STATUS_HIT;
+    end else begin
+      res_status_c = OM_STATUS_MISS;
+    end
+  end
+
+  reg                          res_valid_s50;
+  reg                          res_from_spt_s50;
+  reg  [OM_RES_TDATA_BITS-1:0] res_tdata_s50;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      res_valid_s50 <= 1'b0;
+    end else begin
+      res_valid_s50 <= res_valid_s49;
+    end
+  end
+
+  always @(posedge clk) begin
+    res_from_spt_s50 <= res_from_spt_c;
+    res_tdata_s50 <= {res_tag_s49, 2'b00, res_status_c, res_len_c, res_result_c};
+  end
+
+  // counters
+  assign res_cnt_lookup = res_valid_s50;
+  assign res_cnt_hit = res_valid_s50 &&
+      (res_tdata_s50[OM_RES_STATUS_MSB:OM_RES_STATUS_LSB] == OM_STATUS_HIT);
+  assign res_cnt_miss = res_valid_s50 &&
+      (res_tdata_s50[OM_RES_STATUS_MSB:OM_RES_STATUS_LSB] == OM_STATUS_MISS);
+  assign res_cnt_poison = res_valid_s50 &&
+      (res_tdata_s50[OM_RES_STATUS_MSB:OM_RES_STATUS_LSB] == OM_STATUS_POISON);
+  assign res_cnt_spt = res_valid_s50 && res_from_spt_s50;
+
+  // output register with the FIFO behind it; an empty FIFO is bypassed
+  reg                          res_out_valid_q;
+  reg  [OM_RES_TDATA_BITS-1:0] res_out_data_q;
+  wire                         res_out_free;
+  wire                         res_fifo_push;
+  wire                         res_fifo_pop;
+  wire                         res_fifo_full;
+  wire                         res_fifo_empty;
+  wire [OM_RES_TDATA_BITS-1:0] res_fifo_head;
+  wire [    FIFO_DEPTH_BITS:0] res_fifo_count;
+
+  assign res_out_free = !res_out_valid_q || m_res_tready;
+  assign res_fifo_pop = res_out_free && !res_fifo_empty;
+  assign res_fifo_push = res_valid_s50 && !(res_out_free && res_fifo_empty);
+
+  om_fifo #(
+      .WIDTH     (OM_RES_TDATA_BITS),
+      .DEPTH_BITS(FIFO_DEPTH_BITS)
+  ) u_res_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (res_fifo_push),
+      .push_data(res_tdata_s50),
+      .full     (res_fifo_full),
+      .pop      (res_fifo_pop),
+      .pop_data (res_fifo_head),
+      .empty    (res_fifo_empty),
+      .count    (res_fifo_count)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      res_out_valid_q <= 1'b0;
+    end else if (res_out_free) begin
+      res_out_valid_q <= !res_fifo_empty || res_valid_s50;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (res_out_free) begin
+      res_out_data_q <= !res_fifo_empty ? res_fifo_head : res_tdata_s50;
+    end
+  end
+
+  // fullness is checked by the FIFO's own assertions
+  wire res_unused = &{1'b0, res_fifo_full, res_fifo_count};
+
+  assign m_res_tvalid = res_out_valid_q;
+  assign m_res_tdata = res_out_data_q;
+  assign res_credit_return = res_out_valid_q && m_res_tready;
+  assign res_empty = !res_valid_s49 && !res_valid_s50 && !res_out_valid_q && res_fifo_empty;
+
+endmodule

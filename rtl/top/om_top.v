@@ -1,0 +1,710 @@
+module om_top #(
+    parameter TILE_BITS   = 4,
+    parameter WORD_BITS   = 10,
+    parameter RECORD_BITS = 14,
+    parameter BUCKET_BITS = 12
+) (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         s_key_tvalid,
+    output wire         s_key_tready,
+    input  wire [159:0] s_key_tdata,
+    output wire         m_res_tvalid,
+    input  wire         m_res_tready,
+    output wire [ 47:0] m_res_tdata,
+    input  wire         s_axil_awvalid,
+    output wire         s_axil_awready,
+    input  wire [ 11:0] s_axil_awaddr,
+    input  wire [  2:0] s_axil_awprot,
+    input  wire         s_axil_wvalid,
+    output wire         s_axil_wready,
+    input  wire [ 31:0] s_axil_wdata,
+    input  wire [  3:0] s_axil_wstrb,
+    output wire         s_axil_bvalid,
+    input  wire         s_axil_bready,
+    output wire [  1:0] s_axil_bresp,
+    input  wire         s_axil_arvalid,
+    output wire         s_axil_arready,
+    input  wire [ 11:0] s_axil_araddr,
+    input  wire [  2:0] s_axil_arprot,
+    output wire         s_axil_rvalid,
+    input  wire         s_axil_rready,
+    output wire [ 31:0] s_axil_rdata,
+    output wire [  1:0] s_axil_rresp,
+    output wire         m_axi_arvalid,
+    input  wire         m_axi_arready,
+    output wire [  3:0] m_axi_arid,
+    output wire [ 63:0] m_axi_araddr,
+    output wire [  7:0] m_axi_arlen,
+    output wire [  2:0] m_axi_arsize,
+    output wire [  1:0] m_axi_arburst,
+    input  wire         m_axi_rvalid,
+    output wire         m_axi_rready,
+    input  wire [  3:0] m_axi_rid,
+    input  wire [255:0] m_axi_rdata,
+    input  wire [  1:0] m_axi_rresp,
+    input  wire         m_axi_rlast,
+    output wire         m_axi_awvalid,
+    input  wire         m_axi_awready,
+    output wire [  3:0] m_axi_awid,
+    output wire [ 63:0] m_axi_awaddr,
+    output wire [  7:0] m_axi_awlen,
+    output wire [  2:0] m_axi_awsize,
+    output wire [  1:0] m_axi_awburst,
+    output wire         m_axi_wvalid,
+    input  wire         m_axi_wready,
+    output wire [255:0] m_axi_wdata,
+    output wire [ 31:0] m_axi_wstrb,
+    output wire         m_axi_wlast,
+    input  wire         m_axi_bvalid,
+    output wire         m_axi_bready,
+    input  wire [  3:0] m_axi_bid,
+    input  wire [  1:0] m_axi_bresp,
+    output wire         irq
+);
+
+  `include "om_defs.vh"
+  `include "om_regs.vh"
+
+  localparam CTX_LAST = OM_STAGE_WALK_DONE;
+  localparam DIR_TO_RES = OM_STAGE_WALK_DONE - OM_STAGE_ROOT;
+  localparam DIR_RES_BITS = 31;
+  localparam SPT_RES_BITS = 51;
+
+  genvar l;
+  genvar e;
+  integer n;
+
+  // reset
+  wire rst_sync_n;
+
+  om_rst_sync u_rst_sync (
+      .clk       (clk),
+      .rst_n_in  (rst_n),
+      .rst_n_out (rst_sync_n)
+  );
+
+  // control from the register block
+  wire         csr_lookup_en;
+  wire         csr_ring_en;
+  wire         csr_ring_reset;
+  wire         csr_restart;
+  wire         csr_doorbell;
+  wire [ 63:0] csr_cmd_base;
+  wire [  4:0] csr_cmd_size;
+  wire [ 19:0] csr_cmd_prod;
+  wire         csr_cmd_cons_wr;
+  wire [ 19:0] csr_cmd_cons_wdata;
+  wire [ 63:0] csr_cpl_base;
+  wire [  4:0] csr_cpl_size;
+  wire [ 19:0] csr_cpl_cons;
+  wire [  4:0] csr_w_ipv4;
+  wire [  4:0] csr_w_ipv6;
+  wire [  5:0] csr_bubble_limit;
+  wire [ 15:0] csr_scrub_interval;
+
+  // intake
+  wire         kin_tok_valid;
+  wire [  2:0] kin_tok_kind;
+  wire [  2:0] kin_tok_level;
+  wire         kin_tok_ready;
+  wire         kin_credit_return;
+  wire         kin_valid_s1;
+  wire [  2:0] kin_tok_kind_s1;
+  wire [  2:0] kin_tok_level_s1;
+  wire [127:0] kin_key_s1;
+  wire [ 15:0] kin_tag_s1;
+  wire [ 11:0] kin_vrf_s1;
+  wire         kin_family_s1;
+  wire [ 23:0] kin_bin_s1;
+  wire         kin_stall_credit;
+  wire         kin_stall_bubble;
+  wire         kin_stall_disabled;
+  wire         kin_busy;
+  wire         top_write_waiting;
+  wire         top_init_done;
+
+  // context pipeline, stages 2 to CTX_LAST; stage 1 is the intake's own register
+  reg          ctx_valid    [2:CTX_LAST];
+  reg  [  2:0] ctx_tok_kind [2:CTX_LAST];
+  reg  [  2:0] ctx_tok_level[2:CTX_LAST];
+  reg  [127:0] ctx_key      [2:CTX_LAST];
+  reg  [ 15:0] ctx_tag      [2:CTX_LAST];
+
+  always @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      for (n = 2; n <= CTX_LAST; n = n + 1) begin
+        ctx_valid[n] <= 1'b0;
+        ctx_tok_kind[n] <= OM_TOK_NONE;
+        ctx_tok_level[n] <= 3'd0;
+      end
+    end else begin
+      ctx_valid[2] <= kin_valid_s1;
+      ctx_tok_kind[2] <= kin_tok_kind_s1;
+      ctx_tok_level[2] <= kin_tok_level_s1;
+      for (n = 3; n <= CTX_LAST; n = n + 1) begin
+        ctx_valid[n] <= ctx_valid[n-1];
+        ctx_tok_kind[n] <= ctx_tok_kind[n-1];
+        ctx_tok_level[n] <= ctx_tok_level[n-1];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    ctx_key[2] <= kin_key_s1;
+    ctx_tag[2] <= kin_tag_s1;
+    for (n = 3; n <= CTX_LAST; n = n + 1) begin
+      ctx_key[n] <= ctx_key[n-1];
+      ctx_tag[n] <= ctx_tag[n-1];
+    end
+  end
+
+  // token strobes at the stage of each RAM
+  wire       tok_flip_s2 = (ctx_tok_kind[OM_STAGE_DISP_READ] == OM_TOK_FLIP);
+  wire       tok_record_s5 = (ctx_tok_kind[OM_STAGE_RECORD_READ] == OM_TOK_RECORD);
+  wire       tok_spt_s5 = (ctx_tok_kind[OM_STAGE_RECORD_READ] == OM_TOK_SPT);
+  wire       tok_vdef_s5 = (ctx_tok_kind[OM_STAGE_RECORD_READ] == OM_TOK_VDEF);
+  wire       tok_fence_done = (ctx_tok_kind[OM_STAGE_LAST_READ+1] == OM_TOK_FENCE);
+  wire [7:0] tok_node;
+  wire [7:0] tok_map;
+
+  generate
+    for (l = 0; l < OM_LEVELS; l = l + 1) begin : g_tok
+      localparam STAGE = OM_STAGE_LEVEL0 + OM_LEVEL_CYCLES * l;
+      assign tok_node[l] = (ctx_tok_kind[STAGE] == OM_TOK_NODE) && (ctx_tok_level[STAGE] == l);
+      assign tok_map[l] = (ctx_tok_kind[STAGE] == OM_TOK_MAP) && (ctx_tok_level[STAGE] == l);
+    end
+  endgenerate
+
+  // pipeline empty
+  reg ctx_busy;
+
+  always @(*) begin
+    ctx_busy = kin_busy;
+    for (n = 2; n <= CTX_LAST; n = n + 1) begin
+      ctx_busy = ctx_busy || ctx_valid[n] || (ctx_tok_kind[n] != OM_TOK_NONE);
+    end
+  end
+
+  om_kin u_kin (
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .s_key_tvalid      (s_key_tvalid),
+      .s_key_tready      (s_key_tready),
+      .s_key_tdata       (s_key_tdata),
+      .kin_lookup_en     (csr_lookup_en),
+      .kin_init_done     (top_init_done),
+      .kin_bubble_limit  (csr_bubble_limit),
+      .kin_w_ipv4        (csr_w_ipv4),
+      .kin_w_ipv6        (csr_w_ipv6),
+      .kin_write_waiting (top_write_waiting),
+      .kin_tok_valid     (kin_tok_valid),
+      .kin_tok_kind      (kin_tok_kind),
+      .kin_tok_level     (kin_tok_level),
+      .kin_tok_ready     (kin_tok_ready),
+      .kin_credit_return (kin_credit_return),
+      .kin_valid_s1      (kin_valid_s1),
+      .kin_tok_kind_s1   (kin_tok_kind_s1),
+      .kin_tok_level_s1  (kin_tok_level_s1),
+      .kin_key_s1        (kin_key_s1),
+      .kin_tag_s1        (kin_tag_s1),
+      .kin_vrf_s1        (kin_vrf_s1),
+      .kin_family_s1     (kin_family_s1),
+      .kin_bin_s1        (kin_bin_s1),
+      .kin_stall_credit  (kin_stall_credit),
+      .kin_stall_bubble  (kin_stall_bubble),
+      .kin_stall_disabled(kin_stall_disabled),
+      .kin_busy          (kin_busy)
+  );
+
+  // directory
+  wire         dir_hit_s8;
+  wire         dir_poison_s8;
+  wire         dir_def_valid_s8;
+  wire [  7:0] dir_def_len_s8;
+  wire [ 19:0] dir_def_result_s8;
+  wire [ 91:0] dir_roots_s8;
+  wire         dir_rec_wr_valid;
+  wire         dir_rec_wr_ready;
+  wire [ 13:0] dir_rec_wr_slot;
+  wire [191:0] dir_rec_wr_data;
+  wire         dir_flip_wr_valid;
+  wire         dir_flip_wr_ready;
+  wire [ 11:0] dir_flip_wr_bucket;
+  wire [ 13:0] dir_flip_wr_d0;
+  wire [ 13:0] dir_flip_wr_d1;
+  wire         dir_flip_wr_last;
+  wire         dir_flip_staged;
+  wire         dir_flip_busy;
+  wire         dir_init_done;
+  wire         dir_write_waiting;
+  wire [  1:0] dir_err_valid;
+  wire [ 65:0] dir_err_info;
+
+  om_dir #(
+      .RECORD_BITS(RECORD_BITS),
+      .BUCKET_BITS(BUCKET_BITS)
+  ) u_dir (
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .dir_valid_s1      (kin_valid_s1),
+      .dir_vrf_s1        (kin_vrf_s1),
+      .dir_family_s1     (kin_family_s1),
+      .dir_bin_s1        (kin_bin_s1),
+      .dir_tok_flip_s2   (tok_flip_s2),
+      .dir_tok_record_s5 (tok_record_s5),
+      .dir_hit_s8        (dir_hit_s8),
+      .dir_poison_s8     (dir_poison_s8),
+      .dir_def_valid_s8  (dir_def_valid_s8),
+      .dir_def_len_s8    (dir_def_len_s8),
+      .dir_def_result_s8 (dir_def_result_s8),
+      .dir_roots_s8      (dir_roots_s8),
+      .dir_rec_wr_valid  (dir_rec_wr_valid),
+      .dir_rec_wr_ready  (dir_rec_wr_ready),
+      .dir_rec_wr_slot   (dir_rec_wr_slot),
+      .dir_rec_wr_data   (dir_rec_wr_data),
+      .dir_flip_wr_valid (dir_flip_wr_valid),
+      .dir_flip_wr_ready (dir_flip_wr_ready),
+      .dir_flip_wr_bucket(dir_flip_wr_bucket),
+      .dir_flip_wr_d0    (dir_flip_wr_d0),
+      .dir_flip_wr_d1    (dir_flip_wr_d1),
+      .dir_flip_wr_last  (dir_flip_wr_last),
+      .dir_flip_staged   (dir_flip_staged),
+      .dir_flip_busy     (dir_flip_busy),
+      .dir_scrub_interval(csr_scrub_interval),
+      .dir_init_done     (dir_init_done),
+      .dir_write_waiting (dir_write_waiting),
+      .dir_err_valid     (dir_err_valid),
+      .dir_err_info      (dir_err_info)
+  );
+
+  // short-prefix table and VRF defaults
+  wire        spt_hit_s8;
+  wire [ 7:0] spt_len_s8;
+  wire [19:0] spt_result_s8;
+  wire        spt_vdef_valid_s8;
+  wire [19:0] spt_vdef_result_s8;
+  wire        spt_vdef_poison_s8;
+  wire        spt_wr_valid;
+  wire        spt_wr_ready;
+  wire        spt_wr_table;
+  wire [12:0] spt_wr_index;
+  wire [63:0] spt_wr_data;
+  wire        spt_init_done;
+  wire        spt_write_waiting;
+  wire        spt_err_valid;
+  wire [32:0] spt_err_info;
+
+  om_spt u_spt (
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .spt_valid_s1      (kin_valid_s1),
+      .spt_vrf_s1        (kin_vrf_s1),
+      .spt_family_s1     (kin_family_s1),
+      .spt_key_s1        (kin_key_s1[OM_KEY_BITS-1-:OM_BIN_BITS]),
+      .spt_tok_spt_s5    (tok_spt_s5),
+      .spt_tok_vdef_s5   (tok_vdef_s5),
+      .spt_hit_s8        (spt_hit_s8),
+      .spt_len_s8        (spt_len_s8),
+      .spt_result_s8     (spt_result_s8),
+      .spt_vdef_valid_s8 (spt_vdef_valid_s8),
+      .spt_vdef_result_s8(spt_vdef_result_s8),
+      .spt_vdef_poison_s8(spt_vdef_poison_s8),
+      .spt_wr_valid      (spt_wr_valid),
+      .spt_wr_ready      (spt_wr_ready),
+      .spt_wr_table      (spt_wr_table),
+      .spt_wr_index      (spt_wr_index),
+      .spt_wr_data       (spt_wr_data),
+      .spt_scrub_interval(csr_scrub_interval),
+      .spt_init_done     (spt_init_done),
+      .spt_write_waiting (spt_write_waiting),
+      .spt_err_valid     (spt_err_valid),
+      .spt_err_info      (spt_err_info)
+  );
+
+  // engines and memory
+  wire [1023:0] eng_key;
+  wire [  31:0] mem_req_valid;
+  wire [ 447:0] mem_req_ptr;
+  wire [8191:0] mem_resp_data;
+  wire [  31:0] mem_resp_ue;
+  wire [  31:0] mem_resp_fault;
+  wire [   3:0] eng_hit_s48;
+  wire [  31:0] eng_len_s48;
+  wire [  79:0] eng_result_s48;
+  wire [   3:0] eng_poison_s48;
+
+  generate
+    for (l = 0; l < OM_LEVELS; l = l + 1) begin : g_key
+      assign eng_key[OM_KEY_BITS*l+:OM_KEY_BITS] =
+          ctx_key[OM_STAGE_LEVEL0 + OM_LEVEL_CYCLES * l + OM_MEM_RESP_DELAY];
+    end
+  endgenerate
+
+  generate
+    for (e = 0; e < OM_ENGINES; e = e + 1) begin : g_eng
+      wire [   7:0] req_valid;
+      wire [ 111:0] req_ptr;
+      wire [2047:0] resp_data;
+      wire [   7:0] resp_ue;
+      wire [   7:0] resp_fault;
+      wire [   7:0] fmt_err;
+      wire [ 111:0] fmt_err_ptr;
+
+      for (l = 0; l < OM_LEVELS; l = l + 1) begin : g_port
+        assign mem_req_valid[OM_LEVELS*e+l] = req_valid[l];
+        assign mem_req_ptr[OM_PTR_BITS*(OM_LEVELS*e+l)+:OM_PTR_BITS] = req_ptr[OM_PTR_BITS*l+:OM_PTR_BITS];
+        assign resp_data[OM_WORD_BITS*l+:OM_WORD_BITS] =
+            mem_resp_data[OM_WORD_BITS*(OM_LEVELS*e+l)+:OM_WORD_BITS];
+        assign resp_ue[l] = mem_resp_ue[OM_LEVELS*e+l];
+        assign resp_fault[l] = mem_resp_fault[OM_LEVELS*e+l];
+      end
+
+      om_eng #(
+          .TILE_BITS(TILE_BITS),
+          .WORD_BITS(WORD_BITS)
+      ) u_eng (
+          .clk            (clk),
+          .rst_n          (rst_sync_n),
+          .eng_valid_s8   (ctx_valid[OM_STAGE_ROOT]),
+          .eng_root_s8    (dir_roots_s8[OM_REC_ROOT_BITS*(OM_ENGINES-1-e)+:OM_REC_ROOT_BITS]),
+          .eng_key        (eng_key),
+          .eng_req_valid  (req_valid),
+          .eng_req_ptr    (req_ptr),
+          .eng_resp_data  (resp_data),
+          .eng_resp_ue    (resp_ue),
+          .eng_resp_fault (resp_fault),
+          .eng_hit_s48    (eng_hit_s48[e]),
+          .eng_len_s48    (eng_len_s48[OM_LEN_BITS*e+:OM_LEN_BITS]),
+          .eng_result_s48 (eng_result_s48[OM_RESULT_BITS*e+:OM_RESULT_BITS]),
+          .eng_poison_s48 (eng_poison_s48[e]),
+          .eng_fmt_err    (fmt_err),
+          .eng_fmt_err_ptr(fmt_err_ptr)
+      );
+
+      // format errors are not entered in the error log yet
+      wire fmt_unused = &{1'b0, fmt_err, fmt_err_ptr};
+    end
+  endgenerate
+
+  wire         mem_wr_valid;
+  wire         mem_wr_ready;
+  wire [  2:0] mem_wr_level;
+  wire [  3:0] mem_wr_tile;
+  wire [  9:0] mem_wr_word;
+  wire [255:0] mem_wr_data;
+  wire         mem_wr_commit;
+  wire [  7:0] mem_posted_landed;
+  wire         mem_map_wr_valid;
+  wire         mem_map_wr_ready;
+  wire [  2:0] mem_map_wr_level;
+  wire [  3:0] mem_map_wr_tile;
+  wire [  1:0] mem_map_wr_engine;
+  wire         mem_init_done;
+  wire         mem_write_waiting;
+  wire [  7:0] mem_err_valid;
+  wire [263:0] mem_err_info;
+  wire         mem_cnt_node_word;
+
+  om_mem #(
+      .TILE_BITS(TILE_BITS),
+      .WORD_BITS(WORD_BITS)
+  ) u_mem (
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .mem_req_valid     (mem_req_valid),
+      .mem_req_ptr       (mem_req_ptr),
+      .mem_resp_data     (mem_resp_data),
+      .mem_resp_ue       (mem_resp_ue),
+      .mem_resp_fault    (mem_resp_fault),
+      .mem_tok_node      (tok_node),
+      .mem_tok_map       (tok_map),
+      .mem_wr_valid      (mem_wr_valid),
+      .mem_wr_ready      (mem_wr_ready),
+      .mem_wr_level      (mem_wr_level),
+      .mem_wr_tile       (mem_wr_tile),
+      .mem_wr_word       (mem_wr_word),
+      .mem_wr_data       (mem_wr_data),
+      .mem_wr_commit     (mem_wr_commit),
+      .mem_posted_landed (mem_posted_landed),
+      .mem_map_wr_valid  (mem_map_wr_valid),
+      .mem_map_wr_ready  (mem_map_wr_ready),
+      .mem_map_wr_level  (mem_map_wr_level),
+      .mem_map_wr_tile   (mem_map_wr_tile),
+      .mem_map_wr_engine (mem_map_wr_engine),
+      .mem_scrub_interval(csr_scrub_interval),
+      .mem_init_done     (mem_init_done),
+      .mem_write_waiting (mem_write_waiting),
+      .mem_err_valid     (mem_err_valid),
+      .mem_err_info      (mem_err_info),
+      .mem_cnt_node_word (mem_cnt_node_word)
+  );
+
+  // directory and short-prefix answers wait for the engines
+  wire [DIR_RES_BITS-1:0] dir_res_s48;
+  wire [SPT_RES_BITS-1:0] spt_res_s48;
+
+  om_delay #(
+      .WIDTH(DIR_RES_BITS),
+      .DEPTH(DIR_TO_RES),
+      .RESET(0)
+  ) u_dir_delay (
+      .clk      (clk),
+      .rst_n    (rst_sync_n),
+      .delay_in ({dir_hit_s8, dir_poison_s8, dir_def_valid_s8, dir_def_len_s8, dir_def_result_s8}),
+      .delay_out(dir_res_s48)
+  );
+
+  om_delay #(
+      .WIDTH(SPT_RES_BITS),
+      .DEPTH(DIR_TO_RES),
+      .RESET(0)
+  ) u_spt_delay (
+      .clk      (clk),
+      .rst_n    (rst_sync_n),
+      .delay_in ({spt_hit_s8, spt_len_s8, spt_result_s8, spt_vdef_valid_s8, spt_vdef_result_s8,
+                  spt_vdef_poison_s8}),
+      .delay_out(spt_res_s48)
+  );
+
+  // resolution
+  wire res_empty;
+  wire res_cnt_lookup;
+  wire res_cnt_hit;
+  wire res_cnt_miss;
+  wire res_cnt_poison;
+  wire res_cnt_spt;
+
+  om_res u_res (
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .res_valid_s48      (ctx_valid[OM_STAGE_WALK_DONE]),
+      .res_tag_s48        (ctx_tag[OM_STAGE_WALK_DONE]),
+      .res_eng_hit_s48    (eng_hit_s48),
+      .res_eng_len_s48    (eng_len_s48),
+      .res_eng_result_s48 (eng_result_s48),
+      .res_eng_poison_s48 (eng_poison_s48),
+      .res_bin_hit_s48    (dir_res_s48[30]),
+      .res_dir_poison_s48 (dir_res_s48[29]),
+      .res_def_valid_s48  (dir_res_s48[28]),
+      .res_def_len_s48    (dir_res_s48[27:20]),
+      .res_def_result_s48 (dir_res_s48[19:0]),
+      .res_spt_hit_s48    (spt_res_s48[50]),
+      .res_spt_len_s48    (spt_res_s48[49:42]),
+      .res_spt_result_s48 (spt_res_s48[41:22]),
+      .res_vdef_valid_s48 (spt_res_s48[21]),
+      .res_vdef_result_s48(spt_res_s48[20:1]),
+      .res_vdef_poison_s48(spt_res_s48[0]),
+      .m_res_tvalid       (m_res_tvalid),
+      .m_res_tready       (m_res_tready),
+      .m_res_tdata        (m_res_tdata),
+      .res_credit_return  (kin_credit_return),
+      .res_empty          (res_empty),
+      .res_cnt_lookup     (res_cnt_lookup),
+      .res_cnt_hit        (res_cnt_hit),
+      .res_cnt_miss       (res_cnt_miss),
+      .res_cnt_poison     (res_cnt_poison),
+      .res_cnt_spt        (res_cnt_spt)
+  );
+
+  // update engine
+  wire        upd_ring_idle;
+  wire [19:0] upd_cmd_cons;
+  wire [19:0] upd_cpl_prod;
+  wire        upd_halted;
+  wire [ 7:0] upd_halt_code;
+  wire [ 7:0] upd_halt_opcode;
+  wire        upd_reset_done;
+  wire        upd_cpl_event;
+  wire        upd_halt_event;
+  wire        upd_cpl_wr_error_event;
+  wire        upd_reset_done_event;
+  wire        upd_write_waiting;
+  wire        upd_cnt_command;
+
+  assign top_init_done = mem_init_done && dir_init_done && spt_init_done;
+  assign top_write_waiting = upd_write_waiting || mem_write_waiting || dir_write_waiting || spt_write_waiting;
+
+  om_upd #(
+      .TILE_BITS  (TILE_BITS),
+      .WORD_BITS  (WORD_BITS),
+      .RECORD_BITS(RECORD_BITS),
+      .BUCKET_BITS(BUCKET_BITS)
+  ) u_upd (
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .m_axi_arvalid         (m_axi_arvalid),
+      .m_axi_arready         (m_axi_arready),
+      .m_axi_arid            (m_axi_arid),
+      .m_axi_araddr          (m_axi_araddr),
+      .m_axi_arlen           (m_axi_arlen),
+      .m_axi_arsize          (m_axi_arsize),
+      .m_axi_arburst         (m_axi_arburst),
+      .m_axi_rvalid          (m_axi_rvalid),
+      .m_axi_rready          (m_axi_rready),
+      .m_axi_rid             (m_axi_rid),
+      .m_axi_rdata           (m_axi_rdata),
+      .m_axi_rresp           (m_axi_rresp),
+      .m_axi_rlast           (m_axi_rlast),
+      .m_axi_awvalid         (m_axi_awvalid),
+      .m_axi_awready         (m_axi_awready),
+      .m_axi_awid            (m_axi_awid),
+      .m_axi_awaddr          (m_axi_awaddr),
+      .m_axi_awlen           (m_axi_awlen),
+      .m_axi_awsize          (m_axi_awsize),
+      .m_axi_awburst         (m_axi_awburst),
+      .m_axi_wvalid          (m_axi_wvalid),
+      .m_axi_wready          (m_axi_wready),
+      .m_axi_wdata           (m_axi_wdata),
+      .m_axi_wstrb           (m_axi_wstrb),
+      .m_axi_wlast           (m_axi_wlast),
+      .m_axi_bvalid          (m_axi_bvalid),
+      .m_axi_bready          (m_axi_bready),
+      .m_axi_bid             (m_axi_bid),
+      .m_axi_bresp           (m_axi_bresp),
+      .upd_init_done         (top_init_done),
+      .upd_ring_en           (csr_ring_en),
+      .upd_ring_reset        (csr_ring_reset),
+      .upd_restart           (csr_restart),
+      .upd_doorbell          (csr_doorbell),
+      .upd_cmd_base          (csr_cmd_base),
+      .upd_cmd_size          (csr_cmd_size),
+      .upd_cmd_prod          (csr_cmd_prod),
+      .upd_cmd_cons_wr       (csr_cmd_cons_wr),
+      .upd_cmd_cons_wdata    (csr_cmd_cons_wdata),
+      .upd_cpl_base          (csr_cpl_base),
+      .upd_cpl_size          (csr_cpl_size),
+      .upd_cpl_cons          (csr_cpl_cons),
+      .upd_cmd_cons          (upd_cmd_cons),
+      .upd_cpl_prod          (upd_cpl_prod),
+      .upd_halted            (upd_halted),
+      .upd_halt_code         (upd_halt_code),
+      .upd_halt_opcode       (upd_halt_opcode),
+      .upd_reset_done        (upd_reset_done),
+      .upd_idle              (upd_ring_idle),
+      .upd_cpl_event         (upd_cpl_event),
+      .upd_halt_event        (upd_halt_event),
+      .upd_cpl_wr_error_event(upd_cpl_wr_error_event),
+      .upd_reset_done_event  (upd_reset_done_event),
+      .upd_tok_valid         (kin_tok_valid),
+      .upd_tok_kind          (kin_tok_kind),
+      .upd_tok_level         (kin_tok_level),
+      .upd_tok_ready         (kin_tok_ready),
+      .upd_fence_drained     (tok_fence_done),
+      .mem_wr_valid          (mem_wr_valid),
+      .mem_wr_ready          (mem_wr_ready),
+      .mem_wr_level          (mem_wr_level),
+      .mem_wr_tile           (mem_wr_tile),
+      .mem_wr_word           (mem_wr_word),
+      .mem_wr_data           (mem_wr_data),
+      .mem_wr_commit         (mem_wr_commit),
+      .mem_posted_landed     (mem_posted_landed),
+      .mem_map_wr_valid      (mem_map_wr_valid),
+      .mem_map_wr_ready      (mem_map_wr_ready),
+      .mem_map_wr_level      (mem_map_wr_level),
+      .mem_map_wr_tile       (mem_map_wr_tile),
+      .mem_map_wr_engine     (mem_map_wr_engine),
+      .dir_rec_wr_valid      (dir_rec_wr_valid),
+      .dir_rec_wr_ready      (dir_rec_wr_ready),
+      .dir_rec_wr_slot       (dir_rec_wr_slot),
+      .dir_rec_wr_data       (dir_rec_wr_data),
+      .dir_flip_wr_valid     (dir_flip_wr_valid),
+      .dir_flip_wr_ready     (dir_flip_wr_ready),
+      .dir_flip_wr_bucket    (dir_flip_wr_bucket),
+      .dir_flip_wr_d0        (dir_flip_wr_d0),
+      .dir_flip_wr_d1        (dir_flip_wr_d1),
+      .dir_flip_wr_last      (dir_flip_wr_last),
+      .dir_flip_staged       (dir_flip_staged),
+      .dir_flip_busy         (dir_flip_busy),
+      .spt_wr_valid          (spt_wr_valid),
+      .spt_wr_ready          (spt_wr_ready),
+      .spt_wr_table          (spt_wr_table),
+      .spt_wr_index          (spt_wr_index),
+      .spt_wr_data           (spt_wr_data),
+      .upd_write_waiting     (upd_write_waiting),
+      .upd_cnt_command       (upd_cnt_command)
+  );
+
+  // registers
+  wire [ 10:0] csr_err_valid = {spt_err_valid, dir_err_valid, mem_err_valid};
+  wire [362:0] csr_err_info = {spt_err_info, dir_err_info, mem_err_info};
+  wire [ 12:0] csr_cnt_inc;
+
+  assign csr_cnt_inc[OM_CNT_LOOKUPS] = res_cnt_lookup;
+  assign csr_cnt_inc[OM_CNT_HITS] = res_cnt_hit;
+  assign csr_cnt_inc[OM_CNT_MISSES] = res_cnt_miss;
+  assign csr_cnt_inc[OM_CNT_POISONED] = res_cnt_poison;
+  assign csr_cnt_inc[OM_CNT_SPT_ANSWERS] = res_cnt_spt;
+  assign csr_cnt_inc[OM_CNT_STALL_CREDIT] = kin_stall_credit;
+  assign csr_cnt_inc[OM_CNT_STALL_BUBBLE] = kin_stall_bubble;
+  assign csr_cnt_inc[OM_CNT_STALL_DISABLED] = kin_stall_disabled;
+  assign csr_cnt_inc[OM_CNT_COMMANDS] = upd_cnt_command;
+  assign csr_cnt_inc[OM_CNT_NODE_WORDS] = mem_cnt_node_word;
+  assign csr_cnt_inc[OM_CNT_CORRECTED] = 1'b0;
+  assign csr_cnt_inc[OM_CNT_UNCORRECTABLE] = 1'b0;
+  assign csr_cnt_inc[OM_CNT_SCRUB_PASSES] = 1'b0;
+
+  om_csr #(
+      .TILE_BITS  (TILE_BITS),
+      .WORD_BITS  (WORD_BITS),
+      .RECORD_BITS(RECORD_BITS),
+      .BUCKET_BITS(BUCKET_BITS)
+  ) u_csr (
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .s_axil_awvalid        (s_axil_awvalid),
+      .s_axil_awready        (s_axil_awready),
+      .s_axil_awaddr         (s_axil_awaddr),
+      .s_axil_awprot         (s_axil_awprot),
+      .s_axil_wvalid         (s_axil_wvalid),
+      .s_axil_wready         (s_axil_wready),
+      .s_axil_wdata          (s_axil_wdata),
+      .s_axil_wstrb          (s_axil_wstrb),
+      .s_axil_bvalid         (s_axil_bvalid),
+      .s_axil_bready         (s_axil_bready),
+      .s_axil_bresp          (s_axil_bresp),
+      .s_axil_arvalid        (s_axil_arvalid),
+      .s_axil_arready        (s_axil_arready),
+      .s_axil_araddr         (s_axil_araddr),
+      .s_axil_arprot         (s_axil_arprot),
+      .s_axil_rvalid         (s_axil_rvalid),
+      .s_axil_rready         (s_axil_rready),
+      .s_axil_rdata          (s_axil_rdata),
+      .s_axil_rresp          (s_axil_rresp),
+      .irq                   (irq),
+      .csr_lookup_en         (csr_lookup_en),
+      .csr_ring_en           (csr_ring_en),
+      .csr_ring_reset        (csr_ring_reset),
+      .csr_restart           (csr_restart),
+      .csr_doorbell          (csr_doorbell),
+      .csr_cmd_base          (csr_cmd_base),
+      .csr_cmd_size          (csr_cmd_size),
+      .csr_cmd_prod          (csr_cmd_prod),
+      .csr_cmd_cons_wr       (csr_cmd_cons_wr),
+      .csr_cmd_cons_wdata    (csr_cmd_cons_wdata),
+      .csr_cpl_base          (csr_cpl_base),
+      .csr_cpl_size          (csr_cpl_size),
+      .csr_cpl_cons          (csr_cpl_cons),
+      .csr_w_ipv4            (csr_w_ipv4),
+      .csr_w_ipv6            (csr_w_ipv6),
+      .csr_bubble_limit      (csr_bubble_limit),
+      .csr_scrub_interval    (csr_scrub_interval),
+      .csr_init_done         (top_init_done),
+      .csr_pipe_empty        (!ctx_busy && res_empty),
+      .csr_halted            (upd_halted),
+      .csr_halt_code         (upd_halt_code),
+      .csr_halt_opcode       (upd_halt_opcode),
+      .csr_reset_done        (upd_reset_done),
+      .csr_ring_idle         (upd_ring_idle),
+      .csr_cmd_cons          (upd_cmd_cons),
+      .csr_cpl_prod          (upd_cpl_prod),
+      .csr_cpl_event         (upd_cpl_event),
+      .csr_halt_event        (upd_halt_event),
+      .csr_cpl_wr_error_event(upd_cpl_wr_error_event),
+      .csr_reset_done_event  (upd_reset_done_event),
+      .csr_err_valid         (csr_err_valid),
+      .csr_err_info          (csr_err_info),
+      .csr_cnt_inc           (csr_cnt_inc)
+  );
+
+endmodule

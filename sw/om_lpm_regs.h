@@ -1,0 +1,130 @@
+/* Omegna-LPM register map, byte offsets on the AXI4-Lite port. */
+#ifndef OM_LPM_REGS_H
+#define OM_LPM_REGS_H
+
+#include <stdint.h>
+
+#define OM_REG_ID               0x000u
+#define OM_REG_VERSION          0x004u
+#define OM_REG_GEOMETRY         0x008u
+#define OM_REG_CTRL             0x00Cu
+#define OM_REG_STATUS           0x010u
+#define OM_REG_SHAPE            0x014u
+#define OM_REG_BUBBLE           0x018u
+#define OM_REG_SCRUB            0x01Cu
+#define OM_REG_CMD_BASE_LO      0x020u
+#define OM_REG_CMD_BASE_HI      0x024u
+#define OM_REG_CMD_SIZE         0x028u
+#define OM_REG_CMD_PROD         0x02Cu
+#define OM_REG_CMD_CONS         0x030u
+#define OM_REG_HALT_INFO        0x034u
+#define OM_REG_CPL_BASE_LO      0x040u
+#define OM_REG_CPL_BASE_HI      0x044u
+#define OM_REG_CPL_SIZE         0x048u
+#define OM_REG_CPL_PROD         0x04Cu
+#define OM_REG_CPL_CONS         0x050u
+#define OM_REG_INT_STATUS       0x060u
+#define OM_REG_INT_ENABLE       0x064u
+#define OM_REG_INT_COALESCE     0x068u
+#define OM_REG_COUNTER_LO(i)    (0x100u + 8u * (uint32_t)(i))
+#define OM_REG_COUNTER_HI(i)    (0x104u + 8u * (uint32_t)(i))
+#define OM_REG_ERRLOG_STATUS    0x200u
+#define OM_REG_ERRLOG_DATA0     0x204u
+#define OM_REG_ERRLOG_DATA1     0x208u
+#define OM_REG_ERRLOG_POP       0x20Cu
+#define OM_REG_UELOG_PENDING    0x220u
+#define OM_REG_UELOG_ADDR(r)    (0x240u + 4u * (uint32_t)(r))
+
+#define OM_ID_VALUE             0x4F4C504Du
+
+/* CTRL */
+#define OM_CTRL_LOOKUP_EN       (1u << 0)
+#define OM_CTRL_RING_EN         (1u << 1)
+#define OM_CTRL_RING_RESET      (1u << 2)
+#define OM_CTRL_RING_RESTART    (1u << 3)
+
+/* STATUS */
+#define OM_STATUS_INIT_DONE       (1u << 0)
+#define OM_STATUS_RING_HALTED     (1u << 1)
+#define OM_STATUS_RING_RESET_DONE (1u << 2)
+#define OM_STATUS_RING_IDLE       (1u << 3)
+#define OM_STATUS_PIPE_EMPTY      (1u << 4)
+
+/* SHAPE */
+#define OM_SHAPE_W_IPV4(v)      ((uint32_t)(v) & 0x1Fu)
+#define OM_SHAPE_W_IPV6(v)      (((uint32_t)(v) & 0x1Fu) << 8)
+
+/* INT_STATUS and INT_ENABLE */
+#define OM_INT_COMPLETION       (1u << 0)
+#define OM_INT_RING_HALT        (1u << 1)
+#define OM_INT_CPL_WRITE_ERROR  (1u << 2)
+#define OM_INT_ECC_CORRECTED    (1u << 3)
+#define OM_INT_ECC_UNCORRECTABLE (1u << 4)
+#define OM_INT_LOG_OVERFLOW     (1u << 5)
+#define OM_INT_SHAPE_REFUSED    (1u << 6)
+#define OM_INT_RING_RESET_DONE  (1u << 7)
+
+/* INT_COALESCE */
+#define OM_COALESCE(count, timer) (((uint32_t)(count) & 0xFFu) | (((uint32_t)(timer) & 0xFFFFu) << 16))
+
+/* counters */
+enum om_counter {
+  OM_CNT_LOOKUPS = 0,
+  OM_CNT_HITS = 1,
+  OM_CNT_MISSES = 2,
+  OM_CNT_POISONED = 3,
+  OM_CNT_SPT_ANSWERS = 4,
+  OM_CNT_STALL_CREDIT = 5,
+  OM_CNT_STALL_BUBBLE = 6,
+  OM_CNT_STALL_DISABLED = 7,
+  OM_CNT_COMMANDS = 8,
+  OM_CNT_NODE_WORDS = 9,
+  OM_CNT_CORRECTED = 10,
+  OM_CNT_UNCORRECTABLE = 11,
+  OM_CNT_SCRUB_PASSES = 12
+};
+
+/* RAM identifiers in the error logs */
+enum om_ram {
+  OM_RAM_LEVEL0 = 0,
+  OM_RAM_RECORD = 8,
+  OM_RAM_DISP = 9,
+  OM_RAM_VDEF = 10
+};
+
+/* command opcodes and completion codes */
+#define OM_OP_NODE              0x01u
+#define OM_OP_RECORD            0x02u
+#define OM_OP_ENTRY             0x03u
+#define OM_OP_REASSIGN          0x04u
+#define OM_OP_FLIP              0x05u
+#define OM_OP_FENCE             0x06u
+
+enum om_code {
+  OM_ERR_NONE = 0,
+  OM_ERR_OPCODE = 1,
+  OM_ERR_RESERVED = 2,
+  OM_ERR_LEVEL = 3,
+  OM_ERR_TILE = 4,
+  OM_ERR_WORD = 5,
+  OM_ERR_COUNT = 6,
+  OM_ERR_SLOT = 7,
+  OM_ERR_ENTRY = 8,
+  OM_ERR_ENGINE = 9,
+  OM_ERR_BUCKET = 10,
+  OM_ERR_SLVERR = 11,
+  OM_ERR_DECERR = 12
+};
+
+/* completion record, 32 bytes, little-endian */
+struct om_completion {
+  uint64_t cookie;
+  uint32_t ring_index;
+  uint8_t code;
+  uint8_t opcode;
+  uint16_t zero0;
+  uint8_t phase; /* bit 0 */
+  uint8_t zero1[15];
+};
+
+#endif
