@@ -1,0 +1,466 @@
+"""Hybrid trie-trees: density-adaptive trie nodes with Selective Node Merge and reduced D-tree leaves.
+
+Prefixes are (value, length, result) triples with the value left-aligned in the 128-bit key. A region is described
+by its entries, its depth d (key positions fixed by the path) and its checked depth c (positions verified without
+a gap, c <= d). A node that skips positions leaves a gap, so the leaves below it keep c as their offset and check
+the skipped positions again.
+"""
+
+KEY_BITS = 128
+ENTRY_FIXED_BITS = 28
+WIDTH_MAX = 127
+LEAF_FIRST_SPACE = 221
+LEAF_CONT_SPACE = 235
+SLOT_SPACE = {2: 108, 4: 44}
+LEAF_ENTRIES_MAX = 12
+LEAF_WORDS_MAX = 4
+STRIDE_MAX = 10
+SNM_MAX = 5
+
+
+class BuildError(Exception):
+    pass
+
+
+class Leaf:
+    __slots__ = ("offset", "width", "entries", "words", "chain")
+
+    def __init__(self, offset, width, entries, words):
+        self.offset = offset
+        self.width = width
+        self.entries = entries
+        self.words = words  # entry counts per word; a packed leaf has one
+        self.chain = None  # pointers of the continuation words, set by placement
+
+    @property
+    def depth(self):
+        return len(self.words)
+
+    def slot_packing(self):
+        """Largest packing whose slot holds this leaf (1 when it needs whole words)."""
+        return slot_packing(len(self.entries), self.width)
+
+
+class Node:
+    __slots__ = ("offset", "stride", "ltoh", "htol", "packing", "children", "depth", "base")
+
+    def __init__(self, offset, stride, ltoh, htol, packing, children):
+        self.base = None  # pointer of the child block, set by placement
+        self.offset = offset
+        self.stride = stride
+        self.ltoh = ltoh
+        self.htol = htol
+        self.packing = packing
+        self.children = children
+        self.depth = 1 + max(child.depth for child in children)
+
+    def child_words(self):
+        return -(-len(self.children) // self.packing)
+
+
+def slot_packing(count, width):
+    bits = count * (width + ENTRY_FIXED_BITS)
+    if bits <= SLOT_SPACE[4]:
+        return 4
+    if bits <= SLOT_SPACE[2]:
+        return 2
+    return 1
+
+
+def leaf_word_counts(count, width):
+    """Entry counts per word of a whole-word leaf, or None when it does not fit four words."""
+    if width > WIDTH_MAX or count > LEAF_ENTRIES_MAX:
+        return None
+    bits = width + ENTRY_FIXED_BITS
+    first = LEAF_FIRST_SPACE // bits
+    if count <= first:
+        return [count]
+    counts = [first]
+    rest = count - first
+    per_word = LEAF_CONT_SPACE // bits
+    while rest > 0:
+        counts.append(min(per_word, rest))
+        rest -= per_word
+    if len(counts) > LEAF_WORDS_MAX:
+        return None
+    return counts
+
+
+def leaf_cost(count, width, levels):
+    """Words a leaf takes (a quarter or half for a slot), or None when it cannot be a leaf here."""
+    if width > WIDTH_MAX:
+        return None
+    packing = slot_packing(count, width)
+    if packing > 1:
+        return 1.0 / packing
+    counts = leaf_word_counts(count, width)
+    if counts is None or len(counts) > levels:
+        return None
+    return float(len(counts))
+
+
+_BIG_COSTS = {}
+
+
+def big_cost(count, width, levels=3):
+    """Words of a region that needs a node, estimated as the best single cut of evenly spread entries."""
+    width = min(width, WIDTH_MAX)
+    key = (count, width, levels)
+    cached = _BIG_COSTS.get(key)
+    if cached is not None:
+        return cached
+    best = None
+    for stride in range(1, min(STRIDE_MAX, width) + 1):
+        share = -(-count // (1 << stride))
+        cost = leaf_cost(share, width - stride, levels - 1)
+        if cost is None:
+            if levels < 3:
+                continue
+            cost = big_cost(share, width - stride, levels - 1)
+        else:
+            cost = max(cost, 1.0) if share > 0 else 0.25
+        total = 1 + (1 << stride) * cost
+        if best is None or total < best:
+            best = total
+        elif best is not None and total > 2 * best:
+            break
+    if best is None:
+        best = float(count)
+    _BIG_COSTS[key] = best
+    return best
+
+
+def prune(entries, depth, checked):
+    """Entries of a region after dropping covering entries that a longer checked one hides.
+
+    Every entry of length at most checked matches every key of the region, so only the longest of them can win.
+    Returns (entries, suffix width).
+    """
+    best = None
+    kept = []
+    width = 0
+    for entry in entries:
+        length = entry[1]
+        if length <= checked:
+            if best is None or length > best[1]:
+                best = entry
+        else:
+            kept.append(entry)
+            if length - checked > width:
+                width = length - checked
+    if best is not None:
+        kept.append(best)
+    return kept, width
+
+
+def shape(entries, checked):
+    """(count, width) of a region after pruning, without building the list."""
+    count = 0
+    width = 0
+    covered = False
+    for entry in entries:
+        length = entry[1]
+        if length <= checked:
+            covered = True
+        else:
+            count += 1
+            if length - checked > width:
+                width = length - checked
+    return count + covered, width
+
+
+def common_bits(entries, depth):
+    """Positions from depth on that every entry longer than depth agrees on, short of the longest entry's end."""
+    reference = None
+    for entry in entries:
+        if entry[1] > depth and (reference is None or entry[1] > reference[1]):
+            reference = entry
+    if reference is None:
+        return 0
+    limit = reference[1] - depth - 1
+    if limit <= 0:
+        return 0
+    gap = limit
+    value = reference[0]
+    for entry in entries:
+        length = entry[1]
+        if length <= depth:
+            continue
+        top = min(length, reference[1])
+        diff = (entry[0] ^ value) >> (KEY_BITS - top) << (KEY_BITS - top)
+        diff &= (1 << (KEY_BITS - depth)) - 1
+        if diff:
+            first = KEY_BITS - diff.bit_length()
+            if first - depth < gap:
+                gap = first - depth
+                if gap == 0:
+                    return 0
+    return gap
+
+
+def split(entries, offset, stride):
+    """Per equi-sized region entry lists and the entries common to every region."""
+    count = 1 << stride
+    regions = [[] for _ in range(count)]
+    common = []
+    shift = KEY_BITS - offset - stride
+    mask = count - 1
+    end = offset + stride
+    for entry in entries:
+        length = entry[1]
+        if length <= offset:
+            common.append(entry)
+        elif length >= end:
+            regions[(entry[0] >> shift) & mask].append(entry)
+        else:
+            low = (entry[0] >> shift) & mask
+            for index in range(low, low + (1 << (end - length))):
+                regions[index].append(entry)
+    return common, regions
+
+
+class Plan:
+    """One candidate cut of a region: stride, SNM arrays, children and cost."""
+
+    __slots__ = ("stride", "ltoh", "htol", "children", "packing", "cost")
+
+
+class Builder:
+    """Builds one tree; geometry limits come from the caller."""
+
+    def __init__(self, tile_words):
+        self.tile_words = tile_words
+
+    def build(self, entries, depth, checked, levels):
+        entries, width = prune(entries, depth, checked)
+        if not entries:
+            return None
+        return self._region(entries, depth, checked, levels, width)
+
+    def _leaf(self, entries, checked, width, levels, allow_slot=True):
+        count = len(entries)
+        if width > WIDTH_MAX or checked + width > KEY_BITS:
+            return None
+        if allow_slot and slot_packing(count, width) > 1:
+            return Leaf(checked, width, _order(entries), [count])
+        counts = leaf_word_counts(count, width)
+        if counts is None or len(counts) > levels:
+            return None
+        return Leaf(checked, width, _order(entries), counts)
+
+    def _region(self, entries, depth, checked, levels, width):
+        leaf = self._leaf(entries, checked, width, levels)
+        if leaf is not None:
+            return leaf
+        if levels < 2:
+            raise BuildError(f"{len(entries)} entries left at the last level")
+        skip = common_bits(entries, depth)
+        offsets = [depth + skip, depth] if skip else [depth]
+        error = None
+        for offset in offsets:
+            node_checked = checked if offset > depth or checked < depth else None
+            try:
+                return self._node(entries, depth, checked, offset, node_checked, levels)
+            except BuildError as caught:
+                error = caught
+        raise error
+
+    def _node(self, entries, depth, checked, offset, gap_checked, levels):
+        plans = self._plans(entries, offset, gap_checked, levels)
+        if not plans:
+            raise BuildError(f"no stride separates {len(entries)} entries at offset {offset}")
+        error = None
+        for plan in plans:
+            try:
+                children = []
+                for low, size, members in plan.children:
+                    child_depth = offset + plan.stride - (size.bit_length() - 1)
+                    child_checked = gap_checked if gap_checked is not None else child_depth
+                    kept, width = prune(members, child_depth, child_checked)
+                    if plan.packing > 1:
+                        children.append(Leaf(child_checked, width, _order(kept), [len(kept)]))
+                    else:
+                        child = self._child(kept, child_depth, child_checked, levels - 1, width)
+                        children.append(child)
+                return Node(offset, plan.stride, plan.ltoh, plan.htol, plan.packing, children)
+            except BuildError as caught:
+                error = caught
+        raise error
+
+    def _child(self, entries, depth, checked, levels, width):
+        if not entries:
+            return Leaf(checked, 0, [], [0])
+        leaf = self._leaf(entries, checked, width, levels, allow_slot=False)
+        if leaf is not None:
+            return leaf
+        return self._region(entries, depth, checked, levels, width)
+
+    def _plans(self, entries, offset, gap_checked, levels):
+        """Candidate cuts, best first: the measure is the words of the children, and cutting stops once it rises."""
+        limit = min(STRIDE_MAX, KEY_BITS - offset)
+        candidates = []
+        best = None
+        for stride in range(1, limit + 1):
+            plan = self._plan(entries, offset, stride, gap_checked, levels)
+            if plan is None:
+                continue
+            candidates.append(plan)
+            if best is None or plan.cost <= best.cost:
+                best = plan
+            elif stride >= best.stride + 2:
+                break
+        candidates.sort(key=lambda item: (item.cost, -item.stride))
+        return candidates
+
+    def _plan(self, entries, offset, stride, gap_checked, levels):
+        common, regions = split(entries, offset, stride)
+        if common:
+            regions = [region + common for region in regions]
+        best = None
+        for whole in (True, False):
+            plan = self._merge(regions, offset, stride, gap_checked, levels, whole)
+            if plan is not None and (best is None or plan.cost < best.cost):
+                best = plan
+        return best
+
+    def _merge(self, regions, offset, stride, gap_checked, levels, whole):
+        """Selective node merge from both ends, then the cost of the children.
+
+        Two regions merge when the merged leaf costs no more than the dearer of the two, costs counted in whole
+        words for a node with one child per word and in slots for a packed node.
+        """
+        count = 1 << stride
+        child_depth = offset + stride
+
+        def cost_of(members, size):
+            checked = gap_checked if gap_checked is not None else child_depth - (size.bit_length() - 1)
+            number, width = shape(members, checked)
+            cost = leaf_cost(number, width, levels - 1)
+            if cost is not None and whole:
+                cost = max(cost, 1.0)
+            return cost, number, width
+
+        def extend(members, own, others, size):
+            """Merged members and cost when a block absorbs its equal neighbour, or None."""
+            other = _union(others)
+            other_cost = cost_of(other, size)[0]
+            if other_cost is None:
+                return None
+            merged = _union([members, other])
+            merged_cost = cost_of(merged, size * 2)[0]
+            if merged_cost is None or merged_cost > max(own, other_cost):
+                return None
+            return merged, merged_cost
+
+        low_blocks = []
+        position = 0
+        while len(low_blocks) < SNM_MAX and position < count:
+            size = 1
+            members = regions[position]
+            own = cost_of(members, 1)[0]
+            while own is not None and position % (size * 2) == 0 and position + size * 2 <= count:
+                grown = extend(members, own, regions[position + size:position + size * 2], size)
+                if grown is None:
+                    break
+                members, own = grown
+                size *= 2
+            low_blocks.append((position, size, members))
+            position += size
+        while low_blocks and low_blocks[-1][1] == 1:
+            low_blocks.pop()
+        low_end = low_blocks[-1][0] + low_blocks[-1][1] if low_blocks else 0
+
+        high_blocks = []
+        end = count
+        while len(high_blocks) < SNM_MAX and end > low_end:
+            size = 1
+            members = regions[end - 1]
+            own = cost_of(members, 1)[0]
+            while own is not None and (end - size * 2) % (size * 2) == 0 and end - size * 2 >= low_end:
+                grown = extend(members, own, regions[end - size * 2:end - size], size)
+                if grown is None:
+                    break
+                members, own = grown
+                size *= 2
+            high_blocks.append((end - size, size, members))
+            end -= size
+        while high_blocks and high_blocks[-1][1] == 1:
+            high_blocks.pop()
+        high_start = high_blocks[-1][0] if high_blocks else count
+        high_blocks.reverse()
+
+        children = low_blocks + [(index, 1, regions[index]) for index in range(low_end, high_start)] + high_blocks
+        packing = 4
+        total = 0.0
+        for _, size, members in children:
+            cost, number, width = cost_of(members, size)
+            if cost is None or cost >= 1:
+                packing = 1
+            elif cost > 0.25 and packing == 4:
+                packing = 2
+            if cost is None:
+                if levels < 3:
+                    return None
+                total += big_cost(number, width, levels - 1)
+            else:
+                total += max(cost, 1.0)
+        if packing > 1:
+            if whole:
+                return None
+            total = -(-len(children) // packing)
+        elif not whole:
+            return None
+        if -(-len(children) // packing) > self.tile_words:
+            return None
+        plan = Plan()
+        plan.stride = stride
+        plan.ltoh = [low + size - 1 for low, size, _ in low_blocks]
+        plan.htol = [low for low, size, _ in high_blocks]
+        plan.children = children
+        plan.packing = packing
+        plan.cost = total
+        return plan
+
+
+def _union(lists):
+    if len(lists) == 1:
+        return lists[0]
+    seen = {}
+    for members in lists:
+        for entry in members:
+            seen[entry] = None
+    return list(seen)
+
+
+def _order(entries):
+    return sorted(entries, key=lambda entry: (-entry[1], entry[0]))
+
+
+def tree_levels(tree):
+    """Words per level relative to the root, counting the root word (a slot counts as its fraction)."""
+    profile = []
+
+    def add(level, amount):
+        while len(profile) <= level:
+            profile.append(0.0)
+        profile[level] += amount
+
+    def walk(item, level):
+        if isinstance(item, Node):
+            add(level + 1, item.child_words())
+            for child in item.children:
+                if isinstance(child, Node):
+                    walk(child, level + 1)
+                elif item.packing == 1:
+                    for extra in range(1, len(child.words)):
+                        add(level + 1 + extra, 1)
+        else:
+            for extra in range(1, len(item.words)):
+                add(level + extra, 1)
+
+    if isinstance(tree, Leaf) and tree.slot_packing() > 1:
+        add(0, 1.0 / tree.slot_packing())
+    else:
+        add(0, 1)
+    walk(tree, 0)
+    return profile

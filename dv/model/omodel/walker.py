@@ -1,0 +1,235 @@
+"""Lookup over memory images by the rules of the interface specification.
+
+It reads only the image (words, records, displacement, short-prefix and VRF-default entries, tile map and
+shape), never the builder's trees, so it checks the builder's encoding as well as its algorithms.
+"""
+
+from dataclasses import dataclass, field
+
+from .hashing import gf_mul, mix
+
+HIT = "hit"
+MISS = "miss"
+POISON = "poison"
+
+
+@dataclass
+class Image:
+    tile_bits: int
+    word_bits: int
+    record_bits: int
+    bucket_bits: int
+    widths: dict  # family -> W
+    tile_map: list  # [level][tile] -> engine
+    words: dict = field(default_factory=dict)  # (level, tile, word) -> 256-bit data
+    records: dict = field(default_factory=dict)  # slot -> 192-bit record
+    displacement: dict = field(default_factory=dict)  # bucket -> 64-bit data of the active bank
+    short: dict = field(default_factory=dict)  # index -> 64-bit entry
+    vrf_defaults: dict = field(default_factory=dict)  # index -> 64-bit entry
+
+
+class FormatError(Exception):
+    pass
+
+
+def bits(value, high, low):
+    return (value >> low) & ((1 << (high - low + 1)) - 1)
+
+
+def key_bits(key, position, count):
+    """count key bits from key position on, position 0 being the most significant address bit."""
+    if count == 0:
+        return 0
+    return (key >> (128 - position - count)) & ((1 << count) - 1)
+
+
+def child_index(c, ltoh, htol):
+    """Algorithm 5 with the comparison directions of the worked example."""
+    n_low = len(ltoh)
+    n_high = len(htol)
+    a = ltoh[n_low - 1] if n_low > 0 else -1
+    if n_low > 0 and c <= a:
+        return sum(1 for value in ltoh if value < c)
+    if n_high > 0 and c >= htol[0]:
+        return sum(1 for value in htol if value <= c) - 1 + htol[0] - a + n_low - 1
+    return c - a + n_low - 1
+
+
+class Walker:
+    def __init__(self, image):
+        self.image = image
+        self.tiles = 1 << image.tile_bits
+        self.tile_words = 1 << image.word_bits
+
+    def read(self, level, engine, pointer):
+        tile = pointer >> 10
+        word = pointer & 0x3FF
+        if tile >= self.tiles or word >= self.tile_words:
+            raise FormatError(f"pointer {pointer:#x} out of range")
+        if self.image.tile_map[level][tile] != engine:
+            raise FormatError(f"map fault: level {level} tile {tile} not mapped to engine {engine}")
+        return self.image.words.get((level, tile, word), 0)
+
+    def lookup(self, vrf, family, address):
+        """(status, length, result) for an address in its family's own width."""
+        key = address << 96 if family == 0 else address
+        try:
+            return self._lookup(vrf, family, key)
+        except FormatError:
+            return POISON, 0, 0
+
+    def _lookup(self, vrf, family, key):
+        image = self.image
+        width = image.widths[family]
+        bin_bits = key >> (128 - width)
+        g, h1, h2 = mix((vrf << 25) | (family << 24) | bin_bits)
+        bucket = g & ((1 << image.bucket_bits) - 1)
+        displacement = image.displacement.get(bucket, 0)
+        d0 = bits(displacement, 27, 14)
+        d1 = bits(displacement, 13, 0)
+        slot = (h1 ^ gf_mul(d0, h2) ^ d1) & ((1 << image.record_bits) - 1)
+        record = image.records.get(slot, 0)
+        bin_hit = (bits(record, 191, 191) == 1 and bits(record, 190, 179) == vrf
+                   and bits(record, 178, 178) == family and bits(record, 177, 154) == bin_bits)
+
+        candidates = []
+        if bin_hit:
+            for engine in range(4):
+                descriptor = bits(record, 124 - 23 * engine, 102 - 23 * engine)
+                answer = self.walk(engine, descriptor, key)
+                if answer is not None:
+                    candidates.append(answer)
+            if bits(record, 153, 153):
+                candidates.append((bits(record, 152, 145), bits(record, 144, 125)))
+        else:
+            answer = self.short_answer(vrf, family, key)
+            if answer is not None:
+                candidates.append(answer)
+
+        best = None
+        for length, result in candidates:
+            if best is None or length > best[0]:
+                best = (length, result)
+        if best is not None:
+            return HIT, best[0], best[1]
+        default = image.vrf_defaults.get(family * 4096 + vrf, 0)
+        if bits(default, 20, 20):
+            return HIT, 0, bits(default, 19, 0)
+        return MISS, 0, 0
+
+    def short_answer(self, vrf, family, key):
+        best = None
+        for index in sorted(self.image.short):
+            entry = self.image.short[index]
+            if not bits(entry, 0, 0) or bits(entry, 12, 1) != vrf or bits(entry, 13, 13) != family:
+                continue
+            length = bits(entry, 18, 14)
+            prefix = bits(entry, 42, 19)
+            if length == 0 or (prefix >> (24 - length)) == key_bits(key, 0, length):
+                if best is None or length > best[0]:
+                    best = (length, bits(entry, 62, 43))
+        return best
+
+    def walk(self, engine, descriptor, key):
+        kind = bits(descriptor, 22, 21)
+        level = bits(descriptor, 20, 18)
+        packing_code = bits(descriptor, 17, 16)
+        slot = bits(descriptor, 15, 14)
+        pointer = bits(descriptor, 13, 0)
+        if kind == 0:
+            return None
+        if kind == 3:
+            raise FormatError("root type 3")
+        if kind == 2 and packing_code != 0:
+            if packing_code == 3:
+                raise FormatError("root packing 3")
+            packing = 2 if packing_code == 1 else 4
+            if slot >= packing:
+                raise FormatError("root slot out of range")
+            return self.packed_leaf(self.read(level, engine, pointer), packing, slot, key)
+        word = self.read(level, engine, pointer)
+        while True:
+            kind = bits(word, 255, 254)
+            if kind == 2:
+                return self.leaf(engine, level, word, key)
+            if kind != 1:
+                raise FormatError(f"word type {kind}")
+            if level == 7:
+                raise FormatError("node at level 7")
+            stride = bits(word, 253, 250)
+            offset = bits(word, 249, 243)
+            n_low = bits(word, 242, 240)
+            n_high = bits(word, 239, 237)
+            packing_code = bits(word, 236, 235)
+            base = bits(word, 234, 221)
+            if stride == 0 or stride > 10 or offset + stride > 128 or n_low > 5 or n_high > 5:
+                raise FormatError("bad node")
+            if packing_code == 3:
+                raise FormatError("node packing 3")
+            packing = (1, 2, 4)[packing_code]
+            ltoh = [bits(word, 220 - 10 * j, 211 - 10 * j) for j in range(n_low)]
+            htol = [bits(word, 170 - 10 * j, 161 - 10 * j) for j in range(n_high)]
+            index = child_index(key_bits(key, offset, stride), ltoh, htol)
+            if index < 0:
+                raise FormatError("negative child index")
+            child_word = (base & 0x3FF) + index // packing
+            if child_word > 0x3FF or child_word >= self.tile_words:
+                raise FormatError("child address out of range")
+            level += 1
+            child = self.read(level, engine, (base & ~0x3FF) | child_word)
+            if packing > 1:
+                return self.packed_leaf(child, packing, index % packing, key)
+            word = child
+
+    def packed_leaf(self, word, packing, slot, key):
+        size = 256 // packing
+        value = bits(word, 255 - slot * size, 256 - (slot + 1) * size)
+        if bits(value, size - 1, size - 2) != 2:
+            raise FormatError("packed slot type")
+        count = bits(value, size - 3, size - 6)
+        width = bits(value, size - 7, size - 13)
+        offset = bits(value, size - 14, size - 20)
+        return self.entries(value, size - 21, size - 20, count, width, offset, key)
+
+    def leaf(self, engine, level, word, key):
+        count = bits(word, 253, 250)
+        width = bits(word, 249, 243)
+        offset = bits(word, 242, 236)
+        best = self.entries(word, 220, 221, count, width, offset, key)
+        follow = bits(word, 235, 235)
+        following = bits(word, 234, 221)
+        words = 1
+        while follow:
+            if level == 7:
+                raise FormatError("continuation from level 7")
+            level += 1
+            words += 1
+            word = self.read(level, engine, following)
+            if bits(word, 255, 254) != 2:
+                raise FormatError("continuation type")
+            count = bits(word, 253, 250)
+            answer = self.entries(word, 234, 235, count, width, offset, key)
+            if answer is not None and (best is None or answer[0] > best[0]):
+                best = answer
+            follow = bits(word, 249, 249)
+            following = bits(word, 248, 235)
+        return best
+
+    def entries(self, value, top, space, count, width, offset, key):
+        size = width + 28
+        if count * size > space or offset + width > 128:
+            raise FormatError("leaf entries overrun")
+        best = None
+        for index in range(count):
+            entry = bits(value, top - index * size, top - (index + 1) * size + 1)
+            length = bits(entry, 27, 20)
+            result = bits(entry, 19, 0)
+            if length > 128 or length > offset + width:
+                raise FormatError("entry length")
+            if length > offset:
+                suffix = entry >> 28
+                if suffix >> (width - (length - offset)) != key_bits(key, offset, length - offset):
+                    continue
+            if best is None or length > best[0]:
+                best = (length, result)
+        return best
