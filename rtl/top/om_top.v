@@ -367,7 +367,7 @@ module om_top #(
           .clk            (clk),
           .rst_n          (rst_sync_n),
           .eng_valid_s8   (ctx_valid[OM_STAGE_ROOT]),
-          .eng_root_s8    (dir_roots_s8[OM_REC_ROOT_BITS*(OM_ENGINES-1-e)+:OM_REC_ROOT_BITS]),
+          .eng_root_s8    (dir_roots_s8[OM_REC_ROOT_BITS*e+:OM_REC_ROOT_BITS]),
           .eng_key        (eng_key),
           .eng_req_valid  (req_valid),
           .eng_req_ptr    (req_ptr),

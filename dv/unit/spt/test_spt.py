@@ -1,0 +1,467 @@
+"""Unit tests of om_spt: short-prefix longest match, VRF defaults and commits by token.
+
+The reference model below is written from the specification: an entry matches when it is
+valid, its VRF and family equal the key's and key positions 0..L-1 equal prefix bits
+23..24-L; the longest match wins and equal lengths go to the lower index. The VRF default
+is one SECDED codeword per {family, VRF}. Entries and defaults are sampled at stage 5.
+"""
+
+import random
+from collections import Counter, deque
+
+import cocotb
+import cocotb.utils
+from cocotb.clock import Clock
+from cocotb.triggers import First, ReadOnly, RisingEdge, Timer
+
+from model import secded
+
+CLOCK_PS = 2500
+ENTRIES = 256
+VDEF_ENTRIES = 8192
+COMMIT_DEPTH = 8
+TABLE_SPT, TABLE_VDEF = 0, 1
+IDLE, LOOKUP, TOK_SPT, TOK_VDEF = "idle", "lookup", "spt", "vdef"
+
+
+def spt_entry_data(valid, vrf, family, length, prefix, result):
+    return valid | (vrf << 1) | (family << 13) | (length << 14) | (prefix << 19) | (result << 43)
+
+
+def vdef_data(valid, result):
+    return (valid << 20) | result
+
+
+def vdef_event(raw, index, scrub=0):
+    _, single, double, syndrome = secded.decode(raw)
+    if not (single or double):
+        return None
+    return (int(double) << 31) | (scrub << 30) | (syndrome << 20) | index
+
+
+def repaired(raw):
+    data, _, _, _ = secded.decode(raw)
+    return secded.encode(data)
+
+
+class SptModel:
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.entries = [None] * ENTRIES
+        self.vdef = [0] * VDEF_ENTRIES
+        self.commits = deque()
+        self.now = 0
+        self.recent = {}
+
+    def write_vdef(self, index, raw):
+        # the former value is kept a while, for events of scrub reads made before the write
+        self.recent.setdefault(index, []).append((self.now, self.vdef[index]))
+        self.vdef[index] = raw
+
+    def values_since(self, index, window):
+        return [self.vdef[index]] + [raw for cycle, raw in self.recent.get(index, ()) if self.now - cycle <= window]
+
+    def apply(self, token):
+        table, index, data = self.commits.popleft()
+        assert table == token, "bench sent a token of the wrong kind"
+        if table == TABLE_SPT:
+            self.entries[index] = {
+                "valid": data & 1, "vrf": (data >> 1) & 0xFFF, "family": (data >> 13) & 1,
+                "length": (data >> 14) & 0x1F, "prefix": (data >> 19) & 0xFFFFFF, "result": (data >> 43) & 0xFFFFF,
+            }
+        else:
+            self.write_vdef(index, secded.encode(data & ((1 << 21) - 1)))
+
+    def lookup(self, vrf, family, key):
+        best_len, best_result, self.tied = 0, 0, False
+        for entry in self.entries:
+            if entry is None or not entry["valid"] or entry["vrf"] != vrf or entry["family"] != family:
+                continue
+            length = entry["length"]
+            if all((key >> (23 - p)) & 1 == (entry["prefix"] >> (23 - p)) & 1 for p in range(min(length, 24))):
+                if length > best_len:
+                    best_len, best_result, self.tied = length, entry["result"], False
+                elif length == best_len:
+                    self.tied = True
+        data, single, double, syndrome = secded.decode(self.vdef[(family << 12) | vrf])
+        answer = {
+            "hit": int(best_len > 0), "len": best_len, "result": best_result,
+            "vdef_valid": int(not double and (data >> 20) & 1), "vdef_result": 0, "vdef_poison": int(double),
+            "err": None,
+        }
+        if answer["vdef_valid"]:
+            answer["vdef_result"] = data & 0xFFFFF
+        answer["err"] = vdef_event(self.vdef[(family << 12) | vrf], (family << 12) | vrf)
+        answer["index"] = (family << 12) | vrf
+        return answer
+
+
+class SptBench:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.model = SptModel()
+        self.cycle = 0
+        self.slots = {}
+        self.expected = {}
+        self.write_queue = deque()
+        self.sent_kinds = deque()
+        self.backdoor = []
+        self.policy = None
+        self.errors = []
+        self.stats = Counter()
+        self.scrub = False
+
+    async def reset(self):
+        dut = self.dut
+        for name in ("spt_valid_s1", "spt_vrf_s1", "spt_family_s1", "spt_key_s1", "spt_tok_spt_s5",
+                     "spt_tok_vdef_s5", "spt_wr_valid", "spt_wr_table", "spt_wr_index", "spt_wr_data",
+                     "spt_scrub_interval"):
+            getattr(dut, name).value = 0
+        dut.rst_n.value = 0
+        await Timer(3 * CLOCK_PS, unit="ps")
+        assert int(dut.spt_wr_ready.value) == 0, "commit port ready in reset"
+        await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+        self.model.reset()
+        self.slots.clear()
+        self.expected.clear()
+        self.write_queue.clear()
+        self.sent_kinds.clear()
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        assert int(dut.spt_wr_ready.value) == 1 and int(dut.spt_init_done.value) == 0
+        started = cocotb.utils.get_sim_time(unit="ps")
+        await First(RisingEdge(dut.spt_init_done), Timer((4096 + 8) * CLOCK_PS, unit="ps"))
+        assert int(dut.spt_init_done.value) == 1, "sweep did not end"
+        dut._log.info("sweep took %d cycles", (cocotb.utils.get_sim_time(unit="ps") - started) // CLOCK_PS)
+        await RisingEdge(dut.clk)
+
+    def vdef_handle(self, index):
+        return self.dut.g_vdef[index >> 12].u_ram.mem[index & 0xFFF]
+
+    def load_vdef(self, index, raw):
+        self.vdef_handle(index).value = raw
+        self.model.write_vdef(index, raw)
+
+    async def step(self):
+        dut = self.dut
+        t = self.cycle
+        self.model.now = t
+        slot = self.policy(self) if self.policy else (IDLE, None)
+        self.slots[t] = slot
+        kind, key = slot
+        dut.spt_valid_s1.value = int(kind == LOOKUP)
+        vrf, family, bits = key if kind == LOOKUP else (self.rng.getrandbits(12), self.rng.getrandbits(1),
+                                                        self.rng.getrandbits(24))
+        dut.spt_vrf_s1.value = vrf
+        dut.spt_family_s1.value = family
+        dut.spt_key_s1.value = bits
+        older = self.slots.get(t - 4, (IDLE, None))
+        dut.spt_tok_spt_s5.value = int(older[0] == TOK_SPT)
+        dut.spt_tok_vdef_s5.value = int(older[0] == TOK_VDEF)
+        if self.write_queue:
+            table, index, data = self.write_queue[0]
+            dut.spt_wr_valid.value = 1
+            dut.spt_wr_table.value = table
+            dut.spt_wr_index.value = index
+            dut.spt_wr_data.value = data
+        else:
+            dut.spt_wr_valid.value = 0
+        for action in self.backdoor:
+            action()
+        self.backdoor.clear()
+
+        await ReadOnly()
+        seen = {
+            "hit": int(dut.spt_hit_s8.value), "len": int(dut.spt_len_s8.value),
+            "result": int(dut.spt_result_s8.value), "vdef_valid": int(dut.spt_vdef_valid_s8.value),
+            "vdef_result": int(dut.spt_vdef_result_s8.value), "vdef_poison": int(dut.spt_vdef_poison_s8.value),
+        }
+        err_valid = int(dut.spt_err_valid.value)
+        err_info = int(dut.spt_err_info.value)
+        ready = int(dut.spt_wr_ready.value)
+        waiting = int(dut.spt_write_waiting.value)
+        if self.scrub:
+            self.check(waiting or not self.model.commits, "write_waiting low with commits queued")
+            if int(dut.u_scrub.scrub_hit_now.value) and (int(dut.u_scrub.scrub_inflight_q.value)
+                                                          or int(dut.u_scrub.scrub_wb_q.value)):
+                self.stats["stale"] += 1
+        else:
+            self.check(waiting == int(len(self.model.commits) > 0), "write_waiting disagrees with the queue")
+
+        if older[0] == LOOKUP:
+            self.expected[t - 4] = self.model.lookup(*older[1])
+            self.stats["ties"] += int(self.model.tied and self.expected[t - 4]["hit"])
+        elif older[0] == TOK_SPT:
+            self.sent_kinds.popleft()
+            self.model.apply(TABLE_SPT)
+            self.stats["spt_writes"] += 1
+        elif older[0] == TOK_VDEF:
+            self.sent_kinds.popleft()
+            self.model.apply(TABLE_VDEF)
+            self.stats["vdef_writes"] += 1
+        if self.write_queue and ready:
+            self.model.commits.append(self.write_queue.popleft())
+
+        answer = self.expected.pop(t - 7, None)
+        if answer is None:
+            self.check(not any(seen.values()), f"output without a lookup: {seen}")
+            if err_valid:
+                self.scrub_event(err_info)
+        else:
+            self.stats["lookups"] += 1
+            self.stats["hits"] += answer["hit"]
+            self.stats["vdef"] += answer["vdef_valid"]
+            self.stats["poison"] += answer["vdef_poison"]
+            want = {name: answer[name] for name in seen}
+            self.check(seen == want, f"slot {t - 7} key {self.slots[t - 7][1]}: got {seen}, expected {want}")
+            if answer["err"] is None:
+                self.check(not err_valid, f"slot {t - 7}: unexpected error event")
+            elif self.scrub and not err_valid and not answer["err"] >> 31:
+                # the scrubber repaired the word before this lookup read it
+                self.stats["repaired_before_lookup"] += 1
+                self.model.write_vdef(answer["index"], repaired(self.model.vdef[answer["index"]]))
+            else:
+                self.stats["errors"] += 1
+                self.check(err_valid and err_info == answer["err"],
+                           f"slot {t - 7}: event {err_valid}/{err_info:#x}, expected {answer['err']:#x}")
+        self.slots.pop(t - 12, None)
+        await RisingEdge(dut.clk)
+        self.cycle += 1
+
+    def scrub_event(self, info):
+        """An event without a lookup comes from the scrubber and matches the word now or shortly before."""
+        index = info & ((1 << 20) - 1)
+        wanted = [vdef_event(raw, index, scrub=1) for raw in self.model.values_since(index, 64)] \
+            if index < VDEF_ENTRIES else []
+        self.stats["scrub_ue" if info >> 31 else "scrub_ce"] += 1
+        self.check(self.scrub and info in wanted,
+                   f"event {info:#x} without a lookup, expected one of {[hex(w) for w in wanted if w]}")
+
+    def check(self, condition, message):
+        if not condition:
+            self.errors.append(f"cycle {self.cycle}: {message}")
+            self.dut._log.error("cycle %d: %s", self.cycle, message)
+            assert len(self.errors) < 20, "too many mismatches"
+
+    async def run(self, cycles):
+        for _ in range(cycles):
+            await self.step()
+
+    def token_due(self):
+        return len(self.model.commits) > len(self.sent_kinds)
+
+    def token(self):
+        """The next token, of the kind of the queue entry it will retire."""
+        table = self.model.commits[len(self.sent_kinds)][0]
+        kind = TOK_SPT if table == TABLE_SPT else TOK_VDEF
+        self.sent_kinds.append(kind)
+        return (kind, None)
+
+    async def drain(self):
+        saved = self.policy
+        self.policy = lambda bench: bench.token() if bench.token_due() else (IDLE, None)
+        while self.write_queue or self.model.commits:
+            await self.step()
+        await self.run(12)
+        self.policy = saved
+
+    def finish(self):
+        self.dut._log.info("stats %s", dict(self.stats))
+        assert not self.errors, f"{len(self.errors)} mismatches, first: {self.errors[0]}"
+
+
+class Traffic:
+    """Keys drawn near the entries that the bench has written, plus random ones."""
+
+    def __init__(self, bench, vrfs):
+        self.bench = bench
+        self.vrfs = vrfs
+        self.written = []
+
+    def random_entry(self):
+        rng = self.bench.rng
+        if self.written and rng.random() < 0.4:
+            # nested or equal-length sibling of an earlier entry
+            _, vrf, family, length, prefix, _ = rng.choice(self.written)
+            length = max(1, min(24, length + rng.choice((-3, -1, 0, 0, 1, 2, 5))))
+        else:
+            vrf, family, length, prefix = rng.choice(self.vrfs), rng.getrandbits(1), rng.randint(1, 24), \
+                rng.getrandbits(24)
+        prefix &= ~((1 << (24 - length)) - 1) & 0xFFFFFF
+        if rng.random() < 0.5:
+            prefix |= rng.getrandbits(24 - length)  # bits below the length are ignored
+        valid = int(rng.random() < 0.92)
+        entry = (valid, vrf, family, length, prefix, rng.getrandbits(20))
+        self.written.append(entry)
+        return spt_entry_data(*entry)
+
+    def key(self):
+        rng = self.bench.rng
+        if self.written and rng.random() < 0.75:
+            _, vrf, family, length, prefix, _ = rng.choice(self.written)
+            bits = (prefix & ~((1 << (24 - length)) - 1) & 0xFFFFFF) | rng.getrandbits(24 - length)
+            pick = rng.random()
+            if pick < 0.2:
+                bits ^= 1 << rng.randrange(24)
+            elif pick < 0.3:
+                vrf ^= 1 << rng.randrange(12)
+            elif pick < 0.35:
+                family ^= 1
+            return (vrf, family, bits)
+        return (rng.choice(self.vrfs), rng.getrandbits(1), rng.getrandbits(24))
+
+
+def policy(traffic, lookup_rate=0.85, token_rate=0.4):
+    def choose(bench):
+        rng = bench.rng
+        if bench.token_due() and rng.random() < token_rate:
+            return bench.token()
+        if rng.random() < lookup_rate:
+            return (LOOKUP, traffic.key())
+        return (IDLE, None)
+
+    return choose
+
+
+async def start(dut, seed):
+    cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps").start())
+    bench = SptBench(dut, seed * 7919 + cocotb.RANDOM_SEED)
+    await bench.reset()
+    return bench
+
+
+@cocotb.test()
+async def longest_match_and_defaults(dut):
+    """Random short prefixes and VRF defaults committed by token while lookups run every cycle."""
+    bench = await start(dut, 5)
+    traffic = Traffic(bench, vrfs=[0, 7, 4095, 1234])
+    bench.policy = policy(traffic)
+    rng = bench.rng
+    for _ in range(300):
+        for _ in range(rng.randrange(1, 5)):
+            if rng.random() < 0.75:
+                bench.write_queue.append((TABLE_SPT, rng.randrange(ENTRIES), traffic.random_entry()))
+            else:
+                vrf = rng.choice(traffic.vrfs)
+                index = (rng.getrandbits(1) << 12) | vrf
+                bench.write_queue.append((TABLE_VDEF, index, vdef_data(int(rng.random() < 0.8),
+                                                                       rng.getrandbits(20))))
+        await bench.run(rng.randrange(4, 30))
+    # every entry rewritten to a nested set at one VRF so that ties and long chains appear
+    for index in range(ENTRIES):
+        length = 1 + (index % 24)
+        bench.write_queue.append((TABLE_SPT, index, spt_entry_data(1, 7, 0, length, 0xA5C3E1 & ~((1 << (24 - length)) - 1),
+                                                                   index)))
+    await bench.run(2500)
+    await bench.drain()
+    assert bench.stats["hits"] > 1500 and bench.stats["vdef"] > 500 and bench.stats["spt_writes"] > 500, bench.stats
+    assert bench.stats["ties"] > 300, bench.stats
+    bench.finish()
+
+
+@cocotb.test()
+async def vdef_ecc(dut):
+    """Single and double bit errors in VRF default words, set by backdoor."""
+    bench = await start(dut, 9)
+    traffic = Traffic(bench, vrfs=[3, 99])
+    bench.policy = policy(traffic, token_rate=0.5)
+    rng = bench.rng
+    for vrf in traffic.vrfs:
+        for family in (0, 1):
+            bench.load_vdef((family << 12) | vrf, secded.encode(vdef_data(1, rng.getrandbits(20))))
+    for _ in range(120):
+        vrf, family = rng.choice(traffic.vrfs), rng.getrandbits(1)
+        index = (family << 12) | vrf
+        bits = rng.sample(range(72), rng.choice((1, 2)))
+        mask = sum(1 << bit for bit in bits)
+        bench.backdoor.append(lambda index=index, mask=mask: bench.load_vdef(index, bench.model.vdef[index] ^ mask))
+        if rng.random() < 0.3:
+            bench.write_queue.append((TABLE_VDEF, index ^ (rng.getrandbits(1) << 12),
+                                      vdef_data(1, rng.getrandbits(20))))
+        await bench.run(rng.randrange(10, 40))
+    await bench.drain()
+    assert bench.stats["errors"] > 500 and bench.stats["poison"] > 100, bench.stats
+    bench.finish()
+
+
+@cocotb.test()
+async def reset_clears_entries(dut):
+    """Entries written before a reset in mid-traffic are gone after it; the queue is empty."""
+    bench = await start(dut, 13)
+    traffic = Traffic(bench, vrfs=[1])
+    bench.policy = policy(traffic)
+    for index in range(40):
+        bench.write_queue.append((TABLE_SPT, index, traffic.random_entry()))
+    bench.write_queue.append((TABLE_VDEF, 1, vdef_data(1, 77)))
+    await bench.run(300)
+    assert bench.stats["hits"] > 50
+    await bench.reset()
+    await ReadOnly()
+    assert int(dut.spt_write_waiting.value) == 0
+    await RisingEdge(dut.clk)
+    hits_before = bench.stats["hits"]
+    vdef_before = bench.stats["vdef"]
+    bench.policy = policy(traffic, token_rate=0.0)
+    await bench.run(400)
+    assert bench.stats["hits"] == hits_before and bench.stats["vdef"] == vdef_before, "state survived reset"
+    bench.finish()
+
+
+@cocotb.test()
+async def vdef_scrubbing(dut):
+    """The scrubber repairs corrected VRF default words in idle slots, reports every error with the
+    scrub flag, leaves uncorrectable words alone and drops a repair that a commit overtook."""
+    bench = await start(dut, 17)
+    bench.scrub = True
+    rng = bench.rng
+    traffic = Traffic(bench, vrfs=[5, 6, 4000])
+    bench.policy = policy(traffic, lookup_rate=0.3, token_rate=0.6)
+    dut.spt_scrub_interval.value = 1
+
+    def inject(index, bits):
+        mask = sum(1 << bit for bit in rng.sample(range(72), bits))
+        bench.backdoor.append(lambda: bench.load_vdef(index, bench.model.vdef[index] ^ mask))
+
+    for _ in range(300):
+        # errors in looked-up words and anywhere else, only into clean words
+        vrf = rng.choice(traffic.vrfs) if rng.random() < 0.5 else rng.getrandbits(12)
+        index = (rng.getrandbits(1) << 12) | vrf
+        if vdef_event(bench.model.vdef[index], index) is None:
+            inject(index, 1 if rng.random() < 0.8 else 2)
+        # a corrected word just ahead of the scrubber, rewritten by a commit as it passes
+        ahead = (int(dut.u_scrub.scrub_scan_q.value) + rng.randrange(1, 4)) % VDEF_ENTRIES
+        if vdef_event(bench.model.vdef[ahead], ahead) is None:
+            inject(ahead, 1)
+            bench.write_queue.append((TABLE_VDEF, ahead, vdef_data(1, rng.getrandbits(20))))
+        await bench.run(rng.randrange(3, 12))
+    await bench.drain()
+    # one full pass from here repairs every word that can be repaired
+    start_address = int(dut.u_scrub.scrub_scan_q.value)
+    wrapped = False
+    last = start_address
+    while not (wrapped and int(dut.u_scrub.scrub_scan_q.value) > start_address + 2):
+        await bench.step()
+        now = int(dut.u_scrub.scrub_scan_q.value)
+        wrapped = wrapped or now < last
+        last = now
+    dut.spt_scrub_interval.value = 0
+    await bench.run(12)
+    bad = 0
+    for index in range(VDEF_ENTRIES):
+        expected = bench.model.vdef[index]
+        event = vdef_event(expected, index)
+        if event is not None and not event >> 31:
+            expected = repaired(expected)
+        value = bench.vdef_handle(index).value
+        if not value.is_resolvable or int(value) != expected:
+            bad += 1
+            if bad < 5:
+                dut._log.error("VRF default %d holds %s, expected %x", index, value, expected)
+    assert bad == 0, f"{bad} VRF default words differ after the scrub pass"
+    stats = bench.stats
+    assert stats["scrub_ce"] > 100 and stats["scrub_ue"] > 10 and stats["stale"] > 5, dict(stats)
+    bench.finish()

@@ -1,0 +1,2 @@
++incdir+rtl/include
+rtl/dir/om_dir_sva.sv

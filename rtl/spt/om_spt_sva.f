@@ -1,0 +1,2 @@
++incdir+rtl/include
+rtl/spt/om_spt_sva.sv
