@@ -534,7 +534,7 @@ Software posts commands on the command ring, a circular array of 2^CMD_SIZE beat
 ``CMD_BASE``. ``CMD_PROD`` is the index of the beat after the last one written by software; writing it rings the
 doorbell. ``CMD_CONS`` is the index of the first beat of the next command to execute. The ring is empty when they are
 equal. The block fetches with INCR bursts of up to 16 beats, ARSIZE 5 (32 bytes), that never cross a 4 KiB boundary
-or the end of the ring, and keeps up to eight bursts in flight. ``CMD_BASE`` must be 4 KiB aligned. ARID and AWID are
+or the end of the ring, and keeps up to ten bursts in flight. ``CMD_BASE`` must be 4 KiB aligned. ARID and AWID are
 0, and the other optional AXI4 fields are driven 0.
 
 Commands execute in ring order.
@@ -748,9 +748,16 @@ A command is checked before any of its writes is made. The first failing check, 
      - DECERR
      - A beat of the command was fetched with DECERR
 
-Node targets are checked in target order, each target's checks in the order of the table. A fetch error on a beat is
-acted on when execution reaches the command that the beat belongs to. If the command's opcode is unknown its length
-is too, and the command is the one that halts.
+For a node command each check is applied to every target before the next check, so a LEVEL error in a later
+target wins over a TILE error in an earlier one. For a flip with a legal count, a fetch error on any of its beats wins
+over the checks of its payload. A fetch error on a beat is acted on when execution reaches the command that the beat
+belongs to; if that beat is the command's first, the completion and HALT_INFO carry opcode 0. If the command's opcode
+is unknown its length is too, and the command is the one that halts.
+
+A node command is checked from its header, and its payload beats stream to memory as they arrive, because a command
+can be longer than the command buffer. If a payload beat fails to fetch, or a ring reset or a write of CMD_CONS cuts
+the command, the targets already written stay written and the rest are not. Since posted writes go only to free
+words, this changes no version unless one of the written targets carried the commit flag.
 
 On an error the block completes the earlier commands and waits for their drain as a fence does, stops fetching,
 waits for every outstanding read burst, discards every fetched beat, writes an error completion, sets
@@ -759,8 +766,11 @@ points at the failing command. While the ring is halted, or ``CTRL.RING_EN`` is 
 Writing 1 to ``CTRL.RING_RESTART`` clears the halt; fetching resumes at ``CMD_CONS``. A restart while not halted is
 ignored.
 
-A write response other than OKAY on a completion sets the CPL_WRITE_ERROR cause and halts the ring without a
-completion; ``HALT_INFO`` then holds code 0.
+A write response of SLVERR or DECERR on a completion sets the CPL_WRITE_ERROR cause and halts the ring. For a fence
+the halt code is 11 or 12 after the response, ``CMD_CONS`` stays at the fence and a restart posts its completion
+again in the same slot. For an error completion the halt keeps the command's own code. EXOKAY counts as OKAY. The
+halt of an error completion is set once its write response has arrived. Clearing ``RING_EN`` stops fetching, but
+beats already fetched are still executed.
 
 Ring reset
 ~~~~~~~~~~

@@ -1,0 +1,633 @@
+"""Unit tests of om_upd: command ring fetch, checks, commit tokens, fences and completions."""
+
+import os
+import random
+
+import cocotb
+
+import upd_model as model
+from upd_env import CheckError, Software, UpdEnv
+
+SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
+GEOMETRY = model.PNR_GEOMETRY if os.environ.get("UPD_GEOMETRY") == "pnr" else model.SIM_GEOMETRY
+
+
+def check(condition, message):
+    if not condition:
+        raise CheckError(message)
+
+
+def random_beat(rng):
+    return rng.getrandbits(256)
+
+
+def random_command(rng, geometry, weights=(6, 2, 2, 1, 1, 1)):
+    kind = rng.choices(("node", "record", "entry", "reassign", "flip", "fence"), weights)[0]
+    if kind == "node":
+        targets = []
+        for _ in range(rng.randint(1, 4)):
+            commit = 1 if rng.random() < 0.25 else 0
+            count = 1 if commit else rng.randint(1, 8)
+            targets.append((rng.randrange(model.LEVELS), rng.randrange(geometry.tiles),
+                            rng.randrange(geometry.words - count + 1), count, commit))
+        data = [random_beat(rng) for _ in range(sum(t[3] for t in targets))]
+        return model.node_command(targets, data)
+    if kind == "record":
+        return model.record_command(rng.randrange(geometry.records), rng.getrandbits(192) & ~((1 << 33) - 1))
+    if kind == "entry":
+        if rng.random() < 0.5:
+            data = model.spt_entry(rng.randint(0, 1), rng.getrandbits(12), rng.randint(0, 1),
+                                   rng.randint(1, 24), rng.getrandbits(24), rng.getrandbits(20))
+            return model.entry_command(0, rng.randrange(model.SPT_ENTRIES), data)
+        data = model.vdef_entry(rng.randint(0, 1), rng.getrandbits(20))
+        return model.entry_command(1, rng.randrange(model.VDEF_ENTRIES), data)
+    if kind == "reassign":
+        return model.reassign_command(rng.randrange(model.LEVELS), rng.randrange(geometry.tiles),
+                                      rng.randrange(model.ENGINES))
+    if kind == "flip":
+        entries = [(rng.randrange(geometry.buckets), rng.getrandbits(14), rng.getrandbits(14))
+                   for _ in range(rng.randint(1, model.FLIP_MAX))]
+        return model.flip_command(entries)
+    return model.fence_command(rng.getrandbits(64))
+
+
+def check_counters(env):
+    check(env.counts["cpl_event"] == env.counts["b_okay"],
+          f"{env.counts['cpl_event']} completion events for {env.counts['b_okay']} records posted")
+    check(env.dut_cpl_prod == env.cpl_prod, f"CPL_PROD {env.dut_cpl_prod}, expected {env.cpl_prod}")
+
+
+async def start_env(dut, seed_offset, **kwargs):
+    env = UpdEnv(dut, SEED * 1000 + seed_offset, geometry=GEOMETRY, **kwargs)
+    await env.start()
+    env.init_done = 1
+    await env.cycles(2)
+    return env
+
+
+async def expect_halt(env, code, opcode, index, limit=20000):
+    await env.wait_for(lambda: env.halted, limit, f"a halt with code {code}")
+    check(env.halt_code == code and env.halt_opcode == opcode,
+          f"halt code {env.halt_code} opcode {env.halt_opcode}, expected {code} and {opcode}")
+    check(env.cmd_cons == index, f"CMD_CONS {env.cmd_cons} at the halt, expected {index}")
+    await env.wait_for(lambda: env.expect_empty() and env.units_empty(), limit,
+                       "the writes before the failing command")
+    await env.wait_for(lambda: env.idle, 400, "upd_idle while halted")
+
+
+async def write_cons(env, index):
+    env.cons_wdata = index
+    env.pulse("upd_cmd_cons_wr")
+    await env.wait_for(lambda: env.cmd_cons == index, 100, f"CMD_CONS to become {index}")
+
+
+async def restart(env, sw):
+    sw.resume_at(env.cmd_cons)
+    env.pulse("upd_restart")
+    await env.wait_for(lambda: not env.halted, 50, "the restart to clear the halt")
+
+
+@cocotb.test()
+async def test_stream(dut):
+    """Random commands over a small ring that wraps many times, with slow and busy units."""
+    env = await start_env(dut, 1, cmd_size=6, cpl_size=3)
+    rng = random.Random(SEED)
+    sw = Software(env)
+    for number in range(220):
+        if number % 40 == 20:
+            env.tok_hold = env.cycle + rng.choice((0, 300, 1500))
+            env.knobs.tok_ready = rng.choice((0.05, 0.5, 1.0))
+            env.knobs.mem_ready = rng.choice((0.2, 0.8, 1.0))
+            env.knobs.read_latency = rng.choice(((1, 20), (1, 500), (400, 500)))
+        await sw.post(random_command(rng, GEOMETRY))
+    # intake stalls while commits pile up behind a full token queue
+    env.knobs.mem_ready = 1.0
+    env.tok_hold = env.cycle + 3000
+    for number in range(24):
+        targets = [(rng.randrange(model.LEVELS), rng.randrange(GEOMETRY.tiles), number, 1, 1)]
+        await sw.post(model.node_command(targets, [random_beat(rng)]))
+        await sw.post(random_command(rng, GEOMETRY, weights=(0, 1, 1, 1, 1, 0)))
+    await sw.post(model.fence_command(0x0123_4567_89AB_CDEF))
+    await env.settle()
+    check(not env.halted, "the ring halted on good commands")
+    check(env.cmd_cons == sw.prod, f"CMD_CONS {env.cmd_cons}, expected {sw.prod}")
+    check(env.counts["command"] == sw.model.commands,
+          f"{env.counts['command']} command strobes for {sw.model.commands} commands")
+    check(sw.model.commands > (1 << env.cmd_size) // 8, "the ring did not wrap")
+    check_counters(env)
+
+
+def malformed_cases(geometry):
+    """(name, beats, code, opcode) of commands that must halt the ring."""
+    node_ok = (1, 1, 3, 1, 0)
+    node = model.node_header
+    target_base = model.TARGET_BASE
+    cases = [
+        ("opcode 0", [0], model.ERR_OPCODE, 0x00),
+        ("opcode 7", [0x07], model.ERR_OPCODE, 0x07),
+        ("opcode ff with reserved bits", [0xFF | (1 << 200)], model.ERR_OPCODE, 0xFF),
+        ("node header reserved", [node([node_ok]) | (1 << 12), 5], model.ERR_RESERVED, 1),
+        ("node unused target", [node([node_ok, node_ok]) | (1 << (target_base + 29 * 5 + 8)), 1, 2],
+         model.ERR_RESERVED, 1),
+        ("node count 0 with a target set", [(node([node_ok]) & ~(0xF << 8))], model.ERR_RESERVED, 1),
+        ("node count 0", [model.OP_NODE], model.ERR_COUNT, 1),
+        ("node count 9", [(node([node_ok] * 8) & ~(0xF << 8)) | (9 << 8)], model.ERR_COUNT, 1),
+        ("node level 8", [node([node_ok, (8, 0, 0, 1, 0)]), 1, 2], model.ERR_LEVEL, 1),
+        ("node level 15 and word past the tile", [node([(15, 0, geometry.words - 1, 2, 0)]), 1, 2],
+         model.ERR_LEVEL, 1),
+        ("node word past the tile", [node([(0, 0, geometry.words - 6, 7, 0)])] + [0] * 7,
+         model.ERR_WORD, 1),
+        ("node word out of range", [node([(0, 0, 1023, 1, 0)]), 0], model.ERR_WORD, 1),
+        ("node word past the tile and a bad commit", [node([(0, 0, geometry.words - 1, 2, 1)]), 1, 2],
+         model.ERR_WORD, 1),
+        ("node commit of two words", [node([node_ok, (2, 1, 4, 2, 1)]), 1, 2, 3], model.ERR_COUNT, 1),
+        ("record header reserved", [model.record_command(1, 1 << 40)[0] | (1 << 22)],
+         model.ERR_RESERVED, 2),
+        ("record data bit 0", [model.record_command(1, 1)[0]], model.ERR_RESERVED, 2),
+        ("record data bit 32", [model.record_command(1, 1 << 32)[0]], model.ERR_RESERVED, 2),
+        ("entry reserved 9", [model.entry_command(0, 3, 0)[0] | (1 << 9)], model.ERR_RESERVED, 3),
+        ("entry reserved 40", [model.entry_command(0, 3, 0)[0] | (1 << 40)], model.ERR_RESERVED, 3),
+        ("entry reserved 200", [model.entry_command(1, 3, 0)[0] | (1 << 200)], model.ERR_RESERVED, 3),
+        ("spt data bit 63", [model.entry_command(0, 3, 1 << 63)[0]], model.ERR_RESERVED, 3),
+        ("vdef data bit 21", [model.entry_command(1, 3, 1 << 21)[0]], model.ERR_RESERVED, 3),
+        ("spt reserved and index", [model.entry_command(0, 300, 1 << 63)[0]], model.ERR_RESERVED, 3),
+        ("spt index 256", model.entry_command(0, 256, 0), model.ERR_ENTRY, 3),
+        ("vdef index 8192", model.entry_command(1, 8192, 0), model.ERR_ENTRY, 3),
+        ("spt length 0", model.entry_command(0, 5, model.spt_entry(1, 0, 0, 0, 0, 0)),
+         model.ERR_ENTRY, 3),
+        ("spt length 25", model.entry_command(0, 5, model.spt_entry(1, 0, 0, 25, 0, 0)),
+         model.ERR_ENTRY, 3),
+        ("reassign reserved", [model.reassign_command(1, 0, 1)[0] | (1 << 19)], model.ERR_RESERVED, 4),
+        ("reassign level 8 and engine 4", model.reassign_command(8, 0, 4), model.ERR_LEVEL, 4),
+        ("reassign engine 4", model.reassign_command(7, 0, 4), model.ERR_ENGINE, 4),
+        ("flip header reserved", [model.flip_command([(1, 2, 3)])[0] | (1 << 14)] +
+         model.flip_command([(1, 2, 3)])[1:], model.ERR_RESERVED, 5),
+        ("flip count 0", [model.OP_FLIP], model.ERR_COUNT, 5),
+        ("flip count 33", [model.OP_FLIP | (33 << 8)], model.ERR_COUNT, 5),
+        ("flip payload bit 240", model.flip_command([(1, 2, 3)] * 8)[:2] +
+         [model.flip_command([(1, 2, 3)] * 8)[2] | (1 << 240)], model.ERR_RESERVED, 5),
+        ("flip unused entry", [model.flip_command([(1, 2, 3)] * 4)[0],
+                               model.flip_command([(1, 2, 3)] * 4)[1] | (1 << (5 * 40 + 3))],
+         model.ERR_RESERVED, 5),
+        ("fence reserved 8", [model.fence_command(5)[0] | (1 << 8)], model.ERR_RESERVED, 6),
+        ("fence reserved 128", [model.fence_command(5)[0] | (1 << 128)], model.ERR_RESERVED, 6),
+    ]
+    good = [
+        ("node word at the tile end", [node([(0, 0, geometry.words - 7, 7, 0)])] + [0] * 7),
+        ("spt length 24", model.entry_command(0, 255, model.spt_entry(1, 0, 0, 24, 0, 0))),
+        ("spt invalid with length 0", model.entry_command(0, 5, model.spt_entry(0, 0, 0, 0, 0, 0))),
+        ("vdef index 8191", model.entry_command(1, 8191, model.vdef_entry(1, 7))),
+        ("flip of 32", model.flip_command([(geometry.buckets - 1, 1, 2)] * 32)),
+        ("node of 8 targets", model.node_command([(7, geometry.tiles - 1, k, 1, 0) for k in range(8)],
+                                                 list(range(8)))),
+    ]
+    if geometry.tiles < 16:
+        cases += [
+            ("node tile", [node([(1, geometry.tiles, 0, 1, 0)]), 1], model.ERR_TILE, 1),
+            ("node tile and word", [node([(1, geometry.tiles, 1023, 1, 0)]), 1], model.ERR_TILE, 1),
+            ("node level and tile", [node([node_ok, (9, geometry.tiles, 0, 1, 0)]), 1, 2],
+             model.ERR_LEVEL, 1),
+            ("reassign tile and engine", model.reassign_command(1, geometry.tiles, 4), model.ERR_TILE, 4),
+        ]
+    if geometry.records < (1 << 14):
+        cases += [
+            ("record slot", model.record_command(geometry.records, 0), model.ERR_SLOT, 2),
+            ("record slot and reserved", [model.record_command(geometry.records, 1)[0]],
+             model.ERR_RESERVED, 2),
+        ]
+    if geometry.buckets < (1 << 12):
+        bad = [(geometry.buckets, 0, 0)]
+        cases += [
+            ("flip bucket", model.flip_command([(0, 1, 1)] * 7 + bad), model.ERR_BUCKET, 5),
+            ("flip bucket before a reserved beat",
+             model.flip_command(bad + [(0, 1, 1)] * 7)[:2] +
+             [model.flip_command(bad + [(0, 1, 1)] * 7)[2] | (1 << 255)], model.ERR_RESERVED, 5),
+        ]
+    return cases, good
+
+
+@cocotb.test()
+async def test_malformed(dut):
+    """Every malformed case halts with its code; software repairs the ring and restarts."""
+    env = await start_env(dut, 2, cmd_size=7, cpl_size=4)
+    env.knobs.read_latency = (1, 60)
+    env.knobs.write_latency = (1, 60)
+    rng = random.Random(SEED + 2)
+    sw = Software(env)
+    cases, good = malformed_cases(GEOMETRY)
+    for name, beats in good:
+        await sw.post(beats)
+    await sw.post(model.fence_command(1))
+    await env.settle()
+    check(not env.halted, "a good command halted the ring")
+
+    for number, (name, beats, code, opcode) in enumerate(cases):
+        dut._log.info("malformed case: %s", name)
+        for _ in range(rng.randint(0, 3)):
+            await sw.post(random_command(rng, GEOMETRY))
+        first = await sw.post(beats)
+        index = sw.index_of(first)
+        for _ in range(rng.randint(1, 3)):
+            await sw.post(random_command(rng, GEOMETRY))
+        halts = env.counts["halt_event"]
+        await expect_halt(env, code, opcode, index)
+        check(env.counts["halt_event"] == halts + 1, f"{name}: no single halt event")
+        if number % 2:
+            # skip the command by moving the consumer index
+            await write_cons(env, sw.index_of(first + len(beats)))
+        else:
+            # rewrite it in place as fences and restart from the same index
+            for position in range(first, first + len(beats)):
+                sw.rewrite(position, model.fence_command(position)[0])
+        await restart(env, sw)
+    await sw.post(model.fence_command(2))
+    await env.settle()
+    check(not env.halted, "the ring halted after the last repair")
+    check(env.cmd_cons == sw.prod, f"CMD_CONS {env.cmd_cons}, expected {sw.prod}")
+    check_counters(env)
+
+
+@cocotb.test()
+async def test_fetch_errors(dut):
+    """SLVERR and DECERR act only when execution reaches the command holding the beat."""
+    env = await start_env(dut, 3, cmd_size=7, cpl_size=3)
+    env.knobs.read_latency = (1, 120)
+    rng = random.Random(SEED + 3)
+    sw = Software(env)
+    node = model.node_command([(3, 4, 10, 1, 1), (5, 6, 20, 4, 0)], [11, 12, 13, 14, 15])
+    flip = model.flip_command([(k, k + 1, k + 2) for k in range(10)])
+    cases = [
+        ("record header", model.record_command(9, 1 << 100), {0: model.RESP_SLVERR}, model.ERR_SLVERR, 0),
+        ("node payload", node, {3: model.RESP_DECERR}, model.ERR_DECERR, model.OP_NODE),
+        ("node first payload", node, {1: model.RESP_SLVERR}, model.ERR_SLVERR, model.OP_NODE),
+        ("flip payload", flip, {2: model.RESP_SLVERR}, model.ERR_SLVERR, model.OP_FLIP),
+        ("flip error after reserved", flip[:1] + [flip[1] | (1 << 250)] + flip[2:],
+         {2: model.RESP_DECERR}, model.ERR_DECERR, model.OP_FLIP),
+        ("fence header", model.fence_command(77), {0: model.RESP_DECERR}, model.ERR_DECERR, 0),
+    ]
+    repairs = {"flip error after reserved": flip}
+    for name, beats, resps, code, opcode in cases:
+        dut._log.info("fetch error case: %s", name)
+        for _ in range(rng.randint(1, 4)):
+            await sw.post(random_command(rng, GEOMETRY))
+        first = await sw.post(beats, resps)
+        for _ in range(rng.randint(1, 3)):
+            await sw.post(random_command(rng, GEOMETRY), {0: model.RESP_SLVERR} if rng.random() < 0.5 else None)
+        await expect_halt(env, code, opcode, sw.index_of(first))
+        # the error was transient: the beats read fine on the next try
+        for position in range(first, len(sw.stream)):
+            sw.rewrite(position, sw.stream[position][0])
+        for number, beat in enumerate(repairs.get(name, [])):
+            sw.rewrite(first + number, beat)
+        await restart(env, sw)
+        await env.settle()
+        check(not env.halted, f"{name}: halted again after the repair")
+
+    # halt and restart while read bursts are still in flight: their beats must be dropped
+    env.knobs.read_latency = (300, 500)
+    env.knobs.write_latency = (1, 4)
+    in_flight = 0
+    for attempt in range(4):
+        await env.settle()
+        first = await sw.post(model.fence_command(attempt), {0: model.RESP_SLVERR})
+        while True:
+            command = random_command(rng, GEOMETRY)
+            if len(command) > sw.space():
+                break
+            await sw.post(command)
+        await env.wait_for(lambda: env.halted, 20000, "the halt")
+        in_flight += len(env.read_bursts)
+        check(env.cmd_cons == sw.index_of(first) and env.halt_code == model.ERR_SLVERR, "halt")
+        await env.wait_for(lambda: env.expect_empty(), 2000, "the error completion")
+        sw.rewrite(first, sw.stream[first][0])
+        await restart(env, sw)
+    await env.settle()
+    check(in_flight > 0, "no read burst was in flight at a restart")
+    env.knobs.read_latency = (1, 120)
+
+    # a malformed command ahead of a failed beat halts with its own code
+    first = await sw.post(model.reassign_command(9, 0, 0))
+    await sw.post(model.fence_command(3), {0: model.RESP_SLVERR})
+    await expect_halt(env, model.ERR_LEVEL, model.OP_REASSIGN, sw.index_of(first))
+    check_counters(env)
+
+
+@cocotb.test()
+async def test_completion_ring_full(dut):
+    """A full completion ring holds the fence, then an error completion, until software consumes."""
+    env = await start_env(dut, 4, cmd_size=6, cpl_size=2)
+    env.auto_consume = False
+    rng = random.Random(SEED + 4)
+    sw = Software(env)
+    fences = []
+    for number in range(5):
+        await sw.post(random_command(rng, GEOMETRY, weights=(1, 1, 1, 1, 1, 0)))
+        fences.append(await sw.post(model.fence_command(0xF000 + number)))
+    await env.wait_for(lambda: env.dut_cpl_prod == 3, 20000, "three completions")
+    await env.cycles(1500)
+    check(env.completion_writes == 3, f"{env.completion_writes} completions in a ring of four")
+    check(env.cmd_cons == sw.index_of(fences[3]), f"CMD_CONS {env.cmd_cons} passed the held fence")
+
+    env.cpl_cons = 3
+    await env.settle()
+    check(env.dut_cpl_prod == 1 and env.cpl_phase == 0, "the completion ring did not wrap")
+
+    # fill the ring again, then an error completion must wait too
+    env.cpl_cons = env.dut_cpl_prod
+    for number in range(3):
+        await sw.post(model.fence_command(0xE000 + number))
+    await env.wait_for(lambda: env.dut_cpl_prod == (env.cpl_cons + 3) % 4, 20000, "a full ring")
+    first = await sw.post(model.entry_command(0, 999, 0))
+    await env.cycles(1500)
+    check(not env.halted and env.completion_writes == 8, "the error completion was written into a full ring")
+    env.auto_consume = True
+    await expect_halt(env, model.ERR_ENTRY, model.OP_ENTRY, sw.index_of(first))
+    check_counters(env)
+
+
+@cocotb.test()
+async def test_completion_write_error(dut):
+    """A failed completion write halts the ring; a restart posts the fence again in the same slot."""
+    env = await start_env(dut, 5, cmd_size=6, cpl_size=3)
+    rng = random.Random(SEED + 5)
+    sw = Software(env)
+    env.b_errors.extend([model.RESP_OKAY, model.RESP_SLVERR])
+    for number in range(3):
+        await sw.post(random_command(rng, GEOMETRY, weights=(1, 1, 1, 1, 1, 0)))
+        await sw.post(model.fence_command(0xA000 + number))
+    await env.wait_for(lambda: env.halted, 20000, "the halt after the failed write")
+    check(env.counts["cpl_error"] == 1, "no completion write error event")
+    check(env.halt_code == model.ERR_SLVERR and env.halt_opcode == model.OP_FENCE,
+          f"halt code {env.halt_code} opcode {env.halt_opcode}")
+    check(env.dut_cpl_prod == 1, f"CPL_PROD {env.dut_cpl_prod} after one good completion")
+    failed = [e for e in sw.model.events if e.kind == "fence"][1]
+    check(env.cmd_cons == sw.index_of(failed.position), "CMD_CONS left the failed fence")
+    env.cut_after(failed.seq + env.seq_base, strict=True)
+    sw.model.rewind_to_command(failed.position)
+    await env.wait_for(lambda: env.units_empty(), 5000, "the units to drain")
+    await restart(env, sw)
+    await env.settle()
+    check(env.dut_cpl_prod == 3 and not env.halted, "the fence was not posted again")
+
+    # a failed write of an error completion keeps the error's code
+    env.b_errors.append(model.RESP_DECERR)
+    first = await sw.post(model.reassign_command(1, 0, 5))
+    await env.wait_for(lambda: env.halted, 20000, "the halt")
+    check(env.halt_code == model.ERR_ENGINE and env.counts["cpl_error"] == 2,
+          f"halt code {env.halt_code} after a failed error completion")
+    check(env.cmd_cons == sw.index_of(first), "CMD_CONS left the failing command")
+    check_counters(env)
+
+
+@cocotb.test()
+async def test_ring_reset(dut):
+    """Soft ring reset with read bursts and a completion in flight, then while halted."""
+    env = await start_env(dut, 6, cmd_size=8, cpl_size=3)
+    rng = random.Random(SEED + 6)
+    sw = Software(env)
+    resets = 0
+    for attempt in range(3):
+        env.knobs.read_latency = (200, 500)
+        env.knobs.write_latency = (300, 500)
+        sw = Software(env, origin_index=sw.prod)
+        def in_flight():
+            return env.write_responses and len(env.read_bursts) >= 2
+
+        for number in range(20):
+            await sw.post(random_command(rng, GEOMETRY))
+        await env.settle()
+        await sw.post(model.fence_command(0x4444 + attempt))
+        for number in range(600):
+            await sw.post(random_command(rng, GEOMETRY, weights=(6, 2, 2, 1, 1, 1)))
+            if in_flight():
+                break
+        await env.wait_for(in_flight, 40000, "a completion and two read bursts in flight")
+        dut._log.info("ring reset with %d bursts and %d writes in flight", len(env.read_bursts),
+                      len(env.write_responses))
+        reads = env.counts["ar"]
+        env.pulse("upd_ring_reset")
+        env.cmd_prod = 0
+        await env.wait_for(lambda: not env.reset_done, 10, "RING_RESET_DONE to clear")
+        env.pulse("upd_restart")
+        await env.wait_for(lambda: env.reset_done, 20000, "RING_RESET_DONE")
+        check(env.counts["ar"] <= reads + 1, "new read bursts during the ring reset")
+        check(not env.read_bursts and env.r_beat is None and not env.write_responses and env.b_beat is None,
+              "ring reset done with host transfers in flight")
+        check(env.cmd_cons == 0 and env.dut_cpl_prod == 0 and not env.halted,
+              f"CMD_CONS {env.cmd_cons} CPL_PROD {env.dut_cpl_prod} halted {env.halted} after the reset")
+        resets += 1
+        check(env.counts["reset_event"] == resets, "no single RING_RESET_DONE event")
+        env.cut_at_reset()
+        env.cpl_prod = 0
+        env.cpl_phase = 1
+        env.cpl_cons = 0
+        await env.wait_for(lambda: env.units_empty(), 5000, "handed-over commands to finish")
+
+        env.knobs.read_latency = (1, 500)
+        env.knobs.write_latency = (1, 100)
+        sw = Software(env)
+        for number in range(30):
+            await sw.post(random_command(rng, GEOMETRY))
+        if attempt == 1:
+            first = await sw.post(model.node_command([(9, 0, 0, 1, 0)], [0]))
+            await expect_halt(env, model.ERR_LEVEL, model.OP_NODE, sw.index_of(first))
+            env.pulse("upd_ring_reset")
+            env.cmd_prod = 0
+            await env.wait_for(lambda: not env.reset_done, 10, "RING_RESET_DONE to clear")
+            await env.wait_for(lambda: env.reset_done, 20000, "RING_RESET_DONE")
+            resets += 1
+            check(not env.halted and env.halt_code == 0, "the ring reset left the halt")
+            check(env.counts["reset_event"] == resets, "no single RING_RESET_DONE event")
+            env.cut_at_reset()
+            env.cpl_prod = 0
+            env.cpl_phase = 1
+            env.cpl_cons = 0
+            sw = Software(env)
+            for number in range(10):
+                await sw.post(random_command(rng, GEOMETRY))
+        await sw.post(model.fence_command(0x5555))
+        await env.settle()
+        check(env.cmd_cons == sw.prod, f"CMD_CONS {env.cmd_cons}, expected {sw.prod}")
+        check_counters(env)
+
+    # a ring reset while the error completion is being written: the halt it brings is cleared
+    env.knobs.write_latency = (200, 300)
+    first = await sw.post(model.reassign_command(8, 0, 0))
+    await env.wait_for(lambda: env.expect_empty() and env.write_responses, 20000,
+                       "the error completion write")
+    env.pulse("upd_ring_reset")
+    env.cmd_prod = 0
+    await env.wait_for(lambda: not env.reset_done, 10, "RING_RESET_DONE to clear")
+    await env.wait_for(lambda: env.reset_done, 20000, "RING_RESET_DONE")
+    await env.cycles(5)
+    check(env.counts["halt_event"] == 2, "the error completion did not halt the ring")
+    check(not env.halted and env.cmd_cons == 0, "the ring reset left the halt of its own drain")
+    env.cut_at_reset()
+    env.cpl_prod = 0
+    env.cpl_phase = 1
+    env.cpl_cons = 0
+    sw = Software(env)
+    for number in range(10):
+        await sw.post(random_command(rng, GEOMETRY))
+    await sw.post(model.fence_command(0x6666))
+    await env.settle()
+    check_counters(env)
+
+
+@cocotb.test()
+async def test_doorbell_at_reset(dut):
+    """A doorbell in the first cycle after reset is held until init done."""
+    env = UpdEnv(dut, SEED * 1000 + 7, geometry=GEOMETRY, cmd_size=8, cpl_size=3)
+    rng = random.Random(SEED + 7)
+    sw = Software(env)
+    for number in range(12):
+        await sw.post(random_command(rng, GEOMETRY), doorbell=False)
+    await sw.post(model.fence_command(0x77), doorbell=False)
+    await env.start(doorbell_first_cycle=lambda env: sw.ring_doorbell())
+    await env.cycles(300)
+    check(env.counts["ar"] == 0 and env.reads_before_init == 0, "a read before init done")
+    check(env.reset_done == 1, "RING_RESET_DONE is not set after reset")
+    env.init_done = 1
+    await env.settle()
+    check(env.cmd_cons == sw.prod, f"CMD_CONS {env.cmd_cons}, expected {sw.prod}")
+    check_counters(env)
+
+
+@cocotb.test()
+async def test_consumer_rewrite(dut):
+    """Restart from a rewritten CMD_CONS after a halt, and a rewrite with RING_EN low."""
+    env = await start_env(dut, 8, cmd_size=6, cpl_size=3)
+    rng = random.Random(SEED + 8)
+    sw = Software(env)
+    for number in range(5):
+        await sw.post(random_command(rng, GEOMETRY))
+    first = await sw.post([0x42])
+    skipped = []
+    for number in range(3):
+        skipped.append(await sw.post(model.record_command(number, 0xDEAD << 64)))
+    for number in range(5):
+        await sw.post(random_command(rng, GEOMETRY))
+    await expect_halt(env, model.ERR_OPCODE, 0x42, sw.index_of(first))
+    await write_cons(env, sw.index_of(skipped[-1] + 1))
+    await env.cycles(20)
+    check(env.halted, "a CMD_CONS write cleared the halt")
+    await restart(env, sw)
+    await env.settle()
+
+    # with RING_EN low the producer moves but nothing is fetched until the rewrite
+    env.ring_en = 0
+    await env.cycles(10)
+    reads = env.counts["ar"]
+    positions = []
+    for number in range(4):
+        positions.append(await sw.post(random_command(rng, GEOMETRY), feed=False))
+    await env.cycles(600)
+    check(env.counts["ar"] == reads and env.cmd_cons == sw.index_of(positions[0]),
+          "commands were fetched with RING_EN low")
+    await write_cons(env, sw.index_of(positions[2]))
+    sw.model.position = positions[2]
+    sw.feed()
+    env.ring_en = 1
+    await sw.post(model.fence_command(0x99))
+    await env.settle()
+    check(env.cmd_cons == sw.prod, f"CMD_CONS {env.cmd_cons}, expected {sw.prod}")
+    check_counters(env)
+
+
+@cocotb.test()
+async def test_reset_in_traffic(dut):
+    """A power-up reset in mid-traffic leaves nothing behind; the ring starts clean."""
+    env = await start_env(dut, 9, cmd_size=6, cpl_size=3)
+    rng = random.Random(SEED + 9)
+    sw = Software(env)
+    for number in range(25):
+        await sw.post(random_command(rng, GEOMETRY))
+    await env.wait_for(lambda: len(env.read_bursts) >= 1 and env.log, 20000, "traffic")
+    env.rst_n = 0
+    env.init_done = 0
+    await env.cycles(2)
+    env.clear_models()
+    env.cmd_prod = 0
+    for name in ("m_axi_arvalid", "m_axi_awvalid", "m_axi_wvalid", "upd_tok_valid", "mem_wr_valid",
+                 "mem_map_wr_valid", "dir_rec_wr_valid", "dir_flip_wr_valid", "spt_wr_valid",
+                 "m_axi_rready", "m_axi_bready", "upd_halted", "upd_cmd_cons", "upd_cpl_prod"):
+        check(int(getattr(dut, name).value) == 0, f"{name} is not 0 in reset")
+    check(int(dut.upd_reset_done.value) == 1, "RING_RESET_DONE is not 1 in reset")
+    await env.cycles(4)
+    env.rst_n = 1
+    await env.cycles(20)
+    env.init_done = 1
+    sw = Software(env)
+    for number in range(20):
+        await sw.post(random_command(rng, GEOMETRY))
+    await sw.post(model.fence_command(0x1234))
+    await env.settle()
+    check(env.cmd_cons == sw.prod, f"CMD_CONS {env.cmd_cons}, expected {sw.prod}")
+    check(env.dut_cpl_prod == env.cpl_prod, "CPL_PROD after the reset")
+
+
+@cocotb.test()
+async def test_fetch_rate(dut):
+    """Node words at a host latency of 500 cycles: one write every 4 cycles is the target."""
+    env = await start_env(dut, 10, cmd_size=10, cpl_size=3)
+    knobs = env.knobs
+    knobs.arready = 1.0
+    knobs.read_latency = (500, 500)
+    knobs.rvalid = 1.0
+    knobs.mem_ready = 1.0
+    knobs.tok_ready = 1.0
+    rng = random.Random(SEED + 10)
+    sw = Software(env)
+    for number in range(30):
+        targets = [(k, rng.randrange(GEOMETRY.tiles), 0, 8, 0) for k in range(8)]
+        await sw.post(model.node_command(targets, [random_beat(rng) for _ in range(64)]))
+    await env.settle()
+    writes = [cycle for channel, _, cycle in env.log if channel == "mem"]
+    rate = (len(writes) - 1) / (writes[-1] - writes[0])
+    dut._log.info("%d node words in %d cycles: %.3f words per cycle", len(writes),
+                  writes[-1] - writes[0], rate)
+    check(rate >= 0.25, f"{rate:.3f} node words per cycle at a 500-cycle host latency")
+
+
+@cocotb.test()
+async def test_ring_reset_storm(dut):
+    """Ring resets at random moments: whatever was started finishes, the rest is dropped."""
+    env = await start_env(dut, 11, cmd_size=7, cpl_size=2)
+    rng = random.Random(SEED + 11)
+    sw = Software(env)
+    for attempt in range(30):
+        env.knobs.read_latency = rng.choice(((1, 30), (1, 500)))
+        env.knobs.flip_ready = rng.choice((0.1, 0.6))
+        env.auto_consume = rng.random() < 0.6
+        if rng.random() < 0.4:
+            env.tok_hold = env.cycle + rng.randint(100, 1500)
+        weights = rng.choice(((6, 2, 2, 1, 1, 1), (1, 1, 1, 1, 4, 3), (1, 1, 1, 0, 0, 6)))
+        while True:
+            command = random_command(rng, GEOMETRY, weights)
+            if len(command) > sw.space():
+                break
+            await sw.post(command)
+            if rng.random() < 0.05:
+                await sw.post(model.reassign_command(8, 0, 0))
+                break
+        await env.cycles(rng.randint(10, 1200))
+        env.pulse("upd_ring_reset")
+        env.cmd_prod = 0
+        await env.wait_for(lambda: not env.reset_done, 10, "RING_RESET_DONE to clear")
+        await env.wait_for(lambda: env.reset_done, 20000, "RING_RESET_DONE")
+        check(env.cmd_cons == 0 and env.dut_cpl_prod == 0 and not env.halted,
+              f"attempt {attempt}: ring state after the reset")
+        env.cut_at_reset()
+        env.cpl_prod = 0
+        env.cpl_phase = 1
+        env.cpl_cons = 0
+        env.tok_hold = 0
+        env.auto_consume = True
+        await env.wait_for(lambda: env.units_empty(), 5000, "handed-over commands to finish")
+        sw = Software(env)
+    for number in range(20):
+        await sw.post(random_command(rng, GEOMETRY))
+    await sw.post(model.fence_command(0x7777))
+    await env.settle()
+    check(env.counts["reset_event"] == 30, "a ring reset without its event")
+    check_counters(env)

@@ -1,0 +1,388 @@
+"""Reference model of the command ring, written from the specification.
+
+The model walks the beats software has posted, applies the command checks in
+the specified order and lists what each command must do: node-word writes,
+commits (each followed by its token), fences and error completions.
+"""
+
+OP_NODE = 0x01
+OP_RECORD = 0x02
+OP_ENTRY = 0x03
+OP_REASSIGN = 0x04
+OP_FLIP = 0x05
+OP_FENCE = 0x06
+
+ERR_NONE = 0
+ERR_OPCODE = 1
+ERR_RESERVED = 2
+ERR_LEVEL = 3
+ERR_TILE = 4
+ERR_WORD = 5
+ERR_COUNT = 6
+ERR_SLOT = 7
+ERR_ENTRY = 8
+ERR_ENGINE = 9
+ERR_BUCKET = 10
+ERR_SLVERR = 11
+ERR_DECERR = 12
+
+RESP_OKAY = 0
+RESP_SLVERR = 2
+RESP_DECERR = 3
+
+TOK_NODE = 1
+TOK_RECORD = 2
+TOK_SPT = 3
+TOK_VDEF = 4
+TOK_FLIP = 5
+TOK_MAP = 6
+TOK_FENCE = 7
+
+LEVELS = 8
+ENGINES = 4
+NODE_TARGETS = 8
+TARGET_BASE = 24
+TARGET_BITS = 29
+FLIP_MAX = 32
+FLIP_PER_BEAT = 6
+FLIP_ENTRY_BITS = 40
+SPT_ENTRIES = 256
+VDEF_ENTRIES = 8192
+SPT_LEN_MAX = 24
+
+
+def field(value, lsb, width):
+    return (value >> lsb) & ((1 << width) - 1)
+
+
+class Geometry:
+    def __init__(self, tile_bits, word_bits, record_bits, bucket_bits):
+        self.tiles = 1 << tile_bits
+        self.words = 1 << word_bits
+        self.records = 1 << record_bits
+        self.buckets = 1 << bucket_bits
+
+
+SIM_GEOMETRY = Geometry(4, 8, 14, 12)
+PNR_GEOMETRY = Geometry(1, 8, 10, 8)
+
+
+class Target:
+    def __init__(self, raw):
+        self.raw = raw
+        self.level = field(raw, 0, 4)
+        self.tile = field(raw, 4, 4)
+        self.word = field(raw, 8, 10)
+        self.count = field(raw, 18, 10) + 1
+        self.commit = field(raw, 28, 1)
+
+
+def node_targets(header):
+    return [Target(field(header, TARGET_BASE + k * TARGET_BITS, TARGET_BITS))
+            for k in range(NODE_TARGETS)]
+
+
+def flip_payload_beats(count):
+    return (count + FLIP_PER_BEAT - 1) // FLIP_PER_BEAT
+
+
+def fetch_code(resp):
+    return ERR_DECERR if resp == RESP_DECERR else ERR_SLVERR
+
+
+def check_header(header, geometry):
+    """Code of the first failing header check, ERR_NONE if the header is good."""
+    opcode = header & 0xFF
+    if opcode == OP_NODE:
+        count = field(header, 8, 4)
+        targets = node_targets(header)
+        unused = targets[count:] if count <= NODE_TARGETS else []
+        if field(header, 12, 12) or any(t.raw for t in unused):
+            return ERR_RESERVED
+        if count == 0 or count > NODE_TARGETS:
+            return ERR_COUNT
+        used = targets[:count]
+        if any(t.level >= LEVELS for t in used):
+            return ERR_LEVEL
+        if any(t.tile >= geometry.tiles for t in used):
+            return ERR_TILE
+        if any(t.word >= geometry.words or t.word + t.count > geometry.words for t in used):
+            return ERR_WORD
+        if any(t.commit and t.count != 1 for t in used):
+            return ERR_COUNT
+        return ERR_NONE
+    if opcode == OP_RECORD:
+        if field(header, 22, 42) or field(header, 64, 33):
+            return ERR_RESERVED
+        if field(header, 8, 14) >= geometry.records:
+            return ERR_SLOT
+        return ERR_NONE
+    if opcode == OP_ENTRY:
+        vdef = field(header, 8, 1)
+        index = field(header, 16, 16)
+        data = field(header, 64, 64)
+        data_reserved = (data >> 21) if vdef else (data >> 63)
+        if field(header, 9, 7) or field(header, 32, 32) or (header >> 128) or data_reserved:
+            return ERR_RESERVED
+        if index >= (VDEF_ENTRIES if vdef else SPT_ENTRIES):
+            return ERR_ENTRY
+        length = field(data, 14, 5)
+        if not vdef and (data & 1) and (length == 0 or length > SPT_LEN_MAX):
+            return ERR_ENTRY
+        return ERR_NONE
+    if opcode == OP_REASSIGN:
+        if header >> 19:
+            return ERR_RESERVED
+        if field(header, 8, 4) >= LEVELS:
+            return ERR_LEVEL
+        if field(header, 12, 4) >= geometry.tiles:
+            return ERR_TILE
+        if field(header, 16, 3) >= ENGINES:
+            return ERR_ENGINE
+        return ERR_NONE
+    if opcode == OP_FLIP:
+        if header >> 14:
+            return ERR_RESERVED
+        count = field(header, 8, 6)
+        if count == 0 or count > FLIP_MAX:
+            return ERR_COUNT
+        return ERR_NONE
+    if opcode == OP_FENCE:
+        if field(header, 8, 56) or (header >> 128):
+            return ERR_RESERVED
+        return ERR_NONE
+    return ERR_OPCODE
+
+
+def command_beats(header):
+    """Beats of a command whose header passed its checks."""
+    opcode = header & 0xFF
+    if opcode == OP_NODE:
+        count = field(header, 8, 4)
+        return 1 + sum(t.count for t in node_targets(header)[:count])
+    if opcode == OP_FLIP:
+        return 1 + flip_payload_beats(field(header, 8, 6))
+    return 1
+
+
+class Event:
+    """One thing the ring must do, numbered in command order."""
+
+    def __init__(self, kind, **values):
+        self.kind = kind
+        self.seq = None
+        self.__dict__.update(values)
+
+    def __repr__(self):
+        values = {k: v for k, v in self.__dict__.items() if k not in ("kind",)}
+        shown = ", ".join(f"{k}={v:#x}" if isinstance(v, int) and v > 255 else f"{k}={v}"
+                          for k, v in values.items())
+        return f"{self.kind}({shown})"
+
+
+class RingModel:
+    """Walks posted beats from a start position; positions count beats posted since the origin."""
+
+    def __init__(self, geometry, ring_size_bits, origin_index=0):
+        self.geometry = geometry
+        self.ring_beats = 1 << ring_size_bits
+        self.origin_index = origin_index
+        self.position = 0
+        self.halted = False
+        self.halt_code = ERR_NONE
+        self.halt_opcode = 0
+        self.commands = 0
+        self.command_start = 0
+        self.events = []
+        self.command_positions = []
+
+    def index_of(self, position):
+        return (self.origin_index + position) % self.ring_beats
+
+    def _emit(self, event):
+        event.seq = len(self.events)
+        event.position = self.command_start
+        self.events.append(event)
+        return event
+
+    def _halt(self, code, index, opcode):
+        self._emit(Event("error", code=code, index=index, opcode=opcode))
+        self.halted = True
+        self.halt_code = code
+        self.halt_opcode = opcode
+
+    def feed(self, stream):
+        """Run every complete command of stream (list of (beat, resp)); returns the new events."""
+        first = len(self.events)
+        while not self.halted and self.position < len(stream):
+            if not self._step(stream):
+                break
+        return self.events[first:]
+
+    def _step(self, stream):
+        start = self.position
+        self.command_start = start
+        index = self.index_of(start)
+        header, resp = stream[start]
+        if resp != RESP_OKAY:
+            self._halt(fetch_code(resp), index, 0)
+            return False
+        opcode = header & 0xFF
+        code = check_header(header, self.geometry)
+        if code != ERR_NONE:
+            self._halt(code, index, opcode)
+            return False
+        length = command_beats(header)
+        if start + length > len(stream):
+            return False
+
+        payload = stream[start + 1:start + length]
+        if opcode == OP_NODE:
+            beat = 0
+            for target in node_targets(header)[:field(header, 8, 4)]:
+                for offset in range(target.count):
+                    data, beat_resp = payload[beat]
+                    if beat_resp != RESP_OKAY:
+                        self._halt(fetch_code(beat_resp), index, OP_NODE)
+                        return False
+                    self._emit(Event("mem", level=target.level, tile=target.tile,
+                                     word=target.word + offset, data=data,
+                                     commit=target.commit))
+                    beat += 1
+        elif opcode == OP_RECORD:
+            self._emit(Event("rec", slot=field(header, 8, 14), data=header >> 64))
+        elif opcode == OP_ENTRY:
+            self._emit(Event("spt", table=field(header, 8, 1), index=field(header, 16, 13),
+                             data=field(header, 64, 64)))
+        elif opcode == OP_REASSIGN:
+            self._emit(Event("map", level=field(header, 8, 3), tile=field(header, 12, 4),
+                             engine=field(header, 16, 2)))
+        elif opcode == OP_FLIP:
+            code = self._flip_code(field(header, 8, 6), payload)
+            if code != ERR_NONE:
+                self._halt(code, index, OP_FLIP)
+                return False
+            entries = []
+            for data, _ in payload:
+                for slot in range(FLIP_PER_BEAT):
+                    entry = field(data, slot * FLIP_ENTRY_BITS, FLIP_ENTRY_BITS)
+                    entries.append((field(entry, 0, 12), field(entry, 12, 14), field(entry, 26, 14)))
+            self._emit(Event("flip", entries=entries[:field(header, 8, 6)]))
+        elif opcode == OP_FENCE:
+            self._emit(Event("fence", cookie=field(header, 64, 64), index=index))
+        self.command_positions.append(start)
+        self.position = start + length
+        self.commands += 1
+        return True
+
+    def _flip_code(self, count, payload):
+        for _, resp in payload:
+            if resp != RESP_OKAY:
+                return fetch_code(resp)
+        remaining = count
+        reserved = False
+        bucket_bad = False
+        for data, _ in payload:
+            if data >> (FLIP_PER_BEAT * FLIP_ENTRY_BITS):
+                reserved = True
+            for slot in range(FLIP_PER_BEAT):
+                entry = field(data, slot * FLIP_ENTRY_BITS, FLIP_ENTRY_BITS)
+                if slot >= remaining:
+                    reserved = reserved or entry != 0
+                elif field(entry, 0, 12) >= self.geometry.buckets:
+                    bucket_bad = True
+            remaining -= FLIP_PER_BEAT
+        if reserved:
+            return ERR_RESERVED
+        if bucket_bad:
+            return ERR_BUCKET
+        return ERR_NONE
+
+    def resume_at(self, index, stream_length):
+        """Restart after a halt at ring index (the consumer index software left or wrote)."""
+        for position in range(self.position, stream_length + 1):
+            if self.index_of(position) == index:
+                self.position = position
+                self.halted = False
+                return
+        raise ValueError(f"index {index} is not between the halt and the producer")
+
+    def rewind_to_command(self, position):
+        """The command at position is not done (its completion write failed): halt there."""
+        self.position = position
+        self.halted = True
+
+
+def token_of(event):
+    """Token (kind, level) an event sends to intake, or None for a posted write."""
+    if event.kind == "mem":
+        return (TOK_NODE, event.level) if event.commit else None
+    if event.kind == "map":
+        return (TOK_MAP, event.level)
+    if event.kind == "rec":
+        return (TOK_RECORD, 0)
+    if event.kind == "spt":
+        return (TOK_VDEF if event.table else TOK_SPT, 0)
+    if event.kind == "flip":
+        return (TOK_FLIP, 0)
+    return (TOK_FENCE, 0)
+
+
+def completion_of(event):
+    """Completion record fields (cookie, index, code, opcode) of a fence or error event."""
+    if event.kind == "fence":
+        return (event.cookie, event.index, ERR_NONE, OP_FENCE)
+    if event.kind == "error":
+        return (0, event.index, event.code, event.opcode)
+    return None
+
+
+# command encoders
+
+def node_header(targets):
+    header = OP_NODE | (len(targets) << 8)
+    for k, (level, tile, word, count, commit) in enumerate(targets):
+        raw = level | (tile << 4) | (word << 8) | ((count - 1) << 18) | (commit << 28)
+        header |= raw << (TARGET_BASE + k * TARGET_BITS)
+    return header
+
+
+def node_command(targets, data):
+    """targets: (level, tile, word, count, commit) each; data: one 256-bit value per word."""
+    assert len(data) == sum(t[3] for t in targets)
+    return [node_header(targets)] + list(data)
+
+
+def record_command(slot, record):
+    return [OP_RECORD | (slot << 8) | (record << 64)]
+
+
+def entry_command(table, index, data):
+    return [OP_ENTRY | (table << 8) | (index << 16) | (data << 64)]
+
+
+def reassign_command(level, tile, engine):
+    return [OP_REASSIGN | (level << 8) | (tile << 12) | (engine << 16)]
+
+
+def flip_command(entries):
+    beats = [OP_FLIP | (len(entries) << 8)]
+    for first in range(0, len(entries), FLIP_PER_BEAT):
+        beat = 0
+        for slot, (bucket, d0, d1) in enumerate(entries[first:first + FLIP_PER_BEAT]):
+            entry = bucket | (d0 << 12) | (d1 << 26)
+            beat |= entry << (slot * FLIP_ENTRY_BITS)
+        beats.append(beat)
+    return beats
+
+
+def fence_command(cookie):
+    return [OP_FENCE | (cookie << 64)]
+
+
+def spt_entry(valid, vrf, family, length, prefix, result):
+    return valid | (vrf << 1) | (family << 13) | (length << 14) | (prefix << 19) | (result << 43)
+
+
+def vdef_entry(valid, result):
+    return result | (valid << 20)

@@ -1,0 +1,9 @@
++incdir+rtl/include
+-f rtl/common/om_common.f
+rtl/upd/om_upd_check.v
+rtl/upd/om_upd_fetch.v
+rtl/upd/om_upd_dec.v
+rtl/upd/om_upd_seq.v
+rtl/upd/om_upd_cpl.v
+rtl/upd/om_upd_ctl.v
+rtl/upd/om_upd.v

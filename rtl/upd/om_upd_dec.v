@@ -1,0 +1,587 @@
+module om_upd_dec #(
+    parameter TILE_BITS   = 4,
+    parameter WORD_BITS   = 10,
+    parameter RECORD_BITS = 14,
+    parameter BUCKET_BITS = 12
+) (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         dec_beat_valid,
+    input  wire [255:0] dec_beat_data,
+    input  wire [  1:0] dec_beat_resp,
+    output wire         dec_beat_pop,
+    input  wire [  4:0] dec_cmd_size,
+    input  wire         dec_stop,
+    input  wire         dec_load,
+    input  wire [ 19:0] dec_load_index,
+    output wire         mem_wr_valid,
+    input  wire         mem_wr_ready,
+    output wire [  2:0] mem_wr_level,
+    output wire [  3:0] mem_wr_tile,
+    output wire [  9:0] mem_wr_word,
+    output wire [255:0] mem_wr_data,
+    output wire         mem_wr_commit,
+    output wire         mem_map_wr_valid,
+    input  wire         mem_map_wr_ready,
+    output wire [  2:0] mem_map_wr_level,
+    output wire [  3:0] mem_map_wr_tile,
+    output wire [  1:0] mem_map_wr_engine,
+    output wire         dir_rec_wr_valid,
+    input  wire         dir_rec_wr_ready,
+    output wire [ 13:0] dir_rec_wr_slot,
+    output wire [191:0] dir_rec_wr_data,
+    output wire         dir_flip_wr_valid,
+    input  wire         dir_flip_wr_ready,
+    output wire [ 11:0] dir_flip_wr_bucket,
+    output wire [ 13:0] dir_flip_wr_d0,
+    output wire [ 13:0] dir_flip_wr_d1,
+    output wire         dir_flip_wr_last,
+    input  wire         dir_flip_busy,
+    output wire         spt_wr_valid,
+    input  wire         spt_wr_ready,
+    output wire         spt_wr_table,
+    output wire [ 12:0] spt_wr_index,
+    output wire [ 63:0] spt_wr_data,
+    output wire         dec_posted_valid,
+    output wire [  2:0] dec_posted_level,
+    output wire         dec_tok_push,
+    output reg  [  2:0] dec_tok_kind,
+    output reg  [  2:0] dec_tok_level,
+    input  wire         seq_room,
+    input  wire         seq_fence_idle,
+    input  wire         seq_flip_pending,
+    input  wire         cpl_space,
+    input  wire         cpl_busy,
+    output wire         cpl_start,
+    output wire [ 63:0] cpl_cookie,
+    output wire [ 19:0] cpl_index,
+    output wire [  7:0] cpl_code,
+    output wire [  7:0] cpl_opcode,
+    input  wire         cpl_done,
+    input  wire         cpl_done_error,
+    input  wire [  1:0] cpl_done_resp,
+    output wire [ 19:0] dec_cmd_cons,
+    output reg          dec_cmd_done,
+    output reg          dec_error_detect,
+    output reg          dec_halt,
+    output reg  [  7:0] dec_halt_code,
+    output reg  [  7:0] dec_halt_opcode,
+    output wire         dec_idle
+);
+
+  `include "om_defs.vh"
+  `include "om_cmd.vh"
+
+  localparam [3:0] ST_HEAD = 4'd0;
+  localparam [3:0] ST_CHECK = 4'd1;
+  localparam [3:0] ST_ACT = 4'd2;
+  localparam [3:0] ST_NODE = 4'd3;
+  localparam [3:0] ST_NODE_WAIT = 4'd4;
+  localparam [3:0] ST_ONE_WAIT = 4'd5;
+  localparam [3:0] ST_FLIP_LOAD = 4'd6;
+  localparam [3:0] ST_FLIP_DECIDE = 4'd7;
+  localparam [3:0] ST_FLIP_WAIT = 4'd8;
+  localparam [3:0] ST_FLIP_PUSH = 4'd9;
+  localparam [3:0] ST_DRAIN_PUSH = 4'd10;
+  localparam [3:0] ST_DRAIN = 4'd11;
+  localparam [3:0] ST_CPL_REQ = 4'd12;
+  localparam [3:0] ST_CPL_WAIT = 4'd13;
+
+  localparam TGT_BITS = OM_NODE_TGT_BITS;
+  localparam REST_BITS = (OM_NODE_TGT_MAX - 1) * TGT_BITS;
+  localparam FLIP_BEATS = (OM_FLIP_MAX_ENTRIES + OM_FLIP_PER_BEAT - 1) / OM_FLIP_PER_BEAT;
+  localparam FLIP_BEAT_BITS = OM_FLIP_PER_BEAT * OM_FLIP_ENTRY_BITS;
+  localparam FLIP_BUF_BITS = FLIP_BEATS * FLIP_BEAT_BITS;
+  localparam [5:0] FLIP_PER_BEAT = OM_FLIP_PER_BEAT;
+  localparam [1:0] AXI_RESP_DECERR = 2'b11;
+  localparam [12:0] BUCKET_LIMIT = 13'd1 << BUCKET_BITS;
+
+  reg  [                   3:0] state_q;
+  reg  [                  19:0] ring_mask_q;
+  reg  [                  19:0] index_q;
+  reg  [                  19:0] cons_q;
+
+  // header
+  reg  [      OM_BEAT_BITS-1:0] hdr_q;
+  reg                           hdr_failed_q;
+  reg  [                   1:0] hdr_resp_q;
+  reg  [                   7:0] check_code_q;
+  wire [                   7:0] check_code;
+  wire [                   7:0] hdr_opcode = hdr_q[OM_OPCODE_MSB:OM_OPCODE_LSB];
+
+  // error being reported, or a fence when err_mode_q is low
+  reg                           err_mode_q;
+  reg  [                   7:0] err_code_q;
+  reg  [                   7:0] err_opcode_q;
+
+  // node targets
+  reg  [                   2:0] cur_level_q;
+  reg  [                   3:0] cur_tile_q;
+  reg  [                   9:0] cur_word_q;
+  reg  [                   9:0] cur_left_m1_q;
+  reg                           cur_commit_q;
+  reg  [                   3:0] tgt_left_q;
+  reg  [         REST_BITS-1:0] tgt_rest_q;
+
+  // flip payload
+  reg  [     FLIP_BUF_BITS-1:0] flip_buf_q;
+  reg  [                   2:0] flip_beat_q;
+  reg  [                   5:0] flip_rem_q;
+  reg  [                   5:0] flip_count_q;
+  reg  [                   5:0] flip_sent_q;
+  reg                           flip_fetch_bad_q;
+  reg  [                   7:0] flip_fetch_code_q;
+  reg                           flip_reserved_q;
+  reg                           flip_bucket_bad_q;
+
+  // unit channels
+  reg                           mem_valid_q;
+  reg  [                   2:0] mem_level_q;
+  reg  [                   3:0] mem_tile_q;
+  reg  [                   9:0] mem_word_q;
+  reg  [      OM_BEAT_BITS-1:0] mem_data_q;
+  reg                           mem_commit_q;
+  reg                           map_valid_q;
+  reg  [                   2:0] map_level_q;
+  reg  [                   3:0] map_tile_q;
+  reg  [                   1:0] map_engine_q;
+  reg                           rec_valid_q;
+  reg  [                  13:0] rec_slot_q;
+  reg  [       OM_REC_BITS-1:0] rec_data_q;
+  reg                           spt_valid_q;
+  reg                           spt_table_q;
+  reg  [                  12:0] spt_index_q;
+  reg  [ OM_SPT_ENTRY_BITS-1:0] spt_data_q;
+  reg                           flip_valid_q;
+  reg  [OM_FLIP_ENTRY_BITS-1:0] flip_entry_q;
+  reg                           flip_last_q;
+
+  om_upd_check #(
+      .TILE_BITS  (TILE_BITS),
+      .WORD_BITS  (WORD_BITS),
+      .RECORD_BITS(RECORD_BITS)
+  ) u_check (
+      .check_beat(hdr_q),
+      .check_code(check_code)
+  );
+
+  // handshakes
+  wire mem_fire = mem_valid_q && mem_wr_ready;
+  wire map_fire = map_valid_q && mem_map_wr_ready;
+  wire rec_fire = rec_valid_q && dir_rec_wr_ready;
+  wire spt_fire = spt_valid_q && spt_wr_ready;
+  wire flip_fire = flip_valid_q && dir_flip_wr_ready;
+  wire mem_free = !mem_valid_q || mem_wr_ready;
+  wire flip_free = !flip_valid_q || dir_flip_wr_ready;
+  wire one_fire = map_fire || rec_fire || spt_fire;
+
+  wire beat_failed = dec_beat_resp[1];
+  wire [7:0] beat_fail_code = dec_beat_resp == AXI_RESP_DECERR ? OM_ERR_DECERR : OM_ERR_SLVERR;
+  wire [7:0] hdr_fail_code = hdr_resp_q == AXI_RESP_DECERR ? OM_ERR_DECERR : OM_ERR_SLVERR;
+  wire [19:0] index_next = (index_q + 20'd1) & ring_mask_q;
+
+  // node target fields
+  wire [TGT_BITS-1:0] first_target = hdr_q[OM_NODE_TGT_BASE+:TGT_BITS];
+  wire [TGT_BITS-1:0] next_target = tgt_rest_q[TGT_BITS-1:0];
+  wire node_pop = state_q == ST_NODE && !dec_stop && dec_beat_valid && !beat_failed && mem_free &&
+      (!cur_commit_q || seq_room);
+  wire node_last_beat = cur_left_m1_q == 10'd0;
+
+  // flip payload checks of the beat at the head
+  reg flip_beat_reserved;
+  reg flip_beat_bucket_bad;
+  reg [OM_FLIP_ENTRY_BITS-1:0] flip_beat_entry;
+  integer j;
+  always @(*) begin
+    flip_beat_reserved   = dec_beat_data[OM_BEAT_BITS-1:OM_FLIP_BEAT_RSVD_LSB] != 0;
+    flip_beat_bucket_bad = 1'b0;
+    for (j = 0; j < OM_FLIP_PER_BEAT; j = j + 1) begin
+      flip_beat_entry = dec_beat_data[j*OM_FLIP_ENTRY_BITS+:OM_FLIP_ENTRY_BITS];
+      if (j >= flip_rem_q) begin
+        if (flip_beat_entry != 0) flip_beat_reserved = 1'b1;
+      end else if ({1'b0, flip_beat_entry[OM_FLIPE_BUCKET_MSB:OM_FLIPE_BUCKET_LSB]} >= BUCKET_LIMIT) begin
+        flip_beat_bucket_bad = 1'b1;
+      end
+    end
+  end
+  wire flip_pop = state_q == ST_FLIP_LOAD && !dec_stop && dec_beat_valid;
+  wire flip_last_beat = flip_rem_q <= FLIP_PER_BEAT;
+  wire flip_load_entry = state_q == ST_FLIP_PUSH && flip_free && flip_sent_q != flip_count_q;
+
+  // posted writes and commits for the sequencer
+  assign dec_beat_pop = (state_q == ST_HEAD && !dec_stop && dec_beat_valid) || node_pop || flip_pop;
+  assign dec_posted_valid = node_pop && !cur_commit_q;
+  assign dec_posted_level = cur_level_q;
+
+  wire fence_push = state_q == ST_DRAIN_PUSH && !dec_stop && seq_room;
+  assign dec_tok_push = (mem_fire && mem_commit_q) || one_fire || (flip_fire && flip_last_q) ||
+      fence_push;
+  always @(*) begin
+    dec_tok_kind  = OM_TOK_FENCE;
+    dec_tok_level = 3'd0;
+    if (mem_valid_q && mem_commit_q) begin
+      dec_tok_kind  = OM_TOK_NODE;
+      dec_tok_level = mem_level_q;
+    end else if (map_valid_q) begin
+      dec_tok_kind  = OM_TOK_MAP;
+      dec_tok_level = map_level_q;
+    end else if (rec_valid_q) begin
+      dec_tok_kind = OM_TOK_RECORD;
+    end else if (spt_valid_q) begin
+      dec_tok_kind = spt_table_q == OM_ENTW_TABLE_VDEF ? OM_TOK_VDEF : OM_TOK_SPT;
+    end else if (flip_valid_q) begin
+      dec_tok_kind = OM_TOK_FLIP;
+    end
+  end
+
+  assign cpl_start  = state_q == ST_CPL_REQ && !dec_stop && cpl_space && !cpl_busy;
+  assign cpl_cookie = err_mode_q ? 64'd0 : hdr_q[OM_FENCE_COOKIE_MSB:OM_FENCE_COOKIE_LSB];
+  assign cpl_index  = cons_q;
+  assign cpl_code   = err_mode_q ? err_code_q : OM_ERR_NONE;
+  assign cpl_opcode = err_mode_q ? err_opcode_q : hdr_opcode;
+
+  // command flow
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q           <= ST_HEAD;
+      ring_mask_q       <= 20'd0;
+      index_q           <= 20'd0;
+      cons_q            <= 20'd0;
+      hdr_q             <= {OM_BEAT_BITS{1'b0}};
+      hdr_failed_q      <= 1'b0;
+      hdr_resp_q        <= 2'b00;
+      check_code_q      <= OM_ERR_NONE;
+      err_mode_q        <= 1'b0;
+      err_code_q        <= OM_ERR_NONE;
+      err_opcode_q      <= 8'd0;
+      cur_level_q       <= 3'd0;
+      cur_tile_q        <= 4'd0;
+      cur_word_q        <= 10'd0;
+      cur_left_m1_q     <= 10'd0;
+      cur_commit_q      <= 1'b0;
+      tgt_left_q        <= 4'd0;
+      tgt_rest_q        <= {REST_BITS{1'b0}};
+      flip_beat_q       <= 3'd0;
+      flip_rem_q        <= 6'd0;
+      flip_count_q      <= 6'd0;
+      flip_sent_q       <= 6'd0;
+      flip_fetch_bad_q  <= 1'b0;
+      flip_fetch_code_q <= OM_ERR_NONE;
+      flip_reserved_q   <= 1'b0;
+      flip_bucket_bad_q <= 1'b0;
+      dec_cmd_done      <= 1'b0;
+      dec_error_detect  <= 1'b0;
+      dec_halt          <= 1'b0;
+      dec_halt_code     <= OM_ERR_NONE;
+      dec_halt_opcode   <= 8'd0;
+    end else begin
+      ring_mask_q      <= ~({20{1'b1}} << dec_cmd_size);
+      dec_cmd_done     <= 1'b0;
+      dec_error_detect <= 1'b0;
+      dec_halt         <= 1'b0;
+      if (dec_beat_pop) index_q <= index_next;
+
+      if (dec_load) begin
+        index_q <= dec_load_index;
+        cons_q  <= dec_load_index;
+        state_q <= ST_HEAD;
+      end else begin
+        case (state_q)
+          ST_HEAD: begin
+            if (!dec_stop && dec_beat_valid) begin
+              hdr_q        <= dec_beat_data;
+              hdr_failed_q <= beat_failed;
+              hdr_resp_q   <= dec_beat_resp;
+              state_q      <= ST_CHECK;
+            end
+          end
+
+          ST_CHECK: begin
+            check_code_q <= check_code;
+            state_q      <= dec_stop ? ST_HEAD : ST_ACT;
+          end
+
+          ST_ACT: begin
+            if (dec_stop) begin
+              state_q <= ST_HEAD;
+            end else if (hdr_failed_q || check_code_q != OM_ERR_NONE) begin
+              err_mode_q       <= 1'b1;
+              err_code_q       <= hdr_failed_q ? hdr_fail_code : check_code_q;
+              err_opcode_q     <= hdr_failed_q ? 8'd0 : hdr_opcode;
+              dec_error_detect <= 1'b1;
+              state_q          <= ST_DRAIN_PUSH;
+            end else begin
+              case (hdr_opcode)
+                OM_OP_NODE: begin
+                  cur_level_q   <= first_target[OM_TGT_LEVEL_LSB+:OM_LEVEL_BITS];
+                  cur_tile_q    <= first_target[OM_TGT_TILE_MSB:OM_TGT_TILE_LSB];
+                  cur_word_q    <= first_target[OM_TGT_WORD_MSB:OM_TGT_WORD_LSB];
+                  cur_left_m1_q <= first_target[OM_TGT_CNTM1_MSB:OM_TGT_CNTM1_LSB];
+                  cur_commit_q  <= first_target[OM_TGT_COMMIT_BIT];
+                  tgt_left_q    <= hdr_q[OM_NODE_NTGT_MSB:OM_NODE_NTGT_LSB];
+                  tgt_rest_q    <= hdr_q[OM_BEAT_BITS-1:OM_NODE_TGT_BASE+TGT_BITS];
+                  state_q       <= ST_NODE;
+                end
+                OM_OP_FLIP: begin
+                  flip_beat_q       <= 3'd0;
+                  flip_rem_q        <= hdr_q[OM_FLIP_N_MSB:OM_FLIP_N_LSB];
+                  flip_count_q      <= hdr_q[OM_FLIP_N_MSB:OM_FLIP_N_LSB];
+                  flip_fetch_bad_q  <= 1'b0;
+                  flip_reserved_q   <= 1'b0;
+                  flip_bucket_bad_q <= 1'b0;
+                  state_q           <= ST_FLIP_LOAD;
+                end
+                OM_OP_FENCE: begin
+                  err_mode_q <= 1'b0;
+                  state_q    <= ST_DRAIN_PUSH;
+                end
+                default: begin
+                  if (seq_room) state_q <= ST_ONE_WAIT;
+                end
+              endcase
+            end
+          end
+
+          ST_NODE: begin
+            if (dec_stop) begin
+              state_q <= ST_HEAD;
+            end else if (dec_beat_valid && beat_failed) begin
+              err_mode_q       <= 1'b1;
+              err_code_q       <= beat_fail_code;
+              err_opcode_q     <= OM_OP_NODE;
+              dec_error_detect <= 1'b1;
+              state_q          <= ST_DRAIN_PUSH;
+            end else if (node_pop) begin
+              cur_word_q    <= cur_word_q + 10'd1;
+              cur_left_m1_q <= cur_left_m1_q - 10'd1;
+              if (cur_commit_q) begin
+                state_q <= ST_NODE_WAIT;
+              end else if (node_last_beat) begin
+                if (tgt_left_q == 4'd1) begin
+                  cons_q       <= index_next;
+                  dec_cmd_done <= 1'b1;
+                  state_q      <= ST_HEAD;
+                end else begin
+                  cur_level_q   <= next_target[OM_TGT_LEVEL_LSB+:OM_LEVEL_BITS];
+                  cur_tile_q    <= next_target[OM_TGT_TILE_MSB:OM_TGT_TILE_LSB];
+                  cur_word_q    <= next_target[OM_TGT_WORD_MSB:OM_TGT_WORD_LSB];
+                  cur_left_m1_q <= next_target[OM_TGT_CNTM1_MSB:OM_TGT_CNTM1_LSB];
+                  cur_commit_q  <= next_target[OM_TGT_COMMIT_BIT];
+                  tgt_left_q    <= tgt_left_q - 4'd1;
+                  tgt_rest_q    <= tgt_rest_q >> TGT_BITS;
+                end
+              end
+            end
+          end
+
+          ST_NODE_WAIT: begin
+            if (mem_fire) begin
+              if (tgt_left_q == 4'd1) begin
+                cons_q       <= index_q;
+                dec_cmd_done <= 1'b1;
+                state_q      <= ST_HEAD;
+              end else begin
+                cur_level_q   <= next_target[OM_TGT_LEVEL_LSB+:OM_LEVEL_BITS];
+                cur_tile_q    <= next_target[OM_TGT_TILE_MSB:OM_TGT_TILE_LSB];
+                cur_word_q    <= next_target[OM_TGT_WORD_MSB:OM_TGT_WORD_LSB];
+                cur_left_m1_q <= next_target[OM_TGT_CNTM1_MSB:OM_TGT_CNTM1_LSB];
+                cur_commit_q  <= next_target[OM_TGT_COMMIT_BIT];
+                tgt_left_q    <= tgt_left_q - 4'd1;
+                tgt_rest_q    <= tgt_rest_q >> TGT_BITS;
+                state_q       <= ST_NODE;
+              end
+            end
+          end
+
+          ST_ONE_WAIT: begin
+            if (one_fire) begin
+              cons_q       <= index_q;
+              dec_cmd_done <= 1'b1;
+              state_q      <= ST_HEAD;
+            end
+          end
+
+          ST_FLIP_LOAD: begin
+            if (dec_stop) begin
+              state_q <= ST_HEAD;
+            end else if (flip_pop) begin
+              flip_beat_q <= flip_beat_q + 3'd1;
+              if (beat_failed && !flip_fetch_bad_q) begin
+                flip_fetch_bad_q  <= 1'b1;
+                flip_fetch_code_q <= beat_fail_code;
+              end
+              if (flip_beat_reserved) flip_reserved_q <= 1'b1;
+              if (flip_beat_bucket_bad) flip_bucket_bad_q <= 1'b1;
+              if (flip_last_beat) state_q <= ST_FLIP_DECIDE;
+              else flip_rem_q <= flip_rem_q - FLIP_PER_BEAT;
+            end
+          end
+
+          ST_FLIP_DECIDE: begin
+            if (flip_fetch_bad_q || flip_reserved_q || flip_bucket_bad_q) begin
+              err_mode_q <= 1'b1;
+              err_code_q       <= flip_fetch_bad_q ? flip_fetch_code_q :
+                  flip_reserved_q ? OM_ERR_RESERVED : OM_ERR_BUCKET;
+              err_opcode_q <= OM_OP_FLIP;
+              dec_error_detect <= 1'b1;
+              state_q <= ST_DRAIN_PUSH;
+            end else begin
+              state_q <= ST_FLIP_WAIT;
+            end
+          end
+
+          ST_FLIP_WAIT: begin
+            flip_sent_q <= 6'd0;
+            if (dec_stop) state_q <= ST_HEAD;
+            else if (!dir_flip_busy && !seq_flip_pending && seq_room) state_q <= ST_FLIP_PUSH;
+          end
+
+          ST_FLIP_PUSH: begin
+            if (flip_load_entry) begin
+              flip_sent_q <= flip_sent_q + 6'd1;
+            end else if (flip_free && flip_sent_q == flip_count_q) begin
+              cons_q       <= index_q;
+              dec_cmd_done <= 1'b1;
+              state_q      <= ST_HEAD;
+            end
+          end
+
+          ST_DRAIN_PUSH: begin
+            if (dec_stop) state_q <= ST_HEAD;
+            else if (seq_room) state_q <= ST_DRAIN;
+          end
+
+          ST_DRAIN: begin
+            if (seq_fence_idle) state_q <= ST_CPL_REQ;
+          end
+
+          ST_CPL_REQ: begin
+            if (dec_stop) state_q <= ST_HEAD;
+            else if (cpl_start) state_q <= ST_CPL_WAIT;
+          end
+
+          ST_CPL_WAIT: begin
+            if (cpl_done) begin
+              state_q <= ST_HEAD;
+              if (!cpl_done_error && !err_mode_q) begin
+                cons_q       <= index_q;
+                dec_cmd_done <= 1'b1;
+              end else begin
+                dec_halt <= 1'b1;
+                dec_halt_code   <= err_mode_q ? err_code_q :
+                    cpl_done_resp == AXI_RESP_DECERR ? OM_ERR_DECERR : OM_ERR_SLVERR;
+                dec_halt_opcode <= err_mode_q ? err_opcode_q : hdr_opcode;
+              end
+            end
+          end
+
+          default: state_q <= ST_HEAD;
+        endcase
+      end
+    end
+  end
+
+  // flip payload, shifted out one entry per write
+  always @(posedge clk) begin
+    if (flip_pop)
+      flip_buf_q[flip_beat_q*FLIP_BEAT_BITS+:FLIP_BEAT_BITS] <= dec_beat_data[FLIP_BEAT_BITS-1:0];
+    else if (flip_load_entry) flip_buf_q <= flip_buf_q >> OM_FLIP_ENTRY_BITS;
+  end
+
+  // unit channels, each holds its write until the unit takes it
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mem_valid_q  <= 1'b0;
+      mem_level_q  <= 3'd0;
+      mem_tile_q   <= 4'd0;
+      mem_word_q   <= 10'd0;
+      mem_data_q   <= {OM_BEAT_BITS{1'b0}};
+      mem_commit_q <= 1'b0;
+      map_valid_q  <= 1'b0;
+      map_level_q  <= 3'd0;
+      map_tile_q   <= 4'd0;
+      map_engine_q <= 2'd0;
+      rec_valid_q  <= 1'b0;
+      rec_slot_q   <= 14'd0;
+      rec_data_q   <= {OM_REC_BITS{1'b0}};
+      spt_valid_q  <= 1'b0;
+      spt_table_q  <= 1'b0;
+      spt_index_q  <= 13'd0;
+      spt_data_q   <= {OM_SPT_ENTRY_BITS{1'b0}};
+      flip_valid_q <= 1'b0;
+      flip_entry_q <= {OM_FLIP_ENTRY_BITS{1'b0}};
+      flip_last_q  <= 1'b0;
+    end else begin
+      if (node_pop) begin
+        mem_valid_q  <= 1'b1;
+        mem_level_q  <= cur_level_q;
+        mem_tile_q   <= cur_tile_q;
+        mem_word_q   <= cur_word_q;
+        mem_data_q   <= dec_beat_data;
+        mem_commit_q <= cur_commit_q;
+      end else if (mem_wr_ready) begin
+        mem_valid_q <= 1'b0;
+      end
+
+      if (state_q == ST_ACT && !dec_stop && !hdr_failed_q && check_code_q == OM_ERR_NONE &&
+          seq_room) begin
+        if (hdr_opcode == OM_OP_REASSIGN) begin
+          map_valid_q  <= 1'b1;
+          map_level_q  <= hdr_q[OM_RASG_LEVEL_LSB+:OM_LEVEL_BITS];
+          map_tile_q   <= hdr_q[OM_RASG_TILE_MSB:OM_RASG_TILE_LSB];
+          map_engine_q <= hdr_q[OM_RASG_ENGINE_LSB+:OM_ENGINE_BITS];
+        end
+        if (hdr_opcode == OM_OP_RECORD) begin
+          rec_valid_q <= 1'b1;
+          rec_slot_q  <= hdr_q[OM_RECW_SLOT_MSB:OM_RECW_SLOT_LSB];
+          rec_data_q  <= hdr_q[OM_BEAT_BITS-1:OM_RECW_DATA_LSB];
+        end
+        if (hdr_opcode == OM_OP_ENTRY) begin
+          spt_valid_q <= 1'b1;
+          spt_table_q <= hdr_q[OM_ENTW_TABLE_BIT];
+          spt_index_q <= hdr_q[OM_ENTW_INDEX_LSB+:OM_VDEF_INDEX_BITS];
+          spt_data_q  <= hdr_q[OM_ENTW_DATA_MSB:OM_ENTW_DATA_LSB];
+        end
+      end
+      if (map_fire) map_valid_q <= 1'b0;
+      if (rec_fire) rec_valid_q <= 1'b0;
+      if (spt_fire) spt_valid_q <= 1'b0;
+
+      if (flip_load_entry) begin
+        flip_valid_q <= 1'b1;
+        flip_entry_q <= flip_buf_q[OM_FLIP_ENTRY_BITS-1:0];
+        flip_last_q  <= flip_sent_q == flip_count_q - 6'd1;
+      end else if (dir_flip_wr_ready) begin
+        flip_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign mem_wr_valid = mem_valid_q;
+  assign mem_wr_level = mem_level_q;
+  assign mem_wr_tile = mem_tile_q;
+  assign mem_wr_word = mem_word_q;
+  assign mem_wr_data = mem_data_q;
+  assign mem_wr_commit = mem_commit_q;
+  assign mem_map_wr_valid = map_valid_q;
+  assign mem_map_wr_level = map_level_q;
+  assign mem_map_wr_tile = map_tile_q;
+  assign mem_map_wr_engine = map_engine_q;
+  assign dir_rec_wr_valid = rec_valid_q;
+  assign dir_rec_wr_slot = rec_slot_q;
+  assign dir_rec_wr_data = rec_data_q;
+  assign spt_wr_valid = spt_valid_q;
+  assign spt_wr_table = spt_table_q;
+  assign spt_wr_index = spt_index_q;
+  assign spt_wr_data = spt_data_q;
+  assign dir_flip_wr_valid = flip_valid_q;
+  assign dir_flip_wr_bucket = flip_entry_q[OM_FLIPE_BUCKET_MSB:OM_FLIPE_BUCKET_LSB];
+  assign dir_flip_wr_d0 = flip_entry_q[OM_FLIPE_D0_MSB:OM_FLIPE_D0_LSB];
+  assign dir_flip_wr_d1 = flip_entry_q[OM_FLIPE_D1_MSB:OM_FLIPE_D1_LSB];
+  assign dir_flip_wr_last = flip_last_q;
+
+  assign dec_cmd_cons = cons_q;
+  assign dec_idle = state_q == ST_HEAD && !mem_valid_q && !map_valid_q && !rec_valid_q &&
+      !spt_valid_q && !flip_valid_q;
+
+endmodule

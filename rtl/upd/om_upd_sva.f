@@ -1,0 +1,2 @@
++incdir+rtl/include
+rtl/upd/om_upd_sva.sv

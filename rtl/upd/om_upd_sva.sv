@@ -1,0 +1,334 @@
+module om_upd_sva (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         m_axi_arvalid,
+    input logic         m_axi_arready,
+    input logic [  3:0] m_axi_arid,
+    input logic [ 63:0] m_axi_araddr,
+    input logic [  7:0] m_axi_arlen,
+    input logic [  2:0] m_axi_arsize,
+    input logic [  1:0] m_axi_arburst,
+    input logic         m_axi_rvalid,
+    input logic         m_axi_rready,
+    input logic [255:0] m_axi_rdata,
+    input logic [  1:0] m_axi_rresp,
+    input logic         m_axi_rlast,
+    input logic         m_axi_awvalid,
+    input logic         m_axi_awready,
+    input logic [  3:0] m_axi_awid,
+    input logic [ 63:0] m_axi_awaddr,
+    input logic [  7:0] m_axi_awlen,
+    input logic [  2:0] m_axi_awsize,
+    input logic [  1:0] m_axi_awburst,
+    input logic         m_axi_wvalid,
+    input logic         m_axi_wready,
+    input logic [255:0] m_axi_wdata,
+    input logic [ 31:0] m_axi_wstrb,
+    input logic         m_axi_wlast,
+    input logic         m_axi_bvalid,
+    input logic         m_axi_bready,
+    input logic [  1:0] m_axi_bresp,
+    input logic         upd_init_done,
+    input logic         upd_tok_valid,
+    input logic [  2:0] upd_tok_kind,
+    input logic [  2:0] upd_tok_level,
+    input logic         upd_tok_ready,
+    input logic         upd_fence_drained,
+    input logic         mem_wr_valid,
+    input logic         mem_wr_ready,
+    input logic [  2:0] mem_wr_level,
+    input logic [  3:0] mem_wr_tile,
+    input logic [  9:0] mem_wr_word,
+    input logic [255:0] mem_wr_data,
+    input logic         mem_wr_commit,
+    input logic [  7:0] mem_posted_landed,
+    input logic         mem_map_wr_valid,
+    input logic         mem_map_wr_ready,
+    input logic [  2:0] mem_map_wr_level,
+    input logic [  3:0] mem_map_wr_tile,
+    input logic [  1:0] mem_map_wr_engine,
+    input logic         dir_rec_wr_valid,
+    input logic         dir_rec_wr_ready,
+    input logic [ 13:0] dir_rec_wr_slot,
+    input logic [191:0] dir_rec_wr_data,
+    input logic         dir_flip_wr_valid,
+    input logic         dir_flip_wr_ready,
+    input logic [ 11:0] dir_flip_wr_bucket,
+    input logic [ 13:0] dir_flip_wr_d0,
+    input logic [ 13:0] dir_flip_wr_d1,
+    input logic         dir_flip_wr_last,
+    input logic         dir_flip_staged,
+    input logic         dir_flip_busy,
+    input logic         spt_wr_valid,
+    input logic         spt_wr_ready,
+    input logic         spt_wr_table,
+    input logic [ 12:0] spt_wr_index,
+    input logic [ 63:0] spt_wr_data,
+    input logic         fetch_push,
+    input logic         fetch_ram_read,
+    input logic         fetch_pop,
+    input logic [  8:0] fetch_ram_count,
+    input logic [  8:0] fetch_reserved,
+    input logic [  1:0] fetch_out_count,
+    input logic         fetch_read_busy,
+    input logic         seq_push,
+    input logic         seq_pop,
+    input logic [  3:0] seq_count
+);
+
+  `include "om_defs.vh"
+  `include "om_cmd.vh"
+
+  localparam SHADOW = 64;
+  localparam MAX_BURSTS = 16;
+
+  default clocking @(posedge clk);
+  endclocking
+  // the checks are disabled by the same reset that clears the flops
+  /* verilator lint_off SYNCASYNCNET */
+  default disable iff (!rst_n);
+  /* verilator lint_on SYNCASYNCNET */
+
+  // AXI4 handshakes hold their payload until taken
+  a_ar_stable :
+  assert property (m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
+      {m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst}
+  ));
+  a_aw_stable :
+  assert property (m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
+      {m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst}
+  ));
+  a_w_stable :
+  assert property (m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+      {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
+  ));
+  a_r_stable :
+  assert property (m_axi_rvalid && !m_axi_rready |=> m_axi_rvalid && $stable(
+      {m_axi_rdata, m_axi_rresp, m_axi_rlast}
+  ));
+  a_b_stable :
+  assert property (m_axi_bvalid && !m_axi_bready |=> m_axi_bvalid && $stable(m_axi_bresp));
+
+  // read bursts: size, length, 4 KiB, nothing before init done
+  a_ar_shape :
+  assert property (m_axi_arvalid |-> m_axi_arsize == 3'd5 && m_axi_arburst == 2'b01 &&
+      m_axi_arid == 4'd0 && m_axi_arlen < OM_FETCH_BURST_MAX && m_axi_araddr[4:0] == 5'd0);
+  a_ar_page :
+  assert property (m_axi_arvalid |-> {1'b0, m_axi_araddr[11:5]} + {1'b0, m_axi_arlen} < 9'd128);
+  a_ar_init :
+  assert property (m_axi_arvalid |-> upd_init_done);
+  a_aw_shape :
+  assert property (m_axi_awvalid |-> m_axi_awlen == 8'd0 && m_axi_awsize == 3'd5 &&
+      m_axi_awburst == 2'b01 && m_axi_awid == 4'd0);
+  a_w_shape :
+  assert property (m_axi_wvalid |-> m_axi_wlast && m_axi_wstrb == '1);
+
+  // unit channels and tokens hold until taken
+  a_mem_stable :
+  assert property (mem_wr_valid && !mem_wr_ready |=> mem_wr_valid && $stable(
+      {mem_wr_level, mem_wr_tile, mem_wr_word, mem_wr_data, mem_wr_commit}
+  ));
+  a_map_stable :
+  assert property (mem_map_wr_valid && !mem_map_wr_ready |=> mem_map_wr_valid && $stable(
+      {mem_map_wr_level, mem_map_wr_tile, mem_map_wr_engine}
+  ));
+  a_rec_stable :
+  assert property (dir_rec_wr_valid && !dir_rec_wr_ready |=> dir_rec_wr_valid && $stable(
+      {dir_rec_wr_slot, dir_rec_wr_data}
+  ));
+  a_flip_stable :
+  assert property (dir_flip_wr_valid && !dir_flip_wr_ready |=> dir_flip_wr_valid && $stable(
+      {dir_flip_wr_bucket, dir_flip_wr_d0, dir_flip_wr_d1, dir_flip_wr_last}
+  ));
+  a_spt_stable :
+  assert property (spt_wr_valid && !spt_wr_ready |=> spt_wr_valid && $stable(
+      {spt_wr_table, spt_wr_index, spt_wr_data}
+  ));
+  a_tok_stable :
+  assert property (upd_tok_valid && !upd_tok_ready |=> upd_tok_valid && $stable(
+      {upd_tok_kind, upd_tok_level}
+  ));
+  a_tok_kind :
+  assert property (upd_tok_valid |-> upd_tok_kind != OM_TOK_NONE);
+
+  // command queue and token queue never overflow or underflow
+  a_fifo_space :
+  assert property ({1'b0, fetch_ram_count} + {1'b0, fetch_reserved} <= 10'd256);
+  a_fifo_push :
+  assert property (fetch_push |-> fetch_reserved != 9'd0);
+  a_fifo_read :
+  assert property (fetch_ram_read |-> fetch_ram_count != 9'd0);
+  a_fifo_out :
+  assert property ({1'b0, fetch_out_count} + {2'b0, fetch_read_busy} <= 3'd3);
+  a_fifo_pop :
+  assert property (fetch_pop |-> fetch_out_count != 2'd0);
+  a_seq_push :
+  assert property (seq_push |-> seq_count < 4'd8);
+  a_seq_pop :
+  assert property (seq_pop |-> seq_count != 4'd0);
+
+  // read bursts end with RLAST on the ARLEN-th beat
+  logic [7:0] burst_len[0:MAX_BURSTS-1];
+  logic [4:0] burst_wr;
+  logic [4:0] burst_rd;
+  logic [8:0] burst_beat;
+  wire ar_fire = m_axi_arvalid && m_axi_arready;
+  wire r_fire = m_axi_rvalid && m_axi_rready;
+  wire [4:0] bursts_open = burst_wr - burst_rd;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      burst_wr   <= '0;
+      burst_rd   <= '0;
+      burst_beat <= '0;
+    end else begin
+      if (ar_fire) begin
+        burst_len[burst_wr[3:0]] <= m_axi_arlen;
+        burst_wr <= burst_wr + 5'd1;
+      end
+      if (r_fire) begin
+        if (m_axi_rlast) begin
+          burst_rd   <= burst_rd + 5'd1;
+          burst_beat <= '0;
+        end else begin
+          burst_beat <= burst_beat + 9'd1;
+        end
+      end
+    end
+  end
+
+  a_r_open :
+  assert property (r_fire |-> bursts_open != 5'd0);
+  a_r_last :
+  assert property (r_fire && bursts_open != 5'd0 |->
+      m_axi_rlast == (burst_beat == {1'b0, burst_len[burst_rd[3:0]]}));
+  a_bursts_max :
+  assert property (bursts_open <= OM_FETCH_BURSTS_MAX);
+
+  // commit tokens follow their data in order, after earlier posted writes landed
+  logic [31:0] posted_taken                                       [0:OM_LEVELS-1];
+  logic [31:0] posted_landed                                      [0:OM_LEVELS-1];
+  logic [ 2:0] shadow_kind                                        [   0:SHADOW-1];
+  logic [ 2:0] shadow_level                                       [   0:SHADOW-1];
+  logic [31:0] shadow_snap                                        [   0:SHADOW-1] [0:OM_LEVELS-1];
+  logic [ 6:0] shadow_wr;
+  logic [ 6:0] shadow_rd;
+  logic        fence_open;
+  logic        drain_seen;
+  logic        flip_open;
+
+  wire         mem_fire = mem_wr_valid && mem_wr_ready;
+  wire         tok_fire = upd_tok_valid && upd_tok_ready;
+  wire         aw_fire = m_axi_awvalid && m_axi_awready;
+  wire         flip_fire = dir_flip_wr_valid && dir_flip_wr_ready;
+
+  logic        commit_fire;
+  logic [ 2:0] commit_kind;
+  logic [ 2:0] commit_level;
+  always_comb begin
+    commit_fire  = 1'b0;
+    commit_kind  = OM_TOK_NONE;
+    commit_level = 3'd0;
+    if (mem_fire && mem_wr_commit) begin
+      commit_fire  = 1'b1;
+      commit_kind  = OM_TOK_NODE;
+      commit_level = mem_wr_level;
+    end else if (mem_map_wr_valid && mem_map_wr_ready) begin
+      commit_fire  = 1'b1;
+      commit_kind  = OM_TOK_MAP;
+      commit_level = mem_map_wr_level;
+    end else if (dir_rec_wr_valid && dir_rec_wr_ready) begin
+      commit_fire = 1'b1;
+      commit_kind = OM_TOK_RECORD;
+    end else if (spt_wr_valid && spt_wr_ready) begin
+      commit_fire = 1'b1;
+      commit_kind = spt_wr_table ? OM_TOK_VDEF : OM_TOK_SPT;
+    end else if (flip_fire && dir_flip_wr_last) begin
+      commit_fire = 1'b1;
+      commit_kind = OM_TOK_FLIP;
+    end
+  end
+
+  logic head_landed;
+  logic posted_all_landed;
+  always_comb begin
+    head_landed = 1'b1;
+    posted_all_landed = 1'b1;
+    for (int level = 0; level < OM_LEVELS; level++) begin
+      if (posted_landed[level] < shadow_snap[shadow_rd[5:0]][level]) head_landed = 1'b0;
+      if (posted_landed[level] != posted_taken[level]) posted_all_landed = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int level = 0; level < OM_LEVELS; level++) begin
+        posted_taken[level]  <= '0;
+        posted_landed[level] <= '0;
+      end
+      shadow_wr  <= '0;
+      shadow_rd  <= '0;
+      fence_open <= 1'b0;
+      drain_seen <= 1'b0;
+      flip_open  <= 1'b0;
+    end else begin
+      for (int level = 0; level < OM_LEVELS; level++) begin
+        if (mem_fire && !mem_wr_commit && mem_wr_level == 3'(level))
+          posted_taken[level] <= posted_taken[level] + 1;
+        if (mem_posted_landed[level]) posted_landed[level] <= posted_landed[level] + 1;
+      end
+      if (commit_fire) begin
+        shadow_kind[shadow_wr[5:0]]  <= commit_kind;
+        shadow_level[shadow_wr[5:0]] <= commit_level;
+        for (int level = 0; level < OM_LEVELS; level++) begin
+          shadow_snap[shadow_wr[5:0]][level] <= posted_taken[level] +
+              ((mem_wr_valid && !mem_wr_commit && mem_wr_level == 3'(level)) ? 1 : 0);
+        end
+        shadow_wr <= shadow_wr + 7'd1;
+      end
+      if (tok_fire && upd_tok_kind != OM_TOK_FENCE) shadow_rd <= shadow_rd + 7'd1;
+      if (tok_fire && upd_tok_kind == OM_TOK_FENCE) fence_open <= 1'b1;
+      else if (upd_fence_drained) fence_open <= 1'b0;
+      if (upd_fence_drained) drain_seen <= 1'b1;
+      else if (aw_fire || (tok_fire && upd_tok_kind == OM_TOK_FENCE)) drain_seen <= 1'b0;
+      if (flip_fire && dir_flip_wr_last) flip_open <= 1'b0;
+      else if (dir_flip_wr_valid) flip_open <= 1'b1;
+    end
+  end
+
+  a_tok_order :
+  assert property (tok_fire && upd_tok_kind != OM_TOK_FENCE |-> shadow_wr != shadow_rd &&
+      upd_tok_kind == shadow_kind[shadow_rd[5:0]] &&
+      (upd_tok_kind != OM_TOK_NODE && upd_tok_kind != OM_TOK_MAP ||
+       upd_tok_level == shadow_level[shadow_rd[5:0]]));
+  a_tok_after_posted :
+  assert property (tok_fire && upd_tok_kind != OM_TOK_FENCE |-> head_landed);
+  a_fence_after_all :
+  assert property (tok_fire && upd_tok_kind == OM_TOK_FENCE |-> shadow_wr == shadow_rd &&
+      posted_all_landed && !(mem_wr_valid && !mem_wr_commit) && !dir_flip_busy);
+  a_flip_staged :
+  assert property (tok_fire && upd_tok_kind == OM_TOK_FLIP |-> dir_flip_staged);
+  a_flip_start :
+  assert property (dir_flip_wr_valid && !flip_open |-> !dir_flip_busy);
+  a_drain_expected :
+  assert property (upd_fence_drained |-> fence_open);
+  a_cpl_after_drain :
+  assert property (aw_fire |-> drain_seen && !fence_open);
+  a_shadow_room :
+  assert property (shadow_wr - shadow_rd <= 7'd32);
+
+endmodule
+
+bind om_upd om_upd_sva u_om_upd_sva (
+    .fetch_push     (u_fetch.push),
+    .fetch_ram_read (u_fetch.ram_read),
+    .fetch_pop      (u_fetch.pop),
+    .fetch_ram_count(u_fetch.ram_count),
+    .fetch_reserved (u_fetch.reserved_q),
+    .fetch_out_count(u_fetch.out_count_q),
+    .fetch_read_busy(u_fetch.read_busy_q),
+    .seq_push       (u_seq.seq_push),
+    .seq_pop        (u_seq.queue_pop),
+    .seq_count      (u_seq.queue_count_q),
+    .*
+);
