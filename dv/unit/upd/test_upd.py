@@ -382,7 +382,7 @@ async def test_completion_write_error(dut):
 @cocotb.test()
 async def test_ring_reset(dut):
     """Soft ring reset with read bursts and a completion in flight, then while halted."""
-    env = await start_env(dut, 6, cmd_size=8, cpl_size=3)
+    env = await start_env(dut, 6, cmd_size=10, cpl_size=3)
     rng = random.Random(SEED + 6)
     sw = Software(env)
     resets = 0
