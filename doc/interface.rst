@@ -993,9 +993,11 @@ Counters. Counter *i* is 64 bits; reading LO captures HI for the next read of HI
 Error log. Every corrected or uncorrectable error, format error and map fault found by a lookup or the scrubber is
 reported with its RAM (0 to 7 the memory levels, 8 bin records, 9 displacement, 10 VRF defaults), address (pointer,
 slot, bank × 2^BUCKET_BITS + bucket, or index), kind (0 corrected, 1 uncorrectable, 2 format, 3 map fault), source
-(scrub or lookup), syndrome and codeword. Entries wait in a 16-entry FIFO read through ERRLOG_DATA0, ERRLOG_DATA1 and
-ERRLOG_POP. A corrected error at an address that is already in the FIFO is not entered again. An entry that finds the
-FIFO full is counted in the overflow count and sets LOG_OVERFLOW. Independently, the first uncorrectable address of
+(scrub or lookup), syndrome and codeword. Each RAM has one staging entry in front of a 16-entry FIFO, which takes one
+staged entry per cycle, lowest RAM first, and is read through ERRLOG_DATA0, ERRLOG_DATA1 and ERRLOG_POP. A staged
+entry waits while the FIFO is full. A corrected error at an address of the same RAM that is already in the FIFO is
+not entered again. An error that finds its RAM's staging entry still occupied is counted in the overflow count and
+sets LOG_OVERFLOW; the corrected and uncorrectable counters and interrupt causes count every error. Independently, the first uncorrectable address of
 each RAM is held in UELOG_ADDR until software clears its pending bit, so a full FIFO cannot hide an uncorrectable word.
 
 Scrubbing

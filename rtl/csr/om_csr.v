@@ -76,12 +76,14 @@ module om_csr #(
 
   // write channel
   wire        csr_wr_fire;
+  reg         csr_live_q;
   reg         csr_bvalid_q;
   reg  [ 1:0] csr_bresp_q;
   wire [11:0] csr_wr_addr = {s_axil_awaddr[11:2], 2'b00};
   wire [31:0] csr_wr_mask = {{8{s_axil_wstrb[3]}}, {8{s_axil_wstrb[2]}}, {8{s_axil_wstrb[1]}}, {8{s_axil_wstrb[0]}}};
 
-  assign csr_wr_fire = s_axil_awvalid && s_axil_wvalid && !csr_bvalid_q;
+  // requests wait for the first edge after reset, so none is taken while the block is held in reset
+  assign csr_wr_fire = csr_live_q && s_axil_awvalid && s_axil_wvalid && !csr_bvalid_q;
   assign s_axil_awready = csr_wr_fire;
   assign s_axil_wready = csr_wr_fire;
   assign s_axil_bvalid = csr_bvalid_q;
@@ -207,33 +209,45 @@ module om_csr #(
   reg  [               7:0] log_overflow_q;
   reg  [       OM_RAMS-1:0] ue_pending_q;
   reg  [              19:0] ue_addr_q     [0:OM_RAMS-1];
+  reg  [       OM_RAMS-1:0] stage_valid_q;
+  reg  [OM_ERR_INFO_BITS-1:0] stage_info_q  [0:OM_RAMS-1];
   reg                       ev_valid_c;
   reg  [               3:0] ev_ram_c;
   reg  [OM_ERR_INFO_BITS-1:0] ev_info_c;
-  reg  [               3:0] ev_lost_c;
   reg  [               3:0] ev_corr_c;
   reg  [               3:0] ev_unc_c;
+  reg  [               3:0] ev_lost_c;
   reg                       ev_dup_c;
   reg  [  LOG_DEPTH_BITS:0] k;
 
+  // new events by kind, for the counters and the interrupt causes
+  always @(*) begin
+    ev_corr_c = 4'd0;
+    ev_unc_c = 4'd0;
+    for (i = 0; i < OM_RAMS; i = i + 1) begin
+      if (csr_err_valid[i] &&
+          (csr_err_info[OM_ERR_INFO_BITS*i+OM_ERRI_KIND_LSB+:2] == OM_ERRK_CORRECTED)) begin
+        ev_corr_c = ev_corr_c + 4'd1;
+      end
+      if (csr_err_valid[i] &&
+          (csr_err_info[OM_ERR_INFO_BITS*i+OM_ERRI_KIND_LSB+:2] == OM_ERRK_UNCORRECTABLE)) begin
+        ev_unc_c = ev_unc_c + 4'd1;
+      end
+    end
+  end
+
+  // lowest staged RAM goes to the FIFO
   always @(*) begin
     ev_valid_c = 1'b0;
     ev_ram_c = 4'd0;
     ev_info_c = {OM_ERR_INFO_BITS{1'b0}};
-    ev_lost_c = 4'd0;
-    ev_corr_c = 4'd0;
-    ev_unc_c = 4'd0;
     for (i = OM_RAMS - 1; i >= 0; i = i - 1) begin
-      if (csr_err_valid[i]) begin
-        if (ev_valid_c) ev_lost_c = ev_lost_c + 4'd1;
+      if (stage_valid_q[i]) begin
         ev_valid_c = 1'b1;
         ev_ram_c = i[3:0];
-        ev_info_c = csr_err_info[OM_ERR_INFO_BITS*i+:OM_ERR_INFO_BITS];
-        if (csr_err_info[OM_ERR_INFO_BITS*i+OM_ERRI_KIND_LSB+:2] == OM_ERRK_CORRECTED) ev_corr_c = ev_corr_c + 4'd1;
-        if (csr_err_info[OM_ERR_INFO_BITS*i+OM_ERRI_KIND_LSB+:2] == OM_ERRK_UNCORRECTABLE) ev_unc_c = ev_unc_c + 4'd1;
+        ev_info_c = stage_info_q[i];
       end
     end
-    ev_lost_c = ev_valid_c ? ev_lost_c : 4'd0;
     ev_dup_c = 1'b0;
     for (i = 0; i < LOG_DEPTH; i = i + 1) begin
       k = {1'b0, log_head_q} + i[LOG_DEPTH_BITS:0];
@@ -247,11 +261,44 @@ module om_csr #(
 
   wire ev_suppress = ev_dup_c && (ev_info_c[OM_ERRI_KIND_MSB:OM_ERRI_KIND_LSB] == OM_ERRK_CORRECTED);
   wire log_pop = wr_log_pop && (log_count_q != 0);
-  wire log_push_try = ev_valid_c && !ev_suppress;
   wire log_full = (log_count_q == LOG_DEPTH[LOG_DEPTH_BITS:0]);
-  wire log_push = log_push_try && (!log_full || log_pop);
-  wire [3:0] log_lost = ev_lost_c + {3'd0, log_push_try && !log_push};
+  wire log_push = ev_valid_c && !ev_suppress && (!log_full || log_pop);
+  wire ev_drain = ev_valid_c && (ev_suppress || log_push);
+
+  // an event whose RAM still has one staged is lost
+  always @(*) begin
+    ev_lost_c = 4'd0;
+    for (i = 0; i < OM_RAMS; i = i + 1) begin
+      if (csr_err_valid[i] && stage_valid_q[i] && !(ev_drain && (ev_ram_c == i[3:0]))) begin
+        ev_lost_c = ev_lost_c + 4'd1;
+      end
+    end
+  end
+
+  wire [3:0] log_lost = ev_lost_c;
   wire [8:0] log_overflow_sum = {1'b0, log_overflow_q} + {5'd0, log_lost};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid_q <= {OM_RAMS{1'b0}};
+    end else begin
+      for (i = 0; i < OM_RAMS; i = i + 1) begin
+        if (csr_err_valid[i] && (!stage_valid_q[i] || (ev_drain && (ev_ram_c == i[3:0])))) begin
+          stage_valid_q[i] <= 1'b1;
+        end else if (ev_drain && (ev_ram_c == i[3:0])) begin
+          stage_valid_q[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (i = 0; i < OM_RAMS; i = i + 1) begin
+      if (csr_err_valid[i] && (!stage_valid_q[i] || (ev_drain && (ev_ram_c == i[3:0])))) begin
+        stage_info_q[i] <= csr_err_info[OM_ERR_INFO_BITS*i+:OM_ERR_INFO_BITS];
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -330,6 +377,7 @@ module om_csr #(
   // register writes
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      csr_live_q <= 1'b0;
       csr_bvalid_q <= 1'b0;
       csr_bresp_q <= RESP_OKAY;
       csr_lookup_en_q <= 1'b0;
@@ -354,6 +402,7 @@ module om_csr #(
       csr_cons_wr_q <= 1'b0;
       csr_cons_wdata_q <= 20'd0;
     end else begin
+      csr_live_q <= 1'b1;
       csr_ring_reset_q <= 1'b0;
       csr_restart_q <= 1'b0;
       csr_doorbell_q <= 1'b0;
@@ -416,7 +465,7 @@ module om_csr #(
   reg [31:0] rd_data_c;
   reg        rd_err_c;
   wire [11:0] csr_rd_addr = {s_axil_araddr[11:2], 2'b00};
-  wire        csr_rd_fire = s_axil_arvalid && !csr_rvalid_q;
+  wire        csr_rd_fire = csr_live_q && s_axil_arvalid && !csr_rvalid_q;
   wire [LOG_ENTRY_BITS-1:0] log_head_entry = log_mem[log_head_q];
   wire [11:0] cnt_offset = csr_rd_addr - OM_REG_COUNTER_BASE;
   wire [11:0] ue_offset = csr_rd_addr - OM_REG_UELOG_BASE;

@@ -1,0 +1,812 @@
+"""Unit tests of om_csr: registers, interrupt causes, coalescing, counters and the error logs.
+
+Expected values come from csr_model, which follows the Registers section of the specification.
+The bench drives one cycle at a time. Inputs are set after a rising edge, outputs are sampled
+in the read-only phase before the next one, so a handshake is seen exactly where it happens.
+"""
+
+import os
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge, Timer
+
+import csr_model as regs
+from csr_model import OKAY, SLVERR, CsrModel
+from tb.defs import OM
+
+CLOCK_PS = 2500
+TIMEOUT = 64
+GEOMETRY = tuple(int(os.environ.get(f"CSR_{name}", default))
+                 for name, default in (("TILE_BITS", "4"), ("WORD_BITS", "10"), ("RECORD_BITS", "14"),
+                                       ("BUCKET_BITS", "12")))
+INFO_BITS = OM["OM_ERR_INFO_BITS"]
+SIDE_PORTS = ("init_done", "pipe_empty", "halted", "halt_code", "halt_opcode", "reset_done", "ring_idle",
+              "cmd_cons", "cpl_prod")
+PULSE_PORTS = ("doorbell", "ring_reset", "restart")
+COUNT_MASK = (1 << regs.COUNTERS) - 1 & ~(1 << regs.CNT_CORRECTED | 1 << regs.CNT_UNCORRECTABLE)
+
+
+def error_info(event):
+    return (event["addr"] << OM["OM_ERRI_ADDR_LSB"] | event["syndrome"] << OM["OM_ERRI_SYND_LSB"]
+            | event["codeword"] << OM["OM_ERRI_CW_LSB"] | event["scrub"] << OM["OM_ERRI_SCRUB_BIT"]
+            | event["kind"] << OM["OM_ERRI_KIND_LSB"])
+
+
+def error_event(rng, ram, kind, addr=None):
+    return {"ram": ram, "kind": kind, "addr": rng.getrandbits(20) if addr is None else addr,
+            "syndrome": rng.getrandbits(8), "codeword": rng.getrandbits(2), "scrub": rng.getrandbits(1)}
+
+
+class CsrBench:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.model = CsrModel(*GEOMETRY)
+        self.cycle = 0
+        self.seen = []
+        self.next_events = {}
+        self.deferred = []
+        self.count_source = None
+        self.slow_responses = True
+
+    # one clock cycle
+    async def tick(self):
+        dut = self.dut
+        for update in self.deferred:
+            update()
+        self.deferred = []
+
+        inputs = self.model.inputs
+        for name in SIDE_PORTS:
+            getattr(dut, "csr_" + name).value = getattr(inputs, name)
+        events = self.next_events
+        self.next_events = {}
+        dut.csr_cpl_event.value = events.get("completion", 0)
+        dut.csr_halt_event.value = events.get("halt", 0)
+        dut.csr_cpl_wr_error_event.value = events.get("cpl_write_error", 0)
+        dut.csr_reset_done_event.value = events.get("reset_done", 0)
+        valid = info = 0
+        for event in events.get("errors", ()):
+            valid |= 1 << event["ram"]
+            info |= error_info(event) << (INFO_BITS * event["ram"])
+        dut.csr_err_valid.value = valid
+        dut.csr_err_info.value = info
+        counts = self.count_source() if self.count_source else 0
+        dut.csr_cnt_inc.value = counts
+
+        await ReadOnly()
+        sample = {name: int(getattr(dut, "s_axil_" + name).value)
+                  for name in ("awready", "wready", "bvalid", "bresp", "arready", "rvalid", "rdata", "rresp")}
+        sample["irq"] = int(dut.irq.value)
+        for name in PULSE_PORTS:
+            if int(getattr(dut, "csr_" + name).value):
+                self.seen.append((name, 1))
+        if int(dut.csr_cmd_cons_wr.value):
+            self.seen.append(("cmd_cons_wr", int(dut.csr_cmd_cons_wdata.value)))
+
+        # events and counts take effect at this edge, after any read it completes
+        self.deferred.append(lambda errors=events.get("errors", ()): self.model.error_events(errors))
+        for cause, name in ((regs.INT_RING_HALT, "halt"), (regs.INT_CPL_WRITE_ERROR, "cpl_write_error"),
+                            (regs.INT_RING_RESET_DONE, "reset_done")):
+            if events.get(name):
+                self.deferred.append(lambda cause=cause: self.model.raise_cause(cause))
+        if counts:
+            self.deferred.append(lambda counts=counts: self.add_counts(counts))
+
+        await RisingEdge(dut.clk)
+        self.cycle += 1
+        return sample
+
+    def add_counts(self, counts):
+        for index in range(regs.COUNTERS):
+            if counts >> index & 1:
+                self.model.counters[index] += 1
+
+    async def idle(self, cycles=1):
+        for _ in range(cycles):
+            await self.tick()
+        for update in self.deferred:
+            update()
+        self.deferred = []
+
+    # reset and start
+    async def reset(self, cycles=3, valid_in_reset=True):
+        dut = self.dut
+        dut.rst_n.value = 0
+        self.drive_idle_axi()
+        if valid_in_reset:
+            # requests offered while the block is held in reset must not be taken
+            dut.s_axil_awvalid.value = 1
+            dut.s_axil_wvalid.value = 1
+            dut.s_axil_arvalid.value = 1
+            dut.s_axil_bready.value = 1
+            dut.s_axil_rready.value = 1
+        for cycle in range(cycles):
+            if cycle == cycles - 1:
+                self.drive_idle_axi()
+            sample = await self.tick()
+            quiet = all(sample[name] == 0 for name in ("awready", "wready", "arready", "bvalid", "rvalid", "irq"))
+            assert quiet, f"AXI4-Lite ready or valid, or irq, high in reset: {sample}"
+        dut.rst_n.value = 1
+        self.next_events = {}
+        self.deferred = []
+        self.model.reset()
+        self.seen = []
+
+    def drive_idle_axi(self):
+        dut = self.dut
+        for name in ("awvalid", "awaddr", "awprot", "wvalid", "wdata", "wstrb", "bready", "arvalid", "araddr",
+                     "arprot", "rready"):
+            getattr(dut, "s_axil_" + name).value = 0
+
+    # AXI4-Lite master
+    def ready_now(self):
+        return 1 if not self.slow_responses else int(self.rng.random() < 0.6)
+
+    async def write(self, offset, data, strobes=0xF, expect=None):
+        dut = self.dut
+        self.check_quiet_pulses()
+        dut.s_axil_awaddr.value = offset
+        dut.s_axil_awprot.value = self.rng.getrandbits(3)
+        dut.s_axil_wdata.value = data
+        dut.s_axil_wstrb.value = strobes
+        # the data may trail the address by a cycle or two
+        address_taken = data_taken = False
+        data_delay = self.rng.choice((0, 0, 0, 1, 2)) if self.slow_responses else 0
+        dut.s_axil_awvalid.value = 1
+        for cycle in range(TIMEOUT):
+            if cycle == data_delay and not data_taken:
+                dut.s_axil_wvalid.value = 1
+            sample = await self.tick()
+            if sample["awready"] and not address_taken:
+                address_taken = True
+                dut.s_axil_awvalid.value = 0
+            if sample["wready"] and not data_taken and cycle >= data_delay:
+                data_taken = True
+                dut.s_axil_wvalid.value = 0
+            if address_taken and data_taken:
+                break
+        else:
+            raise AssertionError(f"write to {offset:#05x} not accepted in {TIMEOUT} cycles")
+        expected = self.model.write(offset, data, strobes)
+        response = await self.response("b")
+        assert response["bresp"] == expected, \
+            f"write {data:#010x} strobes {strobes:#x} to {offset:#05x}: BRESP {response['bresp']}, expected {expected}"
+        if expect is not None:
+            assert expected == expect, f"test expects response {expect} for {offset:#05x}, model gives {expected}"
+        await self.idle(1)
+        pulses, self.model.pulses = self.model.pulses, []
+        assert self.seen == pulses, f"write to {offset:#05x}: pulses {self.seen}, expected {pulses}"
+        self.seen = []
+        return expected
+
+    async def response(self, channel):
+        dut = self.dut
+        ready_port = getattr(dut, "s_axil_" + channel + "ready")
+        for _ in range(TIMEOUT):
+            ready = self.ready_now()
+            ready_port.value = ready
+            sample = await self.tick()
+            if sample[channel + "valid"] and ready:
+                ready_port.value = 0
+                return sample
+        raise AssertionError(f"no {channel.upper()} response in {TIMEOUT} cycles")
+
+    async def read(self, offset, check=True):
+        dut = self.dut
+        dut.s_axil_araddr.value = offset
+        dut.s_axil_arprot.value = self.rng.getrandbits(3)
+        dut.s_axil_arvalid.value = 1
+        for _ in range(TIMEOUT):
+            sample = await self.tick()
+            if sample["arready"]:
+                dut.s_axil_arvalid.value = 0
+                break
+        else:
+            raise AssertionError(f"read of {offset:#05x} not accepted in {TIMEOUT} cycles")
+        expected, expected_response = self.model.read(offset)
+        response = await self.response("r")
+        data, resp = response["rdata"], response["rresp"]
+        if check:
+            assert resp == expected_response, f"read of {offset:#05x}: RRESP {resp}, expected {expected_response}"
+            if expected is not None:
+                assert data == expected, f"read of {offset:#05x}: {data:#010x}, expected {expected:#010x}"
+        return data, resp
+
+    def check_quiet_pulses(self):
+        assert not self.seen, f"control pulses without a write: {self.seen}"
+
+    async def check_irq(self):
+        sample = await self.tick()
+        assert sample["irq"] == self.model.irq(), \
+            f"irq {sample['irq']}, expected {self.model.irq()} (status {self.model.int_status:#04x})"
+
+    async def check_ports(self):
+        """Register values that leave the block on their own ports."""
+        dut = self.dut
+        stored = self.model.stored
+        await ReadOnly()
+        expected = {
+            "csr_lookup_en": stored[regs.CTRL] & 1,
+            "csr_ring_en": stored[regs.CTRL] >> 1 & 1,
+            "csr_cmd_base": stored[regs.CMD_BASE_HI] << 32 | stored[regs.CMD_BASE_LO],
+            "csr_cmd_size": stored[regs.CMD_SIZE],
+            "csr_cmd_prod": stored[regs.CMD_PROD],
+            "csr_cpl_base": stored[regs.CPL_BASE_HI] << 32 | stored[regs.CPL_BASE_LO],
+            "csr_cpl_size": stored[regs.CPL_SIZE],
+            "csr_cpl_cons": stored[regs.CPL_CONS],
+            "csr_w_ipv4": stored[regs.SHAPE] & 0x1F,
+            "csr_w_ipv6": stored[regs.SHAPE] >> 8 & 0x1F,
+            "csr_bubble_limit": stored[regs.BUBBLE],
+            "csr_scrub_interval": stored[regs.SCRUB],
+        }
+        for port, value in expected.items():
+            got = int(getattr(dut, port).value)
+            assert got == value, f"{port} is {got:#x}, expected {value:#x}"
+        await RisingEdge(dut.clk)
+        self.cycle += 1
+
+    async def read_all(self):
+        for offset in sorted(regs.STORED) + sorted(regs.READ_ONLY) + [regs.CMD_CONS, regs.INT_STATUS,
+                                                                       regs.UELOG_PENDING]:
+            await self.read(offset)
+
+
+async def start(dut, seed):
+    bench = CsrBench(dut, seed * 7919 + cocotb.RANDOM_SEED)
+    bench.drive_idle_axi()
+    # a falling reset edge before the first clock edge, so registers that start from random values are
+    # reset at once, as the asynchronous reset does in silicon
+    dut.rst_n.value = 1
+    await Timer(CLOCK_PS // 10, unit="ps")
+    dut.rst_n.value = 0
+    cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps").start())
+    await RisingEdge(dut.clk)
+    await bench.reset()
+    bench.model.inputs.init_done = 1
+    return bench
+
+
+def legal_value(rng, offset):
+    """Random data for a read/write register that its own range check accepts."""
+    if offset == regs.SHAPE:
+        return rng.randint(8, 24) | rng.randint(8, 24) << 8
+    if offset in regs.RANGES:
+        low, high = regs.RANGES[offset]
+        return rng.randint(low, high)
+    if offset == regs.CTRL:
+        return rng.getrandbits(2)
+    return rng.getrandbits(32) & regs.STORED[offset][1]
+
+
+@cocotb.test()
+async def reset_values_and_access(dut):
+    """Reset value of every register, read-back of every stored bit, byte strobes, read-only writes."""
+    bench = await start(dut, 1)
+    rng = bench.rng
+    await bench.read_all()
+    for index in range(regs.COUNTERS):
+        await bench.read(regs.COUNTER_BASE + 8 * index)
+        await bench.read(regs.COUNTER_BASE + 8 * index + 4)
+    for ram in range(regs.RAMS):
+        await bench.read(regs.UELOG_BASE + 4 * ram)
+    await bench.check_ports()
+
+    # every stored bit both ways, reserved bits written as ones
+    for offset in sorted(regs.STORED):
+        if offset in (regs.SHAPE, regs.CTRL) or offset in regs.RANGES:
+            continue
+        await bench.write(offset, 0xFFFFFFFF, expect=OKAY)
+        await bench.read(offset)
+        await bench.write(offset, 0, expect=OKAY)
+        await bench.read(offset)
+    for _ in range(3):
+        # CTRL goes last, because LOOKUP_EN refuses SHAPE
+        await bench.write(regs.CTRL, 0, expect=OKAY)
+        for offset in sorted(regs.STORED, key=lambda offset: offset == regs.CTRL):
+            await bench.write(offset, legal_value(rng, offset), expect=OKAY)
+        await bench.check_ports()
+        await bench.read_all()
+
+    # byte strobes select bytes
+    for offset in (regs.CMD_BASE_HI, regs.CPL_BASE_LO, regs.SCRUB, regs.INT_COALESCE, regs.CMD_PROD):
+        for strobes in (0x1, 0x2, 0x4, 0x8, 0x5, 0xA, 0x0):
+            await bench.write(offset, rng.getrandbits(32), strobes)
+            await bench.read(offset)
+    await bench.check_ports()
+
+    # side inputs seen in STATUS, HALT_INFO, CMD_CONS and CPL_PROD
+    inputs = bench.model.inputs
+    for _ in range(6):
+        for name in ("init_done", "pipe_empty", "halted", "reset_done", "ring_idle"):
+            setattr(inputs, name, rng.getrandbits(1))
+        inputs.halt_code, inputs.halt_opcode = rng.getrandbits(8), rng.getrandbits(8)
+        inputs.cmd_cons, inputs.cpl_prod = rng.getrandbits(20), rng.getrandbits(20)
+        await bench.idle(2)
+        for offset in (regs.STATUS, regs.HALT_INFO, regs.CMD_CONS, regs.CPL_PROD):
+            await bench.read(offset)
+
+    # writes to read-only registers are ignored with OKAY
+    for offset in sorted(regs.READ_ONLY) + regs.counter_offsets()[:4] + regs.uelog_offsets()[:2]:
+        await bench.write(offset, rng.getrandbits(32), expect=OKAY)
+        await bench.read(offset)
+
+
+@cocotb.test()
+async def shape_refusals(dut):
+    """SHAPE with lookups on, with the pipeline busy, or with a width outside 8 to 24."""
+    bench = await start(dut, 2)
+    inputs = bench.model.inputs
+    await bench.write(regs.INT_ENABLE, 1 << regs.INT_SHAPE_REFUSED, expect=OKAY)
+
+    async def refused(data, strobes=0xF):
+        await bench.write(regs.SHAPE, data, strobes, expect=SLVERR)
+        await bench.read(regs.SHAPE)
+        await bench.check_ports()
+        await bench.read(regs.INT_STATUS)
+        assert bench.model.int_status >> regs.INT_SHAPE_REFUSED & 1
+        await bench.check_irq()
+        await bench.write(regs.INT_STATUS, 1 << regs.INT_SHAPE_REFUSED, expect=OKAY)
+        await bench.read(regs.INT_STATUS)
+        await bench.check_irq()
+
+    await bench.write(regs.SHAPE, 12 | 20 << 8, expect=OKAY)
+    await bench.write(regs.CTRL, 1 << regs.CTRL_LOOKUP_EN, expect=OKAY)
+    await refused(10 | 10 << 8)
+    await bench.write(regs.CTRL, 0, expect=OKAY)
+    inputs.pipe_empty = 0
+    await refused(10 | 10 << 8)
+    inputs.pipe_empty = 1
+    for ipv4, ipv6 in ((7, 16), (25, 16), (16, 7), (16, 25), (0, 0), (31, 8), (8, 31)):
+        await refused(ipv4 | ipv6 << 8)
+    await refused(7, 0x1)
+    await refused(25 << 8, 0x2)
+    await bench.read(regs.INT_STATUS)
+
+    # accepted at both ends of the range, and one byte at a time
+    for ipv4, ipv6 in ((8, 24), (24, 8), (16, 23)):
+        await bench.write(regs.SHAPE, ipv4 | ipv6 << 8, expect=OKAY)
+        await bench.read(regs.SHAPE)
+    await bench.write(regs.SHAPE, 9, 0x1, expect=OKAY)
+    await bench.write(regs.SHAPE, 21 << 8, 0x2, expect=OKAY)
+    await bench.read(regs.SHAPE)
+    await bench.check_ports()
+    await bench.read(regs.INT_STATUS)
+    assert bench.model.int_status == 0
+
+
+@cocotb.test()
+async def range_refusals(dut):
+    """BUBBLE, CMD_SIZE and CPL_SIZE refuse values outside their ranges with SLVERR and no cause."""
+    bench = await start(dut, 3)
+    await bench.write(regs.INT_ENABLE, 0xFF, expect=OKAY)
+    cases = {
+        regs.BUBBLE: ((0,), (1, 63, 17)),
+        regs.CMD_SIZE: ((0, 3, 21, 31), (4, 20, 11)),
+        regs.CPL_SIZE: ((0, 1, 21, 31), (2, 20, 9)),
+    }
+    for offset, (bad, good) in cases.items():
+        for value in good:
+            await bench.write(offset, value, expect=OKAY)
+            await bench.read(offset)
+        for value in bad:
+            await bench.write(offset, value, expect=SLVERR)
+            await bench.read(offset)
+        await bench.check_ports()
+    await bench.read(regs.INT_STATUS)
+    assert bench.model.int_status == 0
+    await bench.check_irq()
+
+
+@cocotb.test()
+async def control_pulses_and_consumer(dut):
+    """CTRL pulses read 0, CMD_PROD rings the doorbell, CMD_CONS only while halted or the ring is off."""
+    bench = await start(dut, 4)
+    rng = bench.rng
+    inputs = bench.model.inputs
+    for value in range(16):
+        await bench.write(regs.CTRL, value, expect=OKAY)
+        await bench.read(regs.CTRL)
+        await bench.check_ports()
+    await bench.write(regs.CTRL, 0xC, 0x2, expect=OKAY)
+    await bench.read(regs.CTRL)
+    for _ in range(4):
+        await bench.write(regs.CMD_PROD, rng.getrandbits(20), expect=OKAY)
+        await bench.read(regs.CMD_PROD)
+        await bench.check_ports()
+
+    inputs.cmd_cons = 0x12345
+    await bench.write(regs.CTRL, 1 << regs.CTRL_RING_EN, expect=OKAY)
+    await bench.write(regs.CMD_CONS, 0x00077, expect=SLVERR)
+    await bench.read(regs.CMD_CONS)
+    inputs.halted = 1
+    await bench.write(regs.CMD_CONS, 0x00077, expect=OKAY)
+    await bench.write(regs.CMD_CONS, 0xABCDE, 0x1, expect=OKAY)
+    inputs.halted = 0
+    await bench.write(regs.CMD_CONS, 0x00011, expect=SLVERR)
+    await bench.write(regs.CTRL, 1 << regs.CTRL_LOOKUP_EN, expect=OKAY)
+    await bench.write(regs.CMD_CONS, 0x00011, expect=OKAY)
+    await bench.write(regs.CMD_CONS, 0xFFFFFFFF, expect=OKAY)
+    await bench.read(regs.CMD_CONS)
+
+
+@cocotb.test()
+async def interrupt_causes(dut):
+    """Every cause is set by its event, held until written 1, and drives irq only when enabled."""
+    bench = await start(dut, 5)
+    rng = bench.rng
+
+    async def raise_all():
+        bench.next_events = {"halt": 1, "cpl_write_error": 1, "reset_done": 1,
+                             "errors": [error_event(rng, 2, regs.KIND_CORRECTED),
+                                        error_event(rng, 9, regs.KIND_UNCORRECTABLE, addr=0x155)]}
+        await bench.idle(2)
+        for _ in range(17):
+            bench.next_events = {"errors": [error_event(rng, 4, regs.KIND_FORMAT)]}
+            await bench.idle(1)
+        bench.next_events = {"completion": 1}
+        bench.model.completion()
+        await bench.idle(2)
+        await bench.write(regs.SHAPE, 3, expect=SLVERR)
+
+    await raise_all()
+    await bench.read(regs.INT_STATUS)
+    assert bench.model.int_status == 0xFF, "not every cause was raised"
+    await bench.check_irq()
+    for enable in (0x01, 0x80, 0x24, 0x00, 0xFF):
+        await bench.write(regs.INT_ENABLE, enable, expect=OKAY)
+        await bench.check_irq()
+
+    # writing 0, or with byte 0 unstrobed, clears nothing; each 1 clears its cause
+    await bench.write(regs.INT_STATUS, 0x00, expect=OKAY)
+    await bench.write(regs.INT_STATUS, 0xFF, 0xE, expect=OKAY)
+    await bench.read(regs.INT_STATUS)
+    for cause in rng.sample(range(8), 8):
+        await bench.write(regs.INT_ENABLE, 1 << cause, expect=OKAY)
+        await bench.check_irq()
+        await bench.write(regs.INT_STATUS, 1 << cause, expect=OKAY)
+        await bench.read(regs.INT_STATUS)
+        await bench.check_irq()
+    assert bench.model.int_status == 0
+    await bench.write(regs.INT_ENABLE, 0xFF, expect=OKAY)
+    await bench.check_irq()
+    await raise_all()
+    await bench.check_irq()
+    await bench.write(regs.INT_STATUS, 0xA5, expect=OKAY)
+    await bench.read(regs.INT_STATUS)
+    await bench.check_irq()
+
+
+@cocotb.test()
+async def completion_coalescing(dut):
+    """COMPLETION after COUNT completions (0 acts as 1), or TIMER cycles after the first one unsignalled."""
+    bench = await start(dut, 6)
+    await bench.write(regs.INT_ENABLE, 1 << regs.INT_COMPLETION, expect=OKAY)
+
+    async def completions(count, gap=2):
+        for _ in range(count):
+            bench.next_events = {"completion": 1}
+            bench.model.completion()
+            await bench.idle(gap)
+
+    async def clear():
+        await bench.write(regs.INT_STATUS, 1 << regs.INT_COMPLETION, expect=OKAY)
+        await bench.check_irq()
+
+    # by count
+    for count in (1, 3, 0, 5):
+        await bench.write(regs.INT_COALESCE, count, expect=OKAY)
+        for _ in range(2):
+            await completions(max(count, 1) - 1)
+            await bench.read(regs.INT_STATUS)
+            await bench.check_irq()
+            await bench.idle(40)
+            await bench.read(regs.INT_STATUS)
+            await completions(1)
+            await bench.read(regs.INT_STATUS)
+            await bench.check_irq()
+            await clear()
+
+    # by timer: the cause is set TIMER edges after the edge that took the completion
+    async def first_irq(limit):
+        for waited in range(limit):
+            sample = await bench.tick()
+            if sample["irq"]:
+                return waited
+        return None
+
+    for timer, spacing in ((20, None), (50, 7), (3, None)):
+        await bench.write(regs.INT_COALESCE, 100 | timer << 16, expect=OKAY)
+        bench.next_events = {"completion": 1}
+        bench.model.completion()
+        sample = await bench.tick()
+        waited = 1
+        later = 0
+        while spacing and later < 3:
+            for _ in range(spacing - 1):
+                sample = await bench.tick()
+                assert not sample["irq"]
+            bench.next_events = {"completion": 1}
+            bench.model.completion()
+            await bench.tick()
+            waited += spacing
+            later += 1
+        rise = await first_irq(timer + 8)
+        assert rise is not None, f"timer {timer}: no COMPLETION cause"
+        elapsed = waited + rise
+        dut._log.info("timer %d: irq seen %d cycles after the first completion", timer, elapsed)
+        assert elapsed == timer + 1, f"timer {timer}: irq seen {elapsed} cycles after the completion"
+        bench.model.timer_fired()
+        await clear()
+        # nothing pending, so no second interrupt
+        await bench.idle(timer + 10)
+        await bench.read(regs.INT_STATUS)
+        await bench.check_irq()
+
+    # the count wins before the timer; both reset together
+    await bench.write(regs.INT_COALESCE, 2 | 60 << 16, expect=OKAY)
+    await completions(2, gap=3)
+    await bench.read(regs.INT_STATUS)
+    await clear()
+    await bench.idle(100)
+    await bench.read(regs.INT_STATUS)
+    await bench.check_irq()
+
+    # timer 0 is off
+    await bench.write(regs.INT_COALESCE, 4, expect=OKAY)
+    await completions(3)
+    await bench.idle(300)
+    await bench.read(regs.INT_STATUS)
+    await bench.check_irq()
+
+
+@cocotb.test()
+async def counters(dut):
+    """64-bit counters from their strobes; reading LO captures HI for the next read of HI."""
+    bench = await start(dut, 7)
+    rng = bench.rng
+    bench.count_source = lambda: rng.getrandbits(regs.COUNTERS) & COUNT_MASK
+    await bench.idle(300)
+    bench.count_source = None
+    for _ in range(30):
+        bench.next_events = {"errors": [error_event(rng, ram, rng.choice((regs.KIND_CORRECTED,
+                                                                            regs.KIND_UNCORRECTABLE)))
+                                        for ram in rng.sample(range(regs.RAMS), rng.randint(1, 3))]}
+        await bench.idle(1)
+    await bench.idle(2)
+    for index in range(regs.COUNTERS):
+        await bench.read(regs.COUNTER_BASE + 8 * index)
+        await bench.read(regs.COUNTER_BASE + 8 * index + 4)
+    for index in (regs.CNT_CORRECTED, regs.CNT_UNCORRECTABLE):
+        assert bench.model.counters[index] > 0
+
+    # carry into HI while strobing every cycle; LO and HI of one read pair form one value
+    for index in range(regs.COUNTERS):
+        if not COUNT_MASK >> index & 1:
+            continue
+        start_value = (rng.getrandbits(31) << 32) | (0xFFFFFFFF - rng.randint(8, 40))
+        bench.dut.cnt_q[index].value = start_value
+        bench.model.counters[index] = start_value
+        bench.count_source = lambda index=index: 1 << index
+        for _ in range(4):
+            low, _ = await bench.read(regs.COUNTER_BASE + 8 * index)
+            await bench.idle(rng.randint(0, 30))
+            high, _ = await bench.read(regs.COUNTER_BASE + 8 * index + 4)
+            assert (high << 32 | low) <= bench.model.counters[index]
+        bench.count_source = None
+        await bench.idle(2)
+
+    # HI wraps into zero at the top
+    bench.dut.cnt_q[0].value = (1 << 64) - 3
+    bench.model.counters[0] = (1 << 64) - 3
+    bench.count_source = lambda: 1
+    await bench.idle(5)
+    bench.count_source = None
+    bench.model.counters[0] &= (1 << 64) - 1
+    await bench.read(regs.COUNTER_BASE)
+    await bench.read(regs.COUNTER_BASE + 4)
+
+
+@cocotb.test()
+async def error_log(dut):
+    """Entries, suppression of a repeated corrected address, pop, overflow, and the UELOG per RAM."""
+    bench = await start(dut, 8)
+    rng = bench.rng
+
+    async def log_event(event):
+        bench.next_events = {"errors": [event]}
+        await bench.idle(2)
+
+    async def check_log():
+        await bench.read(regs.ERRLOG_STATUS)
+        await bench.read(regs.ERRLOG_DATA0)
+        data1, _ = await bench.read(regs.ERRLOG_DATA1)
+        if not bench.model.log:
+            assert not data1 >> 31, "DATA1 valid with the log empty"
+
+    await check_log()
+    first = error_event(rng, 3, regs.KIND_CORRECTED, addr=0x00ABC)
+    await log_event(first)
+    await check_log()
+    await log_event(dict(first, syndrome=first["syndrome"] ^ 1))
+    await check_log()
+    await log_event(error_event(rng, 3, regs.KIND_UNCORRECTABLE, addr=0x00ABC))
+    await log_event(error_event(rng, 4, regs.KIND_CORRECTED, addr=0x00ABC))
+    await log_event(error_event(rng, 5, regs.KIND_FORMAT))
+    await log_event(error_event(rng, 6, regs.KIND_MAP_FAULT))
+    await check_log()
+    assert len(bench.model.log) == 5
+
+    # pop to empty; a popped corrected address is logged again
+    while bench.model.log:
+        await bench.write(regs.ERRLOG_POP, 1, expect=OKAY)
+        await check_log()
+    await bench.write(regs.ERRLOG_POP, 1, expect=OKAY)
+    await bench.write(regs.ERRLOG_POP, 0, expect=OKAY)
+    await check_log()
+    await log_event(first)
+    await check_log()
+
+    # fill, overflow and saturate
+    for _ in range(regs.LOG_DEPTH + 5):
+        await log_event(error_event(rng, rng.randrange(regs.RAMS), rng.choice((0, 2, 3))))
+    await check_log()
+    assert len(bench.model.log) == regs.LOG_DEPTH and bench.model.overflow > 0, "the fill did not overflow"
+    await bench.read(regs.INT_STATUS)
+    repeated = dict(bench.model.log[3])
+    if repeated["kind"] == regs.KIND_CORRECTED:
+        await log_event(repeated)
+        await check_log()
+    for _ in range(260):
+        bench.next_events = {"errors": [error_event(rng, rng.randrange(regs.RAMS), regs.KIND_FORMAT)]}
+        await bench.idle(1)
+    await check_log()
+    assert bench.model.overflow == regs.OVERFLOW_MAX
+    for _ in range(3):
+        await bench.write(regs.ERRLOG_POP, 1, expect=OKAY)
+        await check_log()
+
+    # the first uncorrectable address per RAM is held until its pending bit is cleared
+    for ram in range(regs.RAMS):
+        await log_event(error_event(rng, ram, regs.KIND_UNCORRECTABLE))
+        await log_event(error_event(rng, ram, regs.KIND_UNCORRECTABLE))
+    await bench.read(regs.UELOG_PENDING)
+    for ram in range(regs.RAMS):
+        await bench.read(regs.UELOG_BASE + 4 * ram)
+    for mask, strobes in ((0x005, 0xF), (0x700, 0x1), (0x700, 0x2), (0x0F0, 0xF), (0x7FF, 0xF)):
+        await bench.write(regs.UELOG_PENDING, mask, strobes, expect=OKAY)
+        await bench.read(regs.UELOG_PENDING)
+        ram = rng.randrange(regs.RAMS)
+        await log_event(error_event(rng, ram, regs.KIND_UNCORRECTABLE))
+        await bench.read(regs.UELOG_PENDING)
+        await bench.read(regs.UELOG_BASE + 4 * ram)
+    await check_log()
+    await bench.read(regs.INT_STATUS)
+
+
+@cocotb.test()
+async def error_log_same_cycle(dut):
+    """Errors of several RAMs in one cycle each get an entry while the log has room."""
+    bench = await start(dut, 9)
+    rng = bench.rng
+    for rams in ((1, 2), (0, 8, 10), (3, 4, 5, 6)):
+        bench.next_events = {"errors": [error_event(rng, ram, regs.KIND_CORRECTED) for ram in rams]}
+        await bench.idle(2)
+        await bench.read(regs.ERRLOG_STATUS)
+        while bench.model.log:
+            await bench.read(regs.ERRLOG_DATA0)
+            await bench.read(regs.ERRLOG_DATA1)
+            await bench.write(regs.ERRLOG_POP, 1, expect=OKAY)
+    await bench.read(regs.INT_STATUS)
+
+
+@cocotb.test()
+async def unmapped_addresses(dut):
+    """Unmapped offsets read 0 with SLVERR; writes to them change nothing and get SLVERR."""
+    bench = await start(dut, 10)
+    rng = bench.rng
+    holes = [0x038, 0x03C, 0x054, 0x05C, 0x06C, 0x070, 0x0FC, 0x100 + 8 * regs.COUNTERS, 0x1FC, 0x210, 0x21C,
+             0x224, 0x23C, 0x240 + 4 * regs.RAMS, 0x300, 0x7FC, 0xFFC]
+    holes += [offset for offset in rng.sample(range(0, 0x1000, 4), 60) if not regs.mapped(offset)]
+    for offset in holes:
+        await bench.read(offset)
+        await bench.write(offset, rng.getrandbits(32), rng.getrandbits(4), expect=SLVERR)
+    await bench.read_all()
+    await bench.check_ports()
+
+
+@cocotb.test()
+async def reset_in_traffic(dut):
+    """Reset with responses pending and requests offered, then an access in the first cycle after it."""
+    bench = await start(dut, 11)
+    rng = bench.rng
+    dut_ = bench.dut
+    for round_ in range(3):
+        for offset in sorted(regs.STORED):
+            await bench.write(offset, legal_value(rng, offset))
+        bench.next_events = {"halt": 1, "errors": [error_event(rng, 7, regs.KIND_UNCORRECTABLE)]}
+        await bench.idle(2)
+
+        # leave a write response and a read response waiting, then reset in the middle of a cycle
+        bench.slow_responses = False
+        dut_.s_axil_awaddr.value = regs.SCRUB
+        dut_.s_axil_wdata.value = 0x1234
+        dut_.s_axil_wstrb.value = 0xF
+        dut_.s_axil_awvalid.value = 1
+        dut_.s_axil_wvalid.value = 1
+        dut_.s_axil_araddr.value = regs.ID
+        dut_.s_axil_arvalid.value = 1
+        await bench.tick()
+        bench.drive_idle_axi()
+        await bench.tick()
+        await Timer(CLOCK_PS // 4, unit="ps")
+        dut_.rst_n.value = 0
+        await ReadOnly()
+        assert int(dut_.s_axil_bvalid.value) == 0 and int(dut_.s_axil_rvalid.value) == 0, \
+            "responses still valid after the reset was asserted"
+        assert int(dut_.irq.value) == 0
+        await RisingEdge(dut_.clk)
+        await bench.reset(cycles=2 + round_)
+        bench.model.inputs.init_done = 1
+
+        # first cycle after reset: an access must work and see reset values
+        if round_ == 0:
+            await bench.write(regs.CMD_PROD, 0x55, expect=OKAY)
+        elif round_ == 1:
+            await bench.read(regs.SHAPE)
+        else:
+            await bench.write(regs.SHAPE, 9 | 9 << 8, expect=OKAY)
+        bench.slow_responses = True
+        await bench.read_all()
+        await bench.check_ports()
+        await bench.check_irq()
+
+
+@cocotb.test()
+async def random_accesses(dut):
+    """Random reads and writes over the whole map, with side inputs and events changing under them."""
+    bench = await start(dut, 12)
+    rng = bench.rng
+    inputs = bench.model.inputs
+    offsets = sorted(regs.STORED) + sorted(regs.READ_ONLY) + [regs.CMD_CONS, regs.INT_STATUS, regs.UELOG_PENDING,
+                                                              regs.ERRLOG_POP]
+    offsets += regs.counter_offsets() + regs.uelog_offsets() + [0x038, 0x06C, 0x168, 0x26C, 0xFFC]
+    for step in range(1500):
+        choice = rng.random()
+        offset = rng.choice(offsets)
+        if choice < 0.45:
+            await bench.read(offset)
+        elif choice < 0.8:
+            if offset in regs.STORED and rng.random() < 0.8:
+                data = legal_value(rng, offset)
+            else:
+                data = rng.getrandbits(32)
+                if offset in (regs.SHAPE, regs.BUBBLE, regs.CMD_SIZE, regs.CPL_SIZE):
+                    data &= regs.STORED[offset][1]
+            strobes = 0xF if rng.random() < 0.7 else rng.getrandbits(4)
+            if offset in (regs.ERRLOG_POP, regs.UELOG_PENDING, regs.INT_STATUS) and rng.random() < 0.5:
+                strobes = 0xF
+            await bench.write(offset, data, strobes)
+        elif choice < 0.9:
+            name = rng.choice(("pipe_empty", "halted", "reset_done", "ring_idle"))
+            setattr(inputs, name, rng.getrandbits(1))
+            inputs.cmd_cons = rng.getrandbits(20)
+            inputs.cpl_prod = rng.getrandbits(20)
+            inputs.halt_code, inputs.halt_opcode = rng.getrandbits(8), rng.getrandbits(8)
+            await bench.idle(2)
+        else:
+            events = {}
+            if rng.random() < 0.3:
+                events["halt"] = 1
+            if rng.random() < 0.3:
+                events["reset_done"] = 1
+            if rng.random() < 0.5:
+                ram = rng.randrange(regs.RAMS)
+                events["errors"] = [error_event(rng, ram, rng.randrange(4), addr=rng.randrange(8))]
+            bench.next_events = events
+            await bench.idle(2)
+        if step % 100 == 0:
+            await bench.check_irq()
+            await bench.check_ports()

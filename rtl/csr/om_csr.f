@@ -1,0 +1,3 @@
++incdir+rtl/include
+-f rtl/common/om_common.f
+rtl/csr/om_csr.v

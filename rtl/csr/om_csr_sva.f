@@ -1,0 +1,2 @@
++incdir+rtl/include
+rtl/csr/om_csr_sva.sv

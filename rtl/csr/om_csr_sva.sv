@@ -1,0 +1,446 @@
+module om_csr_sva (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         s_axil_awvalid,
+    input logic         s_axil_awready,
+    input logic [ 11:0] s_axil_awaddr,
+    input logic [  2:0] s_axil_awprot,
+    input logic         s_axil_wvalid,
+    input logic         s_axil_wready,
+    input logic [ 31:0] s_axil_wdata,
+    input logic [  3:0] s_axil_wstrb,
+    input logic         s_axil_bvalid,
+    input logic         s_axil_bready,
+    input logic [  1:0] s_axil_bresp,
+    input logic         s_axil_arvalid,
+    input logic         s_axil_arready,
+    input logic [ 11:0] s_axil_araddr,
+    input logic [  2:0] s_axil_arprot,
+    input logic         s_axil_rvalid,
+    input logic         s_axil_rready,
+    input logic [ 31:0] s_axil_rdata,
+    input logic [  1:0] s_axil_rresp,
+    input logic         irq,
+    input logic         csr_lookup_en,
+    input logic         csr_ring_en,
+    input logic         csr_ring_reset,
+    input logic         csr_restart,
+    input logic         csr_doorbell,
+    input logic [  4:0] csr_cmd_size,
+    input logic         csr_cmd_cons_wr,
+    input logic [  4:0] csr_cpl_size,
+    input logic [  4:0] csr_w_ipv4,
+    input logic [  4:0] csr_w_ipv6,
+    input logic [  5:0] csr_bubble_limit,
+    input logic         csr_pipe_empty,
+    input logic         csr_halted,
+    input logic         csr_halt_event,
+    input logic         csr_cpl_wr_error_event,
+    input logic         csr_reset_done_event,
+    input logic [ 10:0] csr_err_valid,
+    input logic [362:0] csr_err_info,
+    input logic [  7:0] csr_int_status_q,
+    input logic [  7:0] csr_int_enable_q,
+    input logic [  7:0] int_set,
+    input logic [  4:0] log_count_q,
+    input logic [  7:0] log_overflow_q,
+    input logic [ 10:0] ue_pending_q,
+    input logic [219:0] ue_addr
+);
+
+  `include "om_defs.vh"
+  `include "om_regs.vh"
+  `include "om_cmd.vh"
+
+  localparam [1:0] OKAY = 2'b00;
+  localparam [1:0] SLVERR = 2'b10;
+  localparam LOG_DEPTH = 16;
+
+  default clocking @(posedge clk);
+  endclocking
+
+  // an unknown reset counts as reset, so an edge before the bench drives it checks nothing
+  wire in_reset;
+
+  assign in_reset = (rst_n !== 1'b1);
+
+  default disable iff (in_reset);
+
+  // register map of the specification
+  function automatic logic mapped(input logic [11:2] address);
+    logic [11:0] word;
+    word = {address, 2'b00};
+    case (word)
+      OM_REG_ID, OM_REG_VERSION, OM_REG_GEOMETRY, OM_REG_CTRL, OM_REG_STATUS, OM_REG_SHAPE, OM_REG_BUBBLE,
+      OM_REG_SCRUB, OM_REG_CMD_BASE_LO, OM_REG_CMD_BASE_HI, OM_REG_CMD_SIZE, OM_REG_CMD_PROD, OM_REG_CMD_CONS,
+      OM_REG_HALT_INFO, OM_REG_CPL_BASE_LO, OM_REG_CPL_BASE_HI, OM_REG_CPL_SIZE, OM_REG_CPL_PROD, OM_REG_CPL_CONS,
+      OM_REG_INT_STATUS, OM_REG_INT_ENABLE, OM_REG_INT_COALESCE, OM_REG_ERRLOG_STATUS, OM_REG_ERRLOG_DATA0,
+      OM_REG_ERRLOG_DATA1, OM_REG_ERRLOG_POP, OM_REG_UELOG_PENDING:
+      mapped = 1'b1;
+      default:
+      mapped = (word >= OM_REG_COUNTER_BASE && word < OM_REG_COUNTER_BASE + 12'(8 * OM_COUNTERS)) ||
+               (word >= OM_REG_UELOG_BASE && word < OM_REG_UELOG_BASE + 12'(4 * OM_RAMS));
+    endcase
+  endfunction
+
+  function automatic logic read_only(input logic [11:2] address);
+    logic [11:0] word;
+    word = {address, 2'b00};
+    case (word)
+      OM_REG_ID, OM_REG_VERSION, OM_REG_GEOMETRY, OM_REG_STATUS, OM_REG_HALT_INFO, OM_REG_CPL_PROD,
+      OM_REG_ERRLOG_STATUS, OM_REG_ERRLOG_DATA0, OM_REG_ERRLOG_DATA1:
+      read_only = 1'b1;
+      default:
+      read_only = (word >= OM_REG_COUNTER_BASE && word < OM_REG_COUNTER_BASE + 12'(8 * OM_COUNTERS)) ||
+                  (word >= OM_REG_UELOG_BASE && word < OM_REG_UELOG_BASE + 12'(4 * OM_RAMS));
+    endcase
+  endfunction
+
+  logic        live_q;
+  logic        aw_fire;
+  logic        w_fire;
+  logic        b_fire;
+  logic        ar_fire;
+  logic        r_fire;
+  logic [11:0] write_word;
+  logic        write_to;
+
+  assign aw_fire = s_axil_awvalid && s_axil_awready;
+  assign w_fire = s_axil_wvalid && s_axil_wready;
+  assign b_fire = s_axil_bvalid && s_axil_bready;
+  assign ar_fire = s_axil_arvalid && s_axil_arready;
+  assign r_fire = s_axil_rvalid && s_axil_rready;
+  assign write_word = {s_axil_awaddr[11:2], 2'b00};
+  assign write_to = aw_fire && w_fire;
+
+  // only the kind and address of an error event are checked here
+  wire unused_info = &{1'b0, csr_err_info};
+
+  // requests and responses outstanding
+  logic [3:0] aw_open;
+  logic [3:0] w_open;
+  logic [3:0] ar_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q  <= 1'b0;
+      aw_open <= 4'd0;
+      w_open  <= 4'd0;
+      ar_open <= 4'd0;
+    end else begin
+      live_q  <= 1'b1;
+      aw_open <= aw_open + 4'(aw_fire) - 4'(b_fire);
+      w_open  <= w_open + 4'(w_fire) - 4'(b_fire);
+      ar_open <= ar_open + 4'(ar_fire) - 4'(r_fire);
+    end
+  end
+
+  // master side of the handshakes
+  a_aw_held :
+  assert property (s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable(
+      s_axil_awaddr
+  ) && $stable(
+      s_axil_awprot
+  ))
+  else $error("AWVALID dropped or AWADDR changed before AWREADY");
+
+  a_w_held :
+  assert property (s_axil_wvalid && !s_axil_wready |=> s_axil_wvalid && $stable(
+      s_axil_wdata
+  ) && $stable(
+      s_axil_wstrb
+  ))
+  else $error("WVALID dropped or WDATA changed before WREADY");
+
+  a_ar_held :
+  assert property (s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid && $stable(
+      s_axil_araddr
+  ) && $stable(
+      s_axil_arprot
+  ))
+  else $error("ARVALID dropped or ARADDR changed before ARREADY");
+
+  // slave side of the handshakes
+  a_b_held :
+  assert property (s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp))
+  else $error("BVALID dropped or BRESP changed before BREADY");
+
+  a_r_held :
+  assert property (s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
+      s_axil_rdata
+  ) && $stable(
+      s_axil_rresp
+  ))
+  else $error("RVALID dropped or RDATA changed before RREADY");
+
+  a_b_answers_request :
+  assert property (s_axil_bvalid |-> aw_open != 4'd0 && w_open != 4'd0)
+  else $error("write response without an address and data accepted");
+
+  a_r_answers_request :
+  assert property (s_axil_rvalid |-> ar_open != 4'd0)
+  else $error("read response without an address accepted");
+
+  a_one_write_open :
+  assert property (aw_open <= 4'd1 && w_open <= 4'd1 && ar_open <= 4'd1)
+  else $error("more requests accepted than responses given");
+
+  a_b_in_time :
+  assert property (aw_fire |-> ##[1:4] s_axil_bvalid)
+  else $error("no write response within 4 cycles");
+
+  a_r_in_time :
+  assert property (ar_fire |-> ##[1:4] s_axil_rvalid)
+  else $error("no read response within 4 cycles");
+
+  a_resp_legal :
+  assert property ((!s_axil_bvalid || s_axil_bresp == OKAY || s_axil_bresp == SLVERR) &&
+                   (!s_axil_rvalid || s_axil_rresp == OKAY || s_axil_rresp == SLVERR))
+  else $error("response neither OKAY nor SLVERR");
+
+  a_known :
+  assert property (!$isunknown(
+      {s_axil_awready, s_axil_wready, s_axil_bvalid, s_axil_arready, s_axil_rvalid, irq}
+  ) && (!s_axil_bvalid || !$isunknown(
+      s_axil_bresp
+  )) && (!s_axil_rvalid || !$isunknown(
+      {s_axil_rdata, s_axil_rresp}
+  )))
+  else $error("AXI4-Lite control or response unknown");
+
+  a_quiet_in_reset :
+  assert property (disable iff (1'b0) !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready &&
+                   !s_axil_bvalid && !s_axil_rvalid && !irq)
+  else $error("AXI4-Lite ready or valid, or irq, high in reset");
+
+  // responses by address
+  a_unmapped_write :
+  assert property (write_to && !mapped(
+      s_axil_awaddr[11:2]
+  ) |=> s_axil_bvalid && s_axil_bresp == SLVERR)
+  else $error("write to unmapped %h not refused", $past(s_axil_awaddr));
+
+  a_read_only_write :
+  assert property (write_to && read_only(s_axil_awaddr[11:2]) |=> s_axil_bresp == OKAY)
+  else $error("write to read-only %h refused", $past(s_axil_awaddr));
+
+  a_unmapped_read :
+  assert property (ar_fire && !mapped(
+      s_axil_araddr[11:2]
+  ) |=> s_axil_rvalid && s_axil_rresp == SLVERR && s_axil_rdata == 32'd0)
+  else $error("read of unmapped %h not refused with 0", $past(s_axil_araddr));
+
+  a_mapped_read :
+  assert property (ar_fire && mapped(s_axil_araddr[11:2]) |=> s_axil_rvalid && s_axil_rresp == OKAY)
+  else $error("read of %h refused", $past(s_axil_araddr));
+
+  // shape changes only while idle
+  a_shape_refused :
+  assert property (write_to && write_word == OM_REG_SHAPE && (csr_lookup_en || !csr_pipe_empty) |=>
+      s_axil_bresp == SLVERR && $stable(
+      csr_w_ipv4
+  ) && $stable(
+      csr_w_ipv6
+  ) && csr_int_status_q[OM_INT_SHAPE_REFUSED])
+  else $error("shape write with lookups on or the pipeline busy not refused");
+
+  a_shape_change_idle :
+  assert property ($changed(
+      csr_w_ipv4
+  ) || $changed(
+      csr_w_ipv6
+  ) |-> $past(
+      write_to && write_word == OM_REG_SHAPE && !csr_lookup_en && csr_pipe_empty
+  ) && s_axil_bresp == OKAY)
+  else $error("shape changed without an accepted write while idle");
+
+  a_shape_cause :
+  assert property (int_set[OM_INT_SHAPE_REFUSED] == (write_to && write_word == OM_REG_SHAPE && (csr_lookup_en || !csr_pipe_empty ||
+      ((s_axil_wstrb[0] ? s_axil_wdata[4:0] : csr_w_ipv4) < 5'(OM_W_MIN)) ||
+      ((s_axil_wstrb[0] ? s_axil_wdata[4:0] : csr_w_ipv4) > 5'(OM_W_MAX)) ||
+      ((s_axil_wstrb[1] ? s_axil_wdata[12:8] : csr_w_ipv6) < 5'(OM_W_MIN)) ||
+      ((s_axil_wstrb[1] ? s_axil_wdata[12:8] : csr_w_ipv6) > 5'(OM_W_MAX)))))
+  else $error("SHAPE_REFUSED cause differs from a refused shape write");
+
+  a_values_legal :
+  assert property (csr_w_ipv4 >= 5'(OM_W_MIN) && csr_w_ipv4 <= 5'(OM_W_MAX) && csr_w_ipv6 >= 5'(OM_W_MIN) &&
+                   csr_w_ipv6 <= 5'(OM_W_MAX) && csr_bubble_limit != 6'd0 &&
+                   csr_cmd_size >= 5'(OM_RING_SIZE_MIN) && csr_cmd_size <= 5'(OM_RING_SIZE_MAX) &&
+                   csr_cpl_size >= 5'(OM_CPL_SIZE_MIN) && csr_cpl_size <= 5'(OM_CPL_SIZE_MAX))
+  else $error("a register holds a value its write would refuse");
+
+  // consumer index writes and control pulses
+  a_cons_refused :
+  assert property (write_to && write_word == OM_REG_CMD_CONS && csr_ring_en && !csr_halted |=>
+      s_axil_bresp == SLVERR && !csr_cmd_cons_wr)
+  else $error("CMD_CONS written while the ring runs");
+
+  a_cons_pulse :
+  assert property (csr_cmd_cons_wr |-> $past(
+      write_to && write_word == OM_REG_CMD_CONS && (csr_halted || !csr_ring_en)
+  ))
+  else $error("CMD_CONS write pulse without an allowed write");
+
+  a_doorbell :
+  assert property (live_q |-> csr_doorbell == $past(write_to && write_word == OM_REG_CMD_PROD))
+  else $error("doorbell pulse differs from a CMD_PROD write");
+
+  a_ring_reset_pulse :
+  assert property (live_q |-> csr_ring_reset == $past(
+      write_to && write_word == OM_REG_CTRL && s_axil_wstrb[0] && s_axil_wdata[OM_CTRL_RING_RESET]
+  ))
+  else $error("ring reset pulse differs from a CTRL write");
+
+  a_restart_pulse :
+  assert property (live_q |-> csr_restart == $past(
+      write_to && write_word == OM_REG_CTRL && s_axil_wstrb[0] && s_axil_wdata[OM_CTRL_RING_RESTART]
+  ))
+  else $error("restart pulse differs from a CTRL write");
+
+  // interrupt causes
+  logic [7:0] clear_mask;
+
+  assign clear_mask = (write_to && write_word == OM_REG_INT_STATUS && s_axil_wstrb[0]) ? s_axil_wdata[7:0] :
+      8'd0;
+
+  a_irq_level :
+  assert property (irq == |(csr_int_status_q & csr_int_enable_q))
+  else $error("irq differs from INT_STATUS & INT_ENABLE");
+
+  a_event_causes :
+  assert property (int_set[OM_INT_RING_HALT] == csr_halt_event &&
+                   int_set[OM_INT_CPL_WRITE_ERROR] == csr_cpl_wr_error_event &&
+                   int_set[OM_INT_RING_RESET_DONE] == csr_reset_done_event)
+  else $error("ring event not raised as its interrupt cause");
+
+  genvar cause;
+  generate
+    for (cause = 0; cause < OM_INT_CAUSES; cause++) begin : g_cause
+      a_cause_set :
+      assert property (int_set[cause] |=> csr_int_status_q[cause])
+      else $error("interrupt cause %0d not set by its event", cause);
+
+      a_cause_w1c :
+      assert property (clear_mask[cause] && !int_set[cause] |=> !csr_int_status_q[cause])
+      else $error("interrupt cause %0d not cleared by writing 1", cause);
+
+      a_cause_sticky :
+      assert property (csr_int_status_q[cause] && !clear_mask[cause] |=> csr_int_status_q[cause])
+      else $error("interrupt cause %0d cleared without a write", cause);
+
+      a_cause_no_event :
+      assert property (!csr_int_status_q[cause] && !int_set[cause] |=> !csr_int_status_q[cause])
+      else $error("interrupt cause %0d set without its event", cause);
+    end
+  endgenerate
+
+  // error log
+  a_log_depth :
+  assert property (log_count_q <= 5'(LOG_DEPTH))
+  else $error("error log holds %0d entries", log_count_q);
+
+  a_overflow_saturates :
+  assert property (1'b1 |=> log_overflow_q >= $past(log_overflow_q))
+  else $error("overflow count went down without a reset");
+
+  // per-RAM terms sit at module level, because Verilator mixed up nets declared inside the loop
+  // below when its properties used them
+  logic [OM_RAMS-1:0] ue_clear;
+  logic [OM_RAMS-1:0] ue_event;
+  logic [OM_RAMS-1:0] ce_event;
+  logic [      219:0] ue_addr_before;
+
+  always_comb begin
+    for (int r = 0; r < OM_RAMS; r++) begin
+      ue_clear[r] = write_to && write_word == OM_REG_UELOG_PENDING && s_axil_wstrb[r/8] && s_axil_wdata[r];
+      ue_event[r] = csr_err_valid[r] &&
+          csr_err_info[OM_ERR_INFO_BITS*r+OM_ERRI_KIND_LSB+:2] == OM_ERRK_UNCORRECTABLE;
+      ce_event[r] = csr_err_valid[r] &&
+          csr_err_info[OM_ERR_INFO_BITS*r+OM_ERRI_KIND_LSB+:2] == OM_ERRK_CORRECTED;
+    end
+  end
+
+  always_ff @(posedge clk) ue_addr_before <= ue_addr;
+
+  a_ue_cause :
+  assert property (|ue_event |-> int_set[OM_INT_ECC_UNCORRECTABLE])
+  else $error("uncorrectable error raised no interrupt cause");
+
+  a_ce_cause :
+  assert property (|ce_event |-> int_set[OM_INT_ECC_CORRECTED])
+  else $error("corrected error raised no interrupt cause");
+
+  genvar ram;
+  generate
+    for (ram = 0; ram < OM_RAMS; ram++) begin : g_ram
+      localparam AT = 20 * (OM_RAMS - 1 - ram);
+
+      a_ue_capture :
+      assert property (!ue_pending_q[ram] && ue_event[ram] && !ue_clear[ram] |=> ue_pending_q[ram] &&
+          ue_addr[AT+:20] == $past(
+          csr_err_info[OM_ERR_INFO_BITS*ram+OM_ERRI_ADDR_LSB+:20]
+      ))
+      else $error("uncorrectable address of RAM %0d not captured", ram);
+
+      a_ue_held :
+      assert property (ue_pending_q[ram] && !ue_clear[ram] |=> ue_pending_q[ram] &&
+          ue_addr[AT+:20] == ue_addr_before[AT+:20])
+      else $error("held uncorrectable address of RAM %0d lost or replaced", ram);
+
+      a_ue_cleared :
+      assert property (ue_clear[ram] |=> !ue_pending_q[ram])
+      else $error("pending bit of RAM %0d not cleared by writing 1", ram);
+    end
+  endgenerate
+
+endmodule
+
+bind om_csr om_csr_sva u_om_csr_sva (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .s_axil_awvalid        (s_axil_awvalid),
+    .s_axil_awready        (s_axil_awready),
+    .s_axil_awaddr         (s_axil_awaddr),
+    .s_axil_awprot         (s_axil_awprot),
+    .s_axil_wvalid         (s_axil_wvalid),
+    .s_axil_wready         (s_axil_wready),
+    .s_axil_wdata          (s_axil_wdata),
+    .s_axil_wstrb          (s_axil_wstrb),
+    .s_axil_bvalid         (s_axil_bvalid),
+    .s_axil_bready         (s_axil_bready),
+    .s_axil_bresp          (s_axil_bresp),
+    .s_axil_arvalid        (s_axil_arvalid),
+    .s_axil_arready        (s_axil_arready),
+    .s_axil_araddr         (s_axil_araddr),
+    .s_axil_arprot         (s_axil_arprot),
+    .s_axil_rvalid         (s_axil_rvalid),
+    .s_axil_rready         (s_axil_rready),
+    .s_axil_rdata          (s_axil_rdata),
+    .s_axil_rresp          (s_axil_rresp),
+    .irq                   (irq),
+    .csr_lookup_en         (csr_lookup_en),
+    .csr_ring_en           (csr_ring_en),
+    .csr_ring_reset        (csr_ring_reset),
+    .csr_restart           (csr_restart),
+    .csr_doorbell          (csr_doorbell),
+    .csr_cmd_size          (csr_cmd_size),
+    .csr_cmd_cons_wr       (csr_cmd_cons_wr),
+    .csr_cpl_size          (csr_cpl_size),
+    .csr_w_ipv4            (csr_w_ipv4),
+    .csr_w_ipv6            (csr_w_ipv6),
+    .csr_bubble_limit      (csr_bubble_limit),
+    .csr_pipe_empty        (csr_pipe_empty),
+    .csr_halted            (csr_halted),
+    .csr_halt_event        (csr_halt_event),
+    .csr_cpl_wr_error_event(csr_cpl_wr_error_event),
+    .csr_reset_done_event  (csr_reset_done_event),
+    .csr_err_valid         (csr_err_valid),
+    .csr_err_info          (csr_err_info),
+    .csr_int_status_q      (csr_int_status_q),
+    .csr_int_enable_q      (csr_int_enable_q),
+    .int_set               (int_set),
+    .log_count_q           (log_count_q),
+    .log_overflow_q        (log_overflow_q),
+    .ue_pending_q          (ue_pending_q),
+    .ue_addr               ({>>{ue_addr_q}})
+);

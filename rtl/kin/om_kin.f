@@ -1,0 +1,2 @@
++incdir+rtl/include
+rtl/kin/om_kin.v

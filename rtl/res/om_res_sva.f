@@ -1,0 +1,2 @@
++incdir+rtl/include
+rtl/res/om_res_sva.sv

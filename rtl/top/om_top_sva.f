@@ -1,0 +1,2 @@
++incdir+rtl/include
+rtl/top/om_top_sva.sv

@@ -1,0 +1,254 @@
+module om_top_sva (
+    input logic          clk,
+    input logic          rst_sync_n,
+    input logic          s_key_tvalid,
+    input logic          s_key_tready,
+    input logic [ 159:0] s_key_tdata,
+    input logic          m_res_tvalid,
+    input logic          m_res_tready,
+    input logic [  15:0] m_res_tag,
+    input logic          m_axi_arvalid,
+    input logic          m_axi_awvalid,
+    input logic          m_axi_wvalid,
+    input logic          irq,
+    input logic          top_init_done,
+    input logic          kin_tok_valid,
+    input logic          kin_tok_ready,
+    input logic [   2:0] kin_tok_kind,
+    input logic [   2:0] kin_tok_level,
+    input logic          kin_valid_s1,
+    input logic [   2:0] kin_tok_kind_s1,
+    input logic          ctx_valid      [2:48],
+    input logic [   2:0] ctx_tok_kind   [2:48],
+    input logic          tok_flip_s2,
+    input logic          tok_record_s5,
+    input logic          tok_spt_s5,
+    input logic          tok_vdef_s5,
+    input logic          tok_fence_done,
+    input logic [   7:0] tok_node,
+    input logic [   7:0] tok_map,
+    input logic [1023:0] eng_key,
+    input logic          pipe_empty
+);
+
+  `include "om_defs.vh"
+
+  localparam LAST = OM_STAGE_WALK_DONE;
+  localparam DUE = OM_STAGE_RESULT;
+  localparam BOARD_BITS = 7;
+  localparam BOARD_DEPTH = 1 << BOARD_BITS;
+
+  default clocking @(posedge clk);
+  endclocking
+
+  // an unknown reset counts as reset, so an edge before the bench drives it checks nothing
+  wire in_reset;
+
+  assign in_reset = (rst_sync_n !== 1'b1);
+
+  default disable iff (in_reset);
+
+  // reference pipeline driven from the handshakes alone
+  logic                   key_fire;
+  logic                   token_fire;
+  logic                   result_fire;
+  logic [OM_KEY_BITS-1:0] key_norm;
+  logic                   lookup_at   [ 0:DUE];
+  logic [            2:0] kind_at     [0:LAST];
+  logic [            2:0] level_at    [0:LAST];
+  logic [OM_KEY_BITS-1:0] key_at      [0:LAST];
+
+  assign key_fire = s_key_tvalid && s_key_tready;
+  assign token_fire = kin_tok_valid && kin_tok_ready;
+  assign result_fire = m_res_tvalid && m_res_tready;
+  assign key_norm = (s_key_tdata[OM_KEY_FAMILY_BIT] == OM_FAMILY_IPV4) ? {s_key_tdata[31:0], 96'd0} :
+      s_key_tdata[OM_KEY_ADDR_MSB:OM_KEY_ADDR_LSB];
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      for (int n = 0; n <= DUE; n++) lookup_at[n] <= 1'b0;
+      for (int n = 0; n <= LAST; n++) begin
+        kind_at[n]  <= OM_TOK_NONE;
+        level_at[n] <= 3'd0;
+      end
+    end else begin
+      lookup_at[0] <= key_fire;
+      kind_at[0]   <= token_fire ? kin_tok_kind : OM_TOK_NONE;
+      level_at[0]  <= token_fire ? kin_tok_level : 3'd0;
+      for (int n = 1; n <= DUE; n++) lookup_at[n] <= lookup_at[n-1];
+      for (int n = 1; n <= LAST; n++) begin
+        kind_at[n]  <= kind_at[n-1];
+        level_at[n] <= level_at[n-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    key_at[0] <= key_norm;
+    for (int n = 1; n <= LAST; n++) key_at[n] <= key_at[n-1];
+  end
+
+  // one lookup or one token per stage, each where the handshakes put it
+  a_stage1 :
+  assert property (kin_valid_s1 == lookup_at[1] && kin_tok_kind_s1 == kind_at[1] &&
+                   !(kin_valid_s1 && kin_tok_kind_s1 != OM_TOK_NONE))
+  else $error("stage 1 holds the wrong lookup or token");
+
+  genvar stage;
+  generate
+    for (stage = 2; stage <= LAST; stage++) begin : g_stage
+      a_one_per_stage :
+      assert property (!(ctx_valid[stage] && ctx_tok_kind[stage] != OM_TOK_NONE))
+      else $error("lookup and token share stage %0d", stage);
+
+      a_context :
+      assert property (ctx_valid[stage] == lookup_at[stage] && ctx_tok_kind[stage] == kind_at[stage])
+      else $error("stage %0d holds the wrong lookup or token", stage);
+    end
+  endgenerate
+
+  a_key_or_token :
+  assert property (!(key_fire && token_fire))
+  else $error("key and token entered in one cycle");
+
+  // token strobes at the stage of each RAM
+  a_flip_strobe :
+  assert property (tok_flip_s2 == (kind_at[OM_STAGE_DISP_READ] == OM_TOK_FLIP))
+  else $error("flip strobe not exactly 2 cycles after the token entered stage 0");
+
+  a_record_strobe :
+  assert property (tok_record_s5 == (kind_at[OM_STAGE_RECORD_READ] == OM_TOK_RECORD))
+  else $error("record strobe not exactly 5 cycles after the token entered stage 0");
+
+  a_spt_strobe :
+  assert property (tok_spt_s5 == (kind_at[OM_STAGE_RECORD_READ] == OM_TOK_SPT))
+  else $error("short-prefix strobe not exactly 5 cycles after the token entered stage 0");
+
+  a_vdef_strobe :
+  assert property (tok_vdef_s5 == (kind_at[OM_STAGE_RECORD_READ] == OM_TOK_VDEF))
+  else $error("VRF default strobe not exactly 5 cycles after the token entered stage 0");
+
+  a_fence_drained :
+  assert property (tok_fence_done == (kind_at[OM_STAGE_LAST_READ+1] == OM_TOK_FENCE))
+  else
+    $error("fence drained pulse not exactly when the fence passed stage %0d", OM_STAGE_LAST_READ);
+
+  genvar level;
+  generate
+    for (level = 0; level < OM_LEVELS; level++) begin : g_level
+      localparam AT = OM_STAGE_LEVEL0 + OM_LEVEL_CYCLES * level;
+      localparam KEY_AT = AT + OM_MEM_RESP_DELAY;
+
+      a_node_strobe :
+      assert property (tok_node[level] == (kind_at[AT] == OM_TOK_NODE && level_at[AT] == 3'(level)))
+      else $error("node commit strobe of level %0d not at stage %0d", level, AT);
+
+      a_map_strobe :
+      assert property (tok_map[level] == (kind_at[AT] == OM_TOK_MAP && level_at[AT] == 3'(level)))
+      else $error("reassign strobe of level %0d not at stage %0d", level, AT);
+
+      a_engine_key :
+      assert property (lookup_at[KEY_AT] |-> eng_key[OM_KEY_BITS*level+:OM_KEY_BITS] == key_at[KEY_AT])
+      else $error("engine key of level %0d is not the key at stage %0d", level, KEY_AT);
+    end
+  endgenerate
+
+  // every admitted key gives one result, in order, on time when nothing waits ahead of it
+  logic [OM_TAG_BITS-1:0] board            [0:BOARD_DEPTH-1];
+  logic [ BOARD_BITS-1:0] board_head;
+  logic [ BOARD_BITS-1:0] board_tail;
+  logic [   BOARD_BITS:0] open_keys;
+  logic [   BOARD_BITS:0] waiting;
+  logic                   tokens_in_flight;
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      board_head <= '0;
+      board_tail <= '0;
+      open_keys <= '0;
+      waiting <= '0;
+    end else begin
+      if (key_fire) board_tail <= board_tail + 1'b1;
+      if (result_fire) board_head <= board_head + 1'b1;
+      open_keys <= open_keys + (BOARD_BITS + 1)'(key_fire) - (BOARD_BITS + 1)'(result_fire);
+      waiting   <= waiting + (BOARD_BITS + 1)'(lookup_at[DUE]) - (BOARD_BITS + 1)'(result_fire);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (key_fire) board[board_tail] <= s_key_tdata[OM_KEY_TAG_MSB:OM_KEY_TAG_LSB];
+  end
+
+  always_comb begin
+    tokens_in_flight = 1'b0;
+    for (int at = 0; at <= LAST; at++) tokens_in_flight |= (kind_at[at] != OM_TOK_NONE);
+  end
+
+  a_credits :
+  assert property (open_keys <= (BOARD_BITS + 1)'(OM_RESULT_CREDITS))
+  else $error("%0d keys admitted without a result", open_keys);
+
+  a_result_has_key :
+  assert property (result_fire |-> open_keys != 0 && (waiting != 0 || lookup_at[DUE]))
+  else $error("result transferred before any key was due");
+
+  a_result_order :
+  assert property (result_fire |-> m_res_tag == board[board_head])
+  else $error("result tag %h out of order, expected %h", m_res_tag, board[board_head]);
+
+  a_latency :
+  assert property (lookup_at[DUE] && waiting == 0 |-> m_res_tvalid)
+  else $error("result not presented %0d cycles after its key", DUE);
+
+  // status and reset
+  a_pipe_empty :
+  assert property (pipe_empty == (open_keys == 0 && !tokens_in_flight))
+  else $error("PIPE_EMPTY wrong with %0d keys open", open_keys);
+
+  a_master_after_init :
+  assert property (m_axi_arvalid || m_axi_awvalid || m_axi_wvalid |-> top_init_done)
+  else $error("AXI4 request before the clearing sweep is done");
+
+  a_key_after_init :
+  assert property (s_key_tready |-> top_init_done)
+  else $error("key port open before the clearing sweep is done");
+
+  a_quiet_in_reset :
+  assert property (disable iff (1'b0) !rst_sync_n |-> !s_key_tready && !m_res_tvalid && !irq && !m_axi_arvalid &&
+                   !m_axi_awvalid && !m_axi_wvalid)
+  else $error("port valid or ready high in reset");
+
+endmodule
+
+bind om_top om_top_sva u_om_top_sva (
+    .clk            (clk),
+    .rst_sync_n     (rst_sync_n),
+    .s_key_tvalid   (s_key_tvalid),
+    .s_key_tready   (s_key_tready),
+    .s_key_tdata    (s_key_tdata),
+    .m_res_tvalid   (m_res_tvalid),
+    .m_res_tready   (m_res_tready),
+    .m_res_tag      (m_res_tdata[OM_RES_TAG_MSB:OM_RES_TAG_LSB]),
+    .m_axi_arvalid  (m_axi_arvalid),
+    .m_axi_awvalid  (m_axi_awvalid),
+    .m_axi_wvalid   (m_axi_wvalid),
+    .irq            (irq),
+    .top_init_done  (top_init_done),
+    .kin_tok_valid  (kin_tok_valid),
+    .kin_tok_ready  (kin_tok_ready),
+    .kin_tok_kind   (kin_tok_kind),
+    .kin_tok_level  (kin_tok_level),
+    .kin_valid_s1   (kin_valid_s1),
+    .kin_tok_kind_s1(kin_tok_kind_s1),
+    .ctx_valid      (ctx_valid),
+    .ctx_tok_kind   (ctx_tok_kind),
+    .tok_flip_s2    (tok_flip_s2),
+    .tok_record_s5  (tok_record_s5),
+    .tok_spt_s5     (tok_spt_s5),
+    .tok_vdef_s5    (tok_vdef_s5),
+    .tok_fence_done (tok_fence_done),
+    .tok_node       (tok_node),
+    .tok_map        (tok_map),
+    .eng_key        (eng_key),
+    .pipe_empty     (u_csr.csr_pipe_empty)
+);
