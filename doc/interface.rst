@@ -996,7 +996,9 @@ slot, bank × 2^BUCKET_BITS + bucket, or index), kind (0 corrected, 1 uncorrecta
 (scrub or lookup), syndrome and codeword. Each RAM has one staging entry in front of a 16-entry FIFO, which takes one
 staged entry per cycle, lowest RAM first, and is read through ERRLOG_DATA0, ERRLOG_DATA1 and ERRLOG_POP. A staged
 entry waits while the FIFO is full. A corrected error at an address of the same RAM that is already in the FIFO is
-not entered again. An error that finds its RAM's staging entry still occupied is counted in the overflow count and
+not entered again. A memory level reports at most one error per cycle: a memory error first, otherwise the format
+error of the lowest engine at that level, whose address is the pointer of the word. An error that finds its RAM's
+staging entry still occupied is counted in the overflow count and
 sets LOG_OVERFLOW; the corrected and uncorrectable counters and interrupt causes count every error. Independently, the first uncorrectable address of
 each RAM is held in UELOG_ADDR until software clears its pending bit, so a full FIFO cannot hide an uncorrectable word.
 

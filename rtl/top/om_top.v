@@ -74,6 +74,7 @@ module om_top #(
   genvar l;
   genvar e;
   integer n;
+  integer m;
 
   // reset
   wire rst_sync_n;
@@ -333,6 +334,8 @@ module om_top #(
   wire [  31:0] eng_len_s48;
   wire [  79:0] eng_result_s48;
   wire [   3:0] eng_poison_s48;
+  wire [  31:0] eng_fmt_err;
+  wire [ 447:0] eng_fmt_err_ptr;
 
   generate
     for (l = 0; l < OM_LEVELS; l = l + 1) begin : g_key
@@ -350,6 +353,9 @@ module om_top #(
       wire [   7:0] resp_fault;
       wire [   7:0] fmt_err;
       wire [ 111:0] fmt_err_ptr;
+
+      assign eng_fmt_err[OM_LEVELS*e+:OM_LEVELS] = fmt_err;
+      assign eng_fmt_err_ptr[OM_PTR_BITS*OM_LEVELS*e+:OM_PTR_BITS*OM_LEVELS] = fmt_err_ptr;
 
       for (l = 0; l < OM_LEVELS; l = l + 1) begin : g_port
         assign mem_req_valid[OM_LEVELS*e+l] = req_valid[l];
@@ -381,9 +387,6 @@ module om_top #(
           .eng_fmt_err    (fmt_err),
           .eng_fmt_err_ptr(fmt_err_ptr)
       );
-
-      // format errors are not entered in the error log yet
-      wire fmt_unused = &{1'b0, fmt_err, fmt_err_ptr};
     end
   endgenerate
 
@@ -626,8 +629,28 @@ module om_top #(
   );
 
   // registers
-  wire [ 10:0] csr_err_valid = {spt_err_valid, dir_err_valid, mem_err_valid};
-  wire [362:0] csr_err_info = {spt_err_info, dir_err_info, mem_err_info};
+  // a level's memory error goes first; otherwise the lowest engine's format error at that level
+  reg  [  7:0] lvl_err_valid;
+  reg  [263:0] lvl_err_info;
+
+  always @(*) begin
+    for (n = 0; n < OM_LEVELS; n = n + 1) begin
+      lvl_err_valid[n] = mem_err_valid[n];
+      lvl_err_info[OM_ERR_INFO_BITS*n+:OM_ERR_INFO_BITS] = mem_err_info[OM_ERR_INFO_BITS*n+:OM_ERR_INFO_BITS];
+      if (!mem_err_valid[n]) begin
+        for (m = OM_ENGINES - 1; m >= 0; m = m - 1) begin
+          if (eng_fmt_err[OM_LEVELS*m+n]) begin
+            lvl_err_valid[n] = 1'b1;
+            lvl_err_info[OM_ERR_INFO_BITS*n+:OM_ERR_INFO_BITS] =
+                {OM_ERRK_FORMAT, 1'b0, 2'd0, 8'd0, 6'd0, eng_fmt_err_ptr[OM_PTR_BITS*(OM_LEVELS*m+n)+:OM_PTR_BITS]};
+          end
+        end
+      end
+    end
+  end
+
+  wire [ 10:0] csr_err_valid = {spt_err_valid, dir_err_valid, lvl_err_valid};
+  wire [362:0] csr_err_info = {spt_err_info, dir_err_info, lvl_err_info};
   wire [ 12:0] csr_cnt_inc;
 
   assign csr_cnt_inc[OM_CNT_LOOKUPS] = res_cnt_lookup;
