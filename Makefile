@@ -40,7 +40,7 @@ check_build = @$(if $($(1)_TOP),,echo "$(1) is not a build"; exit 1;) \
 TEST_OPTIONS = --manifest $(TEST_MANIFEST) --known-issues $(KNOWN_ISSUES) --out $(BUILD)/test
 TESTS = $(shell $(SIM_TEST) $(TEST_OPTIONS) --list)
 
-.PHONY: lint elab test model synth mutants versions clean print-lint-builds
+.PHONY: lint elab test model model-test fit synth mutants versions clean print-lint-builds
 
 lint: $(addprefix lint-,$(LINT_BUILDS))
 	$(if $(LINT_BUILDS),,$(error no build to lint))
@@ -92,9 +92,18 @@ synth:
 	@cat $(BUILD)/synth/results.txt
 	@grep "worst slack by the estimate" $(BUILD)/synth/synth.log
 
+# reference model self-tests and the fit check of the acceptance table
+model-test:
+	cd dv/model && $(PYTHON) -m pytest -q -p no:cacheprovider tests
+
+fit:
+	@mkdir -p $(BUILD)/fit
+	cd dv/model && $(PYTHON) -m omodel.fit | tee ../../$(BUILD)/fit/fit.txt
+	@grep -q "^result: fits" $(BUILD)/fit/fit.txt
+
 mutants:
 	$(if $(wildcard dv/mutants/run.py),,$(error dv/mutants/run.py is missing))
-	$(PYTHON) dv/mutants/run.py
+	$(PYTHON) dv/mutants/run.py --out $(BUILD)/mutants
 
 versions:
 	@$(TOOL_VERSIONS); verilator --version; slang --version; rumur --version
@@ -103,4 +112,4 @@ print-lint-builds:
 	@echo $(LINT_BUILDS)
 
 clean:
-	rm -rf $(BUILD)/test $(BUILD)/synth $(BUILD)/model
+	rm -rf $(BUILD)/test $(BUILD)/synth $(BUILD)/model $(BUILD)/mutants
