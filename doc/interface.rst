@@ -769,7 +769,9 @@ ignored.
 A write response of SLVERR or DECERR on a completion sets the CPL_WRITE_ERROR cause and halts the ring. For a fence
 the halt code is 11 or 12 after the response, ``CMD_CONS`` stays at the fence and a restart posts its completion
 again in the same slot. For an error completion the halt keeps the command's own code. EXOKAY counts as OKAY. The
-halt of an error completion is set once its write response has arrived. Clearing ``RING_EN`` stops fetching, but
+halt of an error completion is set once its write response has arrived, so the completion can be seen in host memory
+before ``STATUS.RING_HALTED`` is 1; software waits for RING_HALTED, or the RING_HALT cause, before it writes
+``CMD_CONS`` or restarts, because a restart written before the halt is ignored. Clearing ``RING_EN`` stops fetching, but
 beats already fetched are still executed.
 
 Ring reset
@@ -778,8 +780,10 @@ Ring reset
 Writing 1 to ``CTRL.RING_RESET`` clears ``STATUS.RING_RESET_DONE``. The block issues no new AXI4 request, waits for
 every outstanding read burst up to its last beat and for every outstanding write response, discards them and every
 fetched beat, and lets commands already under execution finish. A command is either performed whole or not started.
-It then sets ``CMD_CONS`` and ``CPL_PROD`` to 0 and the phase to 1, clears the halt, and sets ``RING_RESET_DONE``
-and the RING_RESET_DONE interrupt cause. Until then a restart is ignored, a doorbell is stored but not acted on, and
+A fence already under execution still writes its completion. The block then sets ``CMD_CONS`` and ``CPL_PROD`` to 0
+and the phase to 1, clears the halt, and sets ``RING_RESET_DONE`` and the RING_RESET_DONE interrupt cause.
+``CMD_PROD`` is not changed, so software clears ``RING_EN`` before a ring reset and writes ``CMD_PROD`` for the new
+commands before setting it again. Until then a restart is ignored, a doorbell is stored but not acted on, and
 ``CMD_CONS`` cannot be written. ``RING_RESET_DONE`` is 1 after reset.
 
 Write slots
