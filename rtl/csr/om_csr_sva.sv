@@ -59,6 +59,13 @@ module om_csr_sva (
   default clocking @(posedge clk);
   endclocking
 
+  // set at the first clock edge of the simulation
+  logic edge_seen;
+
+  initial edge_seen = 1'b0;
+
+  always @(posedge clk) edge_seen <= 1'b1;
+
   // an unknown reset counts as reset, so an edge before the bench drives it checks nothing
   wire in_reset;
 
@@ -208,8 +215,10 @@ module om_csr_sva (
   )))
   else $error("AXI4-Lite control or response unknown");
 
+  // from the second clock edge on: a random start state has no falling reset edge, so the
+  // asynchronous reset takes hold in simulation only at the first clock edge
   a_quiet_in_reset :
-  assert property (disable iff (1'b0) !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready &&
+  assert property (disable iff (1'b0) !rst_n && edge_seen |-> !s_axil_awready && !s_axil_wready && !s_axil_arready &&
                    !s_axil_bvalid && !s_axil_rvalid && !irq)
   else $error("AXI4-Lite ready or valid, or irq, high in reset");
 

@@ -35,6 +35,13 @@ module om_kin_sva (
   default clocking @(posedge clk);
   endclocking
 
+  // set at the first clock edge of the simulation
+  logic edge_seen;
+
+  initial edge_seen = 1'b0;
+
+  always @(posedge clk) edge_seen <= 1'b1;
+
   // an unknown reset counts as reset, so an edge before the bench drives it checks nothing
   wire in_reset;
 
@@ -213,8 +220,10 @@ module om_kin_sva (
   else $error("intake control input unknown");
 
   // closed in reset
+  // from the second clock edge on: a random start state has no falling reset edge, so the
+  // asynchronous reset takes hold in simulation only at the first clock edge
   a_closed_in_reset :
-  assert property (disable iff (1'b0) !rst_n |-> !s_key_tready && !kin_valid_s0 && !kin_valid_s1)
+  assert property (disable iff (1'b0) !rst_n && edge_seen |-> !s_key_tready && !kin_valid_s0 && !kin_valid_s1)
   else $error("key port open or stage valid in reset");
 
 endmodule

@@ -44,6 +44,13 @@ module om_res_sva (
   default clocking @(posedge clk);
   endclocking
 
+  // set at the first clock edge of the simulation
+  logic edge_seen;
+
+  initial edge_seen = 1'b0;
+
+  always @(posedge clk) edge_seen <= 1'b1;
+
   // an unknown reset counts as reset, so an edge before the bench drives it checks nothing
   wire in_reset;
 
@@ -237,8 +244,10 @@ module om_res_sva (
   )))
   else $error("result control or data unknown");
 
+  // from the second clock edge on: a random start state has no falling reset edge, so the
+  // asynchronous reset takes hold in simulation only at the first clock edge
   a_no_result_in_reset :
-  assert property (disable iff (1'b0) !rst_n |-> !m_res_tvalid && !res_credit_return)
+  assert property (disable iff (1'b0) !rst_n && edge_seen |-> !m_res_tvalid && !res_credit_return)
   else $error("result valid in reset");
 
 endmodule

@@ -41,6 +41,13 @@ module om_top_sva (
   default clocking @(posedge clk);
   endclocking
 
+  // set at the first clock edge of the simulation
+  logic edge_seen;
+
+  initial edge_seen = 1'b0;
+
+  always @(posedge clk) edge_seen <= 1'b1;
+
   // an unknown reset counts as reset, so an edge before the bench drives it checks nothing
   wire in_reset;
 
@@ -213,8 +220,10 @@ module om_top_sva (
   assert property (s_key_tready |-> top_init_done)
   else $error("key port open before the clearing sweep is done");
 
+  // from the second clock edge on: a random start state has no falling reset edge, so the
+  // asynchronous reset takes hold in simulation only at the first clock edge
   a_quiet_in_reset :
-  assert property (disable iff (1'b0) !rst_sync_n |-> !s_key_tready && !m_res_tvalid && !irq && !m_axi_arvalid &&
+  assert property (disable iff (1'b0) !rst_sync_n && edge_seen |-> !s_key_tready && !m_res_tvalid && !irq && !m_axi_arvalid &&
                    !m_axi_awvalid && !m_axi_wvalid)
   else $error("port valid or ready high in reset");
 
