@@ -1,0 +1,282 @@
+#!/usr/bin/env python3
+import argparse
+import os
+import shutil
+import subprocess
+import sys
+import time
+import xml.etree.ElementTree as ElementTree
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+from draw import COLUMNS, LEFT_MARK, ROOT, SHARES, TABLE, read_table
+
+HERE = Path(__file__).resolve().parent
+ENABLED = HERE / "enabled.txt"
+PROOFS = HERE / "proofs"
+COPIED = ("rtl", "dv", "tools", "sw")
+IGNORED = shutil.ignore_patterns("__pycache__", "*.pyc", "results.xml", "sim_build")
+MAXIMUM_WAIVERS = 2
+MINIMUM_TIMEOUT = 120
+TIMEOUT_FACTOR = 5
+
+# results that fail the run unless the row is waived and survived
+FAILING = {"survived", "unbuilt", "gone", "timeout", "error"}
+
+
+def read_enabled(path):
+    units = []
+    for line in path.read_text().splitlines():
+        unit = line.split("#", 1)[0].strip()
+        if unit:
+            units.append(unit)
+    return units
+
+
+def make_copy(target):
+    if target.exists():
+        shutil.rmtree(target)
+    target.mkdir(parents=True)
+    for folder in COPIED:
+        if (ROOT / folder).is_dir():
+            shutil.copytree(ROOT / folder, target / folder, ignore=IGNORED)
+
+
+def limit_test_time(copy, test, seconds):
+    manifest = copy / "dv" / "tests.txt"
+    lines = manifest.read_text().splitlines()
+    for index, line in enumerate(lines):
+        words = line.split("#", 1)[0].split()
+        if words and words[0] == test:
+            lines[index] = line.split("#", 1)[0].rstrip() + f" timeout:{seconds}"
+    manifest.write_text("\n".join(lines) + "\n")
+
+
+def run_test(copy, test, seconds=None):
+    if seconds:
+        limit_test_time(copy, test, seconds)
+    command = [sys.executable, "tools/run_cocotb.py", "--manifest", "dv/tests.txt",
+               "--known-issues", "dv/known_issues.txt", "--out", "out", "--run", test]
+    start = time.monotonic()
+    with open(copy / "run.log", "w") as log:
+        subprocess.run(command, cwd=copy, stdout=log, stderr=subprocess.STDOUT)
+    return judge(copy / "out" / test), time.monotonic() - start
+
+
+def judge(out):
+    """Killed, survived, unbuilt, timeout or error, and a detail, from the test's own records."""
+    verdict_file = out / "verdict"
+    if not verdict_file.is_file():
+        return "error", "the test left no verdict"
+    verdict = verdict_file.read_text().strip()
+    if verdict == "pass":
+        return "survived", "test passed"
+    detail = verdict.removeprefix("fail ")
+    if detail.startswith("timed out"):
+        return "timeout", detail
+    if detail.startswith("cannot set up"):
+        return "error", detail
+
+    results = out / "results.xml"
+    if results.is_file():
+        try:
+            cases = list(ElementTree.parse(results).getroot().iter("testcase"))
+        except ElementTree.ParseError:
+            cases = []
+        failed = [case.get("name") for case in cases
+                  if case.find("failure") is not None or case.find("error") is not None]
+        if failed:
+            return "killed", "failed " + ", ".join(failed)
+        if cases:
+            return "killed", "assertion fired: " + detail
+
+    # the testbench started, so the design was built
+    log = out / "sim.log"
+    if log.is_file() and "cocotb.regression" in log.read_text(errors="replace"):
+        return "killed", "simulation stopped: " + detail
+    return "unbuilt", detail
+
+
+def find_line(lines, row):
+    number = int(row["line"])
+    if 0 < number <= len(lines) and lines[number - 1].strip() == row["old"]:
+        return number, ""
+    matches = [index + 1 for index, line in enumerate(lines) if line.strip() == row["old"]]
+    if len(matches) == 1:
+        return matches[0], f"line moved to {matches[0]}, "
+    if matches:
+        return None, "old text found at lines " + ", ".join(map(str, matches))
+    return None, "old text not found"
+
+
+def plant(copy, row):
+    """Apply the row's fault to a fresh copy. Returns the result and detail that end the run, or None."""
+    make_copy(copy)
+    path = copy / row["file"]
+    if not path.is_file():
+        return "gone", f"{row['file']} is gone", ""
+    lines = path.read_text().splitlines(keepends=True)
+    number, note = find_line(lines, row)
+    if number is None:
+        return "gone", note, ""
+    original = lines[number - 1]
+    indent = original[:len(original) - len(original.lstrip())]
+    ending = "\n" if original.endswith("\n") else ""
+    lines[number - 1] = indent + row["new"] + ending
+    if lines[number - 1] == original:
+        return "error", "the fault does not change the line", note
+    path.write_text("".join(lines))
+    return None, None, note
+
+
+def run_mutant(row, out_root, seconds):
+    result, detail, note = plant(out_root / row["id"], row)
+    if result:
+        return result, note + detail
+    (result, detail), _ = run_test(out_root / row["id"], row["test"], seconds)
+    return result, note + detail
+
+
+def prove(row, out_root, jobs):
+    """Run the row's equivalence proof, the clean copy as gold and the mutant as gate."""
+    folder = out_root / f"{row['id']}_proof"
+    if folder.exists():
+        shutil.rmtree(folder)
+    folder.mkdir(parents=True)
+    result, detail, _ = plant(folder / "gate", row)
+    if result:
+        return False, detail
+    make_copy(folder / "gold")
+    config = folder / f"{row['id']}.eqy"
+    shutil.copy(PROOFS / config.name, config)
+    with open(folder / "eqy.log", "w") as log:
+        status = subprocess.run(["eqy", "-f", "-j", str(jobs), config.name], cwd=folder, stdout=log,
+                                stderr=subprocess.STDOUT).returncode
+    if status == 0:
+        return True, "proved equivalent by eqy"
+    return False, f"eqy exited with {status}, see {folder / 'eqy.log'}"
+
+
+def record(results):
+    """Write killed and survived into the status column; rows that did not build or are gone leave."""
+    lines = TABLE.read_text().splitlines()
+    for index, line in enumerate(lines):
+        fields = line.split("\t")
+        if line.startswith("#") or len(fields) != len(COLUMNS) or fields[0] not in results:
+            continue
+        result, detail = results[fields[0]]
+        waived = fields[-1].startswith("waived")
+        if result in ("unbuilt", "gone"):
+            reason = "does not build" if result == "unbuilt" else "line is gone"
+            lines[index] = LEFT_MARK + "\t".join(fields[:-1] + [f"{reason}: {detail}"])
+        elif result == "killed" or (result == "survived" and not waived):
+            lines[index] = "\t".join(fields[:-1] + [result])
+    TABLE.write_text("\n".join(lines) + "\n")
+
+
+def main():
+    parser = argparse.ArgumentParser(description="plant each mutant of the enabled units in a copy and run its test")
+    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--out", default="build/mutants", help="one copy per mutant below this")
+    parser.add_argument("--units", help="comma-separated units instead of the enabled list")
+    parser.add_argument("--ids", help="comma-separated mutant ids to run")
+    parser.add_argument("--timeout", type=int, help="seconds per mutant instead of a multiple of the clean run")
+    parser.add_argument("--record", action="store_true", help="write the results into the table")
+    arguments = parser.parse_args()
+
+    units = arguments.units.split(",") if arguments.units else read_enabled(ENABLED)
+    unknown = [unit for unit in units if unit not in SHARES]
+    if unknown or not units:
+        print(f"error: no units, or not units: {', '.join(unknown)}", file=sys.stderr)
+        return 2
+    rows = [row for row in read_table() if row["unit"] in units]
+    if arguments.ids:
+        wanted = set(arguments.ids.split(","))
+        rows = [row for row in rows if row["id"] in wanted]
+        missing = wanted - {row["id"] for row in rows}
+        if missing:
+            print(f"error: no rows {', '.join(sorted(missing))} in the enabled units", file=sys.stderr)
+            return 2
+    problems = []
+    waivers = [row["id"] for row in read_table() if row["status"].startswith("waived")]
+    if len(waivers) > MAXIMUM_WAIVERS:
+        problems.append(f"{len(waivers)} rows waived ({', '.join(waivers)}), at most {MAXIMUM_WAIVERS} may be")
+    for unit in units:
+        count = sum(row["unit"] == unit for row in read_table())
+        if count < SHARES[unit][1]:
+            problems.append(f"{unit} has {count} of its {SHARES[unit][1]} rows, draw the rest")
+    if not rows:
+        print("error: no mutant rows to run", file=sys.stderr)
+        return 2
+
+    out_root = Path(arguments.out).resolve()
+    out_root.mkdir(parents=True, exist_ok=True)
+    jobs = max(1, arguments.jobs)
+
+    # each test first runs clean, so that a failure is the mutant's, and sets the time limit
+    tests = sorted({row["test"] for row in rows})
+
+    def clean_run(test):
+        copy = out_root / f"clean_{test}"
+        make_copy(copy)
+        return run_test(copy, test)
+
+    with ThreadPoolExecutor(jobs) as pool:
+        clean = dict(zip(tests, pool.map(clean_run, tests)))
+    limits = {}
+    for test, ((result, detail), seconds) in clean.items():
+        if result == "survived":
+            limits[test] = arguments.timeout or max(MINIMUM_TIMEOUT, int(TIMEOUT_FACTOR * seconds))
+        else:
+            problems.append(f"{test} fails without a mutant ({detail})")
+
+    def mutant(row):
+        if row["test"] not in limits:
+            return "error", f"{row['test']} fails without a mutant"
+        return run_mutant(row, out_root, limits[row["test"]])
+
+    # a waiver that rests on an equivalence proof holds only while the proof passes
+    proved_rows = [row for row in rows
+                   if row["status"].startswith("waived") and (PROOFS / f"{row['id']}.eqy").is_file()]
+    with ThreadPoolExecutor(jobs) as pool:
+        proof_runs = {row["id"]: pool.submit(prove, row, out_root, max(1, jobs // 2)) for row in proved_rows}
+        mutant_runs = {row["id"]: pool.submit(mutant, row) for row in rows}
+        results = {key: run.result() for key, run in mutant_runs.items()}
+        proofs = {key: run.result() for key, run in proof_runs.items()}
+
+    counts = dict.fromkeys(("killed", "survived", "unbuilt", "gone", "timeout", "error"), 0)
+    failing = False
+    for row in rows:
+        result, detail = results[row["id"]]
+        counts[result] += 1
+        waived = row["status"].startswith("waived")
+        note = ""
+        if row["id"] in proofs:
+            proved, proof_detail = proofs[row["id"]]
+            note = f" ({proof_detail})"
+            if not proved:
+                waived = False
+                note = f" (waiver void: {proof_detail})"
+        if result == "survived" and waived:
+            note = f" ({row['status']})" + note
+        elif result == "killed" and waived:
+            note = " (waived, but killed now)"
+        failing = failing or (result in FAILING and not (result == "survived" and waived))
+        print(f"{row['id']} {result} {row['unit']} {row['file']}:{row['line']} {row['kind']} {row['operator']} "
+              f"[{row['test']}]{note}: {detail}")
+
+    if arguments.record:
+        record(results)
+    for problem in problems:
+        print(f"error: {problem}")
+    others = [f"{counts[key]} {words}" for key, words in
+              (("unbuilt", "did not build"), ("gone", "lines gone"), ("timeout", "timed out"),
+               ("error", "could not run")) if counts[key]]
+    if others:
+        print(", ".join(others))
+    print(f"{counts['killed']} killed, {counts['survived']} survived")
+    return 1 if failing or problems else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
