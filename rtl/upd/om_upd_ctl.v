@@ -56,7 +56,10 @@ module om_upd_ctl (
   wire reset_start = upd_ring_reset && !reset_active_q;
   wire reset_drained = reset_active_q && !reset_finish_q && !load_q && !dec_halt && dec_idle &&
       fetch_quiet && seq_fence_idle && !cpl_busy;
-  wire restart = upd_restart && halted_q && !reset_active_q && !load_q;
+  // a restart that meets a CMD_CONS load waits for it, so the restart fetches from the new index
+  reg restart_pending_q;
+  wire restart_request = (upd_restart || restart_pending_q) && halted_q && !reset_active_q;
+  wire restart = restart_request && !load_q && !load_pending_q;
   wire load_apply = load_pending_q && dec_idle && !load_q && !reset_active_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -71,6 +74,7 @@ module om_upd_ctl (
       reset_done_q   <= 1'b1;
       reset_event_q  <= 1'b0;
       load_pending_q <= 1'b0;
+      restart_pending_q <= 1'b0;
       load_value_q   <= 20'd0;
       load_q         <= 1'b0;
       load_index_q   <= 20'd0;
@@ -83,6 +87,7 @@ module om_upd_ctl (
       reset_finish_q <= reset_drained;
       cpl_clear_q <= reset_drained;
       load_q <= reset_drained || restart || load_apply;
+      restart_pending_q <= restart_request && !restart;
       flush_q        <= dec_error_detect || dec_halt || reset_start || reset_drained || restart ||
           load_apply;
 
