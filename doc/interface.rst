@@ -779,7 +779,8 @@ Ring reset
 
 Writing 1 to ``CTRL.RING_RESET`` clears ``STATUS.RING_RESET_DONE``. The block issues no new AXI4 request, waits for
 every outstanding read burst up to its last beat and for every outstanding write response, discards them and every
-fetched beat, and lets commands already under execution finish. A command is either performed whole or not started.
+fetched beat, and lets commands already under execution finish, except that a node command whose payload is still
+being fetched is cut as described under `Errors on the ring`_. Every other command is performed whole or not started.
 A fence already under execution still writes its completion. The block then sets ``CMD_CONS`` and ``CPL_PROD`` to 0
 and the phase to 1, clears the halt, and sets ``RING_RESET_DONE`` and the RING_RESET_DONE interrupt cause.
 ``CMD_PROD`` is not changed, so software clears ``RING_EN`` before a ring reset and writes ``CMD_PROD`` for the new

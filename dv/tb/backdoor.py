@@ -1,0 +1,129 @@
+"""Bit flips in stored codewords, through the RAM wrappers' arrays.
+
+The wrappers are found by module name in the simulator's hierarchy, and the tile and bank of each from the
+generate indexes in its path. How the codewords of a word sit in the array is found by comparing a stored word
+with its known data, so nothing of the RTL body is assumed.
+"""
+
+import re
+
+from cocotb.handle import HierarchyArrayObject, HierarchyObject
+
+from model.secded import COLUMNS, encode
+
+WRAPPERS = ("om_ram_sp", "om_ram_dp")
+CODE_BITS = 72
+DATA_BITS = 64
+
+
+def find_wrappers(dut):
+    found = []
+
+    def walk(handle, path):
+        for child in handle:
+            if isinstance(child, (HierarchyObject, HierarchyArrayObject)):
+                name = f"{path}.{child._name}"
+                if getattr(child, "_def_name", "") in WRAPPERS:
+                    found.append((name, child))
+                else:
+                    walk(child, name)
+
+    # the memory and directory units hold every RAM of the lookup path; walking only them keeps the simulator
+    # from being asked for handles of functions elsewhere
+    units = [getattr(dut, name, None) for name in ("u_mem", "u_dir")]
+    if all(unit is not None for unit in units):
+        for unit in units:
+            walk(unit, f"{dut._name}.{unit._name}")
+    else:
+        walk(dut, dut._name)
+    return found
+
+
+def layouts(codewords):
+    """Bit position of (codeword, bit) in the stored word: codewords side by side, or all data then all checks."""
+    def side_by_side(codeword, bit):
+        return CODE_BITS * codeword + bit
+
+    def split(codeword, bit):
+        if bit < DATA_BITS:
+            return DATA_BITS * codeword + bit
+        return DATA_BITS * codewords + 8 * codeword + bit - DATA_BITS
+
+    return {"side by side": side_by_side, "data then checks": split}
+
+
+def stored_value(data, codewords, place):
+    value = 0
+    for codeword in range(codewords):
+        code = encode((data >> (DATA_BITS * codeword)) & ((1 << DATA_BITS) - 1))
+        for bit in range(CODE_BITS):
+            if code >> bit & 1:
+                value |= 1 << place(codeword, bit)
+    return value
+
+
+def syndrome_of_bit(bit):
+    return COLUMNS[bit]
+
+
+class Backdoor:
+    def __init__(self, dut, log):
+        self.log = log
+        self.tiles = {}
+        self.record_banks = {}
+        for name, handle in find_wrappers(dut):
+            tile = re.search(r"g_level\[(\d+)\].*g_tile\[(\d+)\]", name)
+            bank = re.search(r"u_rec.*g_bank\[(\d+)\]", name)
+            if tile:
+                self.tiles[(int(tile.group(1)), int(tile.group(2)))] = handle.mem
+            elif bank:
+                self.record_banks[int(bank.group(1))] = handle.mem
+        self.layout = {}
+
+    def _read(self, array, address):
+        return array[address].value.to_unsigned()
+
+    def _write(self, array, address, value):
+        array[address].value = value
+
+    def _place(self, kind, codewords, data, stored):
+        if kind not in self.layout:
+            for name, place in layouts(codewords).items():
+                if stored_value(data, codewords, place) == stored:
+                    self.layout[kind] = place
+                    self.log.info(f"{kind} codewords are stored {name}")
+                    break
+            else:
+                raise AssertionError(f"a stored {kind} matches no known codeword layout")
+        return self.layout[kind]
+
+    def flip_word(self, level, tile, word, data, bits):
+        """Flip (codeword, bit) pairs of a tile word whose data is known."""
+        array = self.tiles[(level, tile)]
+        stored = self._read(array, word)
+        place = self._place("tile word", 4, data, stored)
+        for codeword, bit in bits:
+            stored ^= 1 << place(codeword, bit)
+        self._write(array, word, stored)
+
+    def find_record(self, record):
+        """(bank, address) of the stored record with the given data."""
+        places = [self.layout["record"]] if "record" in self.layout else list(layouts(3).values())
+        wanted = {stored_value(record, 3, place): place for place in places}
+        for bank, array in sorted(self.record_banks.items()):
+            for address in range(len(array)):
+                place = wanted.get(self._read(array, address))
+                if place is not None:
+                    self.layout["record"] = place
+                    return bank, address
+        raise AssertionError("record not found in any bank")
+
+    def flip_record(self, record, bits):
+        bank, address = self.find_record(record)
+        array = self.record_banks[bank]
+        stored = self._read(array, address)
+        place = self.layout["record"]
+        for codeword, bit in bits:
+            stored ^= 1 << place(codeword, bit)
+        self._write(array, address, stored)
+        return bank, address

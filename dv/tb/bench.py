@@ -1,0 +1,199 @@
+"""Cycle loop of the top-level testbench.
+
+Every component drives its inputs at the falling clock edge and samples the ports in the read-only phase that
+follows, so what it samples is exactly what the next rising edge will see, combinational readies included.
+Edges are numbered from 1; a handshake sampled before edge n is said to happen at edge n.
+"""
+
+import os
+import random
+import time
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import Event, FallingEdge, ReadOnly
+
+CLOCK_PS = 2500
+ERROR_LIMIT = 40
+PROGRESS = int(os.environ.get("TB_PROGRESS", "0"))
+TRACE = bool(os.environ.get("TB_TRACE"))
+
+
+class TestFailure(AssertionError):
+    pass
+
+
+def read(handle):
+    value = handle.value
+    try:
+        return int(value)
+    except ValueError:
+        raise TestFailure(f"{handle._name} is {value}") from None
+
+
+def read_vector(handle):
+    value = handle.value
+    try:
+        return value.to_unsigned()
+    except ValueError:
+        raise TestFailure(f"{handle._name} is {value}") from None
+
+
+class Bench:
+    def __init__(self, dut, seed, name="top"):
+        self.dut = dut
+        self.seed = seed
+        self.name = name
+        self.rng = random.Random(seed)
+        self.log = dut._log
+        self.edge = 0
+        self.limit = 2_000_000
+        self.rst_n = 0
+        self.reset_edge = 0
+        self.components = []
+        self.waiters = []
+        self.errors = []
+        self.notes = []
+        self.on_reset = []
+        # rst_n is low from time zero and the clock starts low, so that the first clock edge finds the block in
+        # reset even where a random initial state left no falling edge on the internal reset
+        self._rst_driven = 0
+        self.dut.rst_n.value = 0
+
+    def add(self, component):
+        self.components.append(component)
+        return component
+
+    # failures
+
+    def fail(self, message):
+        """A hard failure: the run stops here."""
+        self.log.error(f"edge {self.edge}: {message}")
+        raise TestFailure(f"edge {self.edge}: {message}")
+
+    def error(self, message):
+        """A soft failure: the run goes on so that more cases are seen, and the test fails at its end."""
+        self.errors.append(f"edge {self.edge}: {message}")
+        if len(self.errors) <= ERROR_LIMIT:
+            self.log.error(f"edge {self.edge}: {message}")
+        if len(self.errors) > 10 * ERROR_LIMIT:
+            raise TestFailure(f"{len(self.errors)} errors, stopping; first: {self.errors[0]}")
+
+    def check(self, condition, message):
+        if not condition:
+            self.error(message)
+
+    def finish(self):
+        for note in self.notes:
+            self.log.info(note)
+        if self.errors:
+            raise TestFailure(f"{len(self.errors)} errors; first: {self.errors[0]}")
+
+    # running
+
+    def start(self):
+        cocotb.start_soon(Clock(self.dut.clk, CLOCK_PS, unit="ps").start(start_high=False))
+        for component in self.components:
+            component.drive()
+        return cocotb.start_soon(self._run())
+
+    async def _run(self):
+        clock = self.dut.clk
+        falling = FallingEdge(clock)
+        read_only = ReadOnly()
+        components = self.components
+        self.started = time.time()
+        while True:
+            await falling
+            if self._rst_driven != self.rst_n:
+                self.dut.rst_n.value = self.rst_n
+                self._rst_driven = self.rst_n
+            for component in components:
+                component.drive()
+            await read_only
+            self.edge += 1
+            for component in components:
+                component.sample(self.edge)
+            if self.waiters:
+                self._wake()
+            if PROGRESS and self.edge % PROGRESS == 0:
+                self.log.info(f"edge {self.edge}, {time.time() - self.started:.1f} s")
+            if self.edge >= self.limit:
+                self.fail(f"cycle budget of {self.limit} edges used up (hang)")
+
+    def _wake(self):
+        keep = []
+        for waiter in self.waiters:
+            predicate, event, deadline, what, started = waiter
+            if predicate():
+                event.set()
+            elif self.edge >= deadline:
+                self.fail(f"timed out after {deadline - started} edges waiting for {what}")
+            else:
+                keep.append(waiter)
+        self.waiters = keep
+
+    async def until(self, predicate, limit, what):
+        if predicate():
+            return
+        event = Event()
+        self.waiters.append([predicate, event, self.edge + limit, what, self.edge])
+        await event.wait()
+
+    async def writable(self):
+        """Resume where signals and arrays may be written (the test's own code runs in the read-only phase)."""
+        await FallingEdge(self.dut.clk)
+
+    async def cycles(self, count):
+        target = self.edge + count
+        await self.until(lambda: self.edge >= target, count + 1, f"{count} cycles")
+
+    async def reset(self, cycles=4):
+        """Assert rst_n for some cycles; components drop what the reset clears."""
+        self.rst_n = 0
+        for hook in self.on_reset:
+            hook()
+        await self.cycles(cycles)
+        self.rst_n = 1
+        self.reset_edge = self.edge + 1
+
+
+class ResetMonitor:
+    """Outputs that the specification holds low while rst_n is low."""
+
+    NAMES = ("s_key_tready", "m_res_tvalid", "s_axil_awready", "s_axil_wready", "s_axil_bvalid",
+             "s_axil_arready", "s_axil_rvalid", "m_axi_arvalid", "m_axi_awvalid", "m_axi_wvalid", "irq")
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.handles = [getattr(bench.dut, name) for name in self.NAMES]
+
+    def drive(self):
+        pass
+
+    def sample(self, edge):
+        # From a random initial state the internal reset may start low with no falling edge, so registers
+        # clear only at the first clock edge of the power-on reset; outputs are checked from the next cycle.
+        if edge <= 2:
+            return
+        if self.bench._rst_driven == 0:
+            for handle in self.handles:
+                if read(handle):
+                    self.bench.error(f"{handle._name} high during reset")
+
+
+class IrqMonitor:
+    def __init__(self, bench):
+        self.bench = bench
+        self.handle = bench.dut.irq
+        self.level = 0
+        self.rises = []
+
+    def drive(self):
+        pass
+
+    def sample(self, edge):
+        level = read(self.handle)
+        if level and not self.level:
+            self.rises.append(edge)
+        self.level = level

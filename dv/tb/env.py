@@ -1,0 +1,221 @@
+"""The top-level environment: om_top with its streams, register port, host memory, rings and scoreboard."""
+
+import os
+
+from model.omodel.shape import GEOMETRIES, Geometry
+from model.omodel.updates import initial_load
+
+from . import defs
+from .axil import AxiLiteMaster
+from .bench import Bench, IrqMonitor, ResetMonitor
+from .hostmem import READ_BURSTS_MAX, HostMemory
+from .ring import Ring
+from .scoreboard import Scoreboard, Versions
+from .stream import IntakeMonitor, KeyDriver, Lookup, ResultSink
+
+SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
+SWEEP_LIMIT = 8192
+LOOKUP_EN = 1 << defs.OM_CTRL_LOOKUP_EN
+RING_EN = 1 << defs.OM_CTRL_RING_EN
+RING_RESET = 1 << defs.OM_CTRL_RING_RESET
+RING_RESTART = 1 << defs.OM_CTRL_RING_RESTART
+
+
+def expected_geometry():
+    return GEOMETRIES[os.environ.get("OM_GEOMETRY", "sim")]
+
+
+class Top:
+    def __init__(self, dut, name, seed_offset=0, cmd_size=12, cpl_size=2):
+        self.name = name
+        self.seed = SEED * 1000 + seed_offset
+        bench = self.bench = Bench(dut, self.seed, name)
+        self.rng = bench.rng
+        self.log = bench.log
+        self.versions = Versions()
+        self.keys = KeyDriver(bench)
+        self.csr = AxiLiteMaster(bench)
+        self.host = HostMemory(bench)
+        self.ring = Ring(bench, self.csr, self.host, cmd_size=cmd_size, cpl_size=cpl_size)
+        self.scoreboard = Scoreboard(bench, self.versions, self.ring, label=name)
+        self.sink = ResultSink(bench, self.scoreboard.result)
+        self.irq = IrqMonitor(bench)
+        self.intake = IntakeMonitor(bench, self.keys, self.sink)
+        self.keys.listeners.append(self.scoreboard.key_sent)
+        self.keys.listeners.append(self.sink.key_sent)
+        for component in (self.intake, self.keys, self.sink, self.csr, self.host, self.irq, ResetMonitor(bench)):
+            bench.add(component)
+        self.geometry = None
+        self.ctrl = 0
+        self.halt_delays = []
+
+    # bring-up
+
+    async def start(self, reset_cycles=None):
+        self.bench.start()
+        await self.bench.reset(reset_cycles or self.rng.randint(3, 8))
+        await self.wait_init()
+        await self.check_identity()
+
+    async def wait_init(self):
+        start = self.bench.edge
+        while True:
+            status = await self.csr.read(defs.OM_REG_STATUS)
+            if status >> defs.OM_STATUS_INIT_DONE & 1:
+                break
+            if self.bench.edge - start > SWEEP_LIMIT + 200:
+                self.bench.fail(f"STATUS.INIT_DONE still 0 {self.bench.edge - start} cycles after reset")
+            await self.bench.cycles(16)
+        self.sweep_cycles = self.bench.edge - start
+
+    async def check_identity(self):
+        bench = self.bench
+        ident = await self.csr.read(defs.OM_REG_ID)
+        version = await self.csr.read(defs.OM_REG_VERSION)
+        geometry = await self.csr.read(defs.OM_REG_GEOMETRY)
+        bench.check(ident == defs.OM_ID_VALUE, f"ID {ident:#010x}")
+        bench.check(version == defs.OM_VERSION_VALUE, f"VERSION {version:#010x}")
+        fields = {"levels": geometry & 0xF, "engines": geometry >> 12 & 0xF, "latency": geometry >> 24}
+        bench.check(fields == {"levels": defs.OM_LEVELS, "engines": defs.OM_ENGINES, "latency": defs.OM_LATENCY},
+                    f"GEOMETRY {geometry:#010x}")
+        self.geometry = Geometry(geometry >> 4 & 0xF, geometry >> 8 & 0xF, geometry >> 16 & 0xF,
+                                 geometry >> 20 & 0xF)
+        if self.geometry != expected_geometry():
+            bench.fail(f"GEOMETRY {geometry:#010x} gives {self.geometry}, the test expects {expected_geometry()}")
+
+    async def configure(self, shape=None, bubble=None, int_enable=0, scrub=0):
+        csr = self.csr
+        await self.ring.configure()
+        if shape is not None:
+            value = shape[0] | (shape[1] << 8)
+            await csr.write(defs.OM_REG_SHAPE, value)
+        if bubble is not None:
+            await csr.write(defs.OM_REG_BUBBLE, bubble)
+        if int_enable:
+            await csr.write(defs.OM_REG_INT_ENABLE, int_enable)
+        if scrub:
+            await csr.write(defs.OM_REG_SCRUB, scrub)
+        self.ring.start_writer()
+
+    async def set_ctrl(self, value):
+        self.ctrl = value
+        await self.csr.write(defs.OM_REG_CTRL, value)
+
+    # tables
+
+    async def load(self, fib, routes, limit=400_000):
+        """Load a table built by the builder through the command ring; lookups during the load go unchecked."""
+        version = self.versions.load(routes)
+        batches = initial_load(fib, cookie=self.rng.getrandbits(64))
+        for batch in batches:
+            for command in batch.commands:
+                command.version = version
+        start = self.bench.edge
+        await self.ring.run_batches(batches, limit=limit, opaque=True)
+        self.load_cycles = self.bench.edge - start
+        beats = sum(len(command.beats) for batch in batches for command in batch.commands)
+        self.bench.notes.append(f"{self.name}: table loaded, {beats} beats in {self.load_cycles} cycles")
+        return version
+
+    # ring halts
+
+    async def expect_halt(self, entry, code, what, limit=20_000):
+        """Wait for the error completion of entry and check the halt state that it leaves."""
+        bench = self.bench
+        csr = self.csr
+        await self.ring.wait_done(entry, limit)
+        await bench.until(lambda: self.host.outstanding() == 0, 300, "the write response of the error completion")
+        written = entry.done_edge
+        while not (await self.status()) >> defs.OM_STATUS_RING_HALTED & 1:
+            if bench.edge - written > 200:
+                bench.error(f"{what}: STATUS.RING_HALTED still 0 200 cycles after the error completion")
+                break
+        self.halt_delays.append(bench.edge - written)
+        halt_info = await csr.read(defs.OM_REG_HALT_INFO)
+        cons = await csr.read(defs.OM_REG_CMD_CONS)
+        causes = await csr.read(defs.OM_REG_INT_STATUS)
+        opcode = entry.record.opcode
+        code = entry.record.code
+        bench.check(halt_info & 0xFFFF == code | (opcode << 8),
+                    f"{what}: HALT_INFO {halt_info:#06x}, the error completion gave code {code} opcode {opcode:#04x}")
+        bench.check(cons == entry.index, f"{what}: CMD_CONS {cons} at the halt, expected {entry.index}")
+        bench.check(causes >> defs.OM_INT_RING_HALT & 1, f"{what}: INT_STATUS {causes:#x} without RING_HALT")
+
+    async def restart(self, skip, what):
+        """Clear the halt cause, move CMD_CONS past the failed command and restart the ring."""
+        bench = self.bench
+        csr = self.csr
+        bench.check((await self.status()) >> defs.OM_STATUS_RING_HALTED & 1,
+                    f"{what}: restarting with STATUS.RING_HALTED 0")
+        await csr.write(defs.OM_REG_INT_STATUS, 1 << defs.OM_INT_RING_HALT)
+        await csr.write(defs.OM_REG_CMD_CONS, skip)
+        moved = bench.edge
+        self.ring.cons = skip
+        self.host.reads_forbidden = None
+        for attempt in range(3):
+            await csr.write(defs.OM_REG_CTRL, (self.ctrl & (LOOKUP_EN | RING_EN)) | RING_RESTART)
+            restarted = bench.edge
+            while (await self.status()) >> defs.OM_STATUS_RING_HALTED & 1 and bench.edge - restarted < 100:
+                pass
+            if not (await self.status()) >> defs.OM_STATUS_RING_HALTED & 1:
+                break
+            bench.error(f"{what}: STATUS.RING_HALTED still 1 100 cycles after restart {attempt + 1}, whose CTRL "
+                        f"write was answered {restarted - moved} cycles after that of CMD_CONS")
+        self.ring.halted = None
+
+    # lookups
+
+    def lookups(self, keys, expect=None):
+        return [Lookup(vrf, family, address, expect) for vrf, family, address in keys]
+
+    async def quiesce(self, limit=100_000):
+        """Stop offering keys and wait for every result; returns the key source to resume with."""
+        source = self.keys.source
+        self.keys.source = None
+        await self.drain(limit)
+        return source
+
+    async def drain(self, limit=100_000):
+        await self.bench.until(lambda: self.keys.idle() and not self.sink.pending, limit, "the last results")
+
+    # registers
+
+    async def counter(self, index):
+        low = await self.csr.read(defs.OM_REG_COUNTER_BASE + 8 * index)
+        high = await self.csr.read(defs.OM_REG_COUNTER_BASE + 8 * index + 4)
+        return (high << 32) | low
+
+    async def status(self):
+        return await self.csr.read(defs.OM_REG_STATUS)
+
+    async def error_log(self, limit=16):
+        """Pop the error log: (RAM, address, kind, scrub, syndrome, codeword) of each entry."""
+        entries = []
+        for _ in range(limit):
+            data1 = await self.csr.read(defs.OM_REG_ERRLOG_DATA1)
+            if not data1 >> 31:
+                break
+            data0 = await self.csr.read(defs.OM_REG_ERRLOG_DATA0)
+            entries.append((data1 & 0xF, data0 & 0xFFFFF, data1 >> 4 & 3, data1 >> 6 & 1, data0 >> 20 & 0xFF,
+                            data0 >> 28 & 3))
+            await self.csr.write(defs.OM_REG_ERRLOG_POP, 1)
+        return entries
+
+    async def report_errors(self):
+        """Log the error log when lookups went wrong, to help tell a table fault from a memory fault."""
+        if not self.scoreboard.mismatches and not self.scoreboard.statuses[2]:
+            return
+        kinds = ("corrected", "uncorrectable", "format", "map fault")
+        for ram, address, kind, scrub, syndrome, codeword in await self.error_log():
+            self.log.info(f"error log: RAM {ram} address {address:#x} {kinds[kind]} "
+                          f"{'scrub' if scrub else 'lookup'} syndrome {syndrome:#x} codeword {codeword}")
+
+    def finish(self):
+        self.bench.notes.append(f"{self.name}: {self.scoreboard.summary()}")
+        self.bench.notes.append(f"{self.name}: {self.keys.sent} keys, {self.sink.received} results, "
+                                f"{self.host.reads_accepted} read bursts (at most {self.host.max_bursts} "
+                                f"in flight), {len(self.ring.completions)} completions, {self.bench.edge} cycles")
+        if self.host.over_limit:
+            self.bench.notes.append(f"{self.name}: {self.host.over_limit} read bursts issued with "
+                              f"{READ_BURSTS_MAX} in flight")
+        self.bench.finish()

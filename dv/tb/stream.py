@@ -1,0 +1,268 @@
+"""Key driver and result sink of the lookup streams, with the latency check."""
+
+from collections import deque
+
+from . import defs
+from .bench import read, read_vector
+
+LATENCY = defs.OM_LATENCY
+CREDITS = defs.OM_RESULT_CREDITS
+
+
+class Lookup:
+    __slots__ = ("vrf", "family", "address", "tag", "edge", "low", "high", "expect")
+
+    def __init__(self, vrf, family, address, expect=None):
+        self.vrf = vrf
+        self.family = family
+        self.address = address
+        self.expect = expect
+        self.tag = 0
+        self.edge = 0
+        self.low = 0
+        self.high = 0
+
+    def describe(self):
+        family = "ipv6" if self.family else "ipv4"
+        width = 32 if self.family == 0 else 128
+        return f"vrf {self.vrf} {family} {self.address:0{width // 4}x} tag {self.tag:04x}"
+
+
+class KeyDriver:
+    """Offers keys with random gaps and holds each one until it transfers."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.rng = bench.rng
+        dut = bench.dut
+        self.tvalid = dut.s_key_tvalid
+        self.tready = dut.s_key_tready
+        self.tdata = dut.s_key_tdata
+        self.tvalid.value = 0
+        self.tdata.value = 0
+        self.queue = deque()
+        self.source = None
+        self.rate = 1.0
+        self.pause_chance = 0.0
+        self.pause = (1, 20)
+        self.current = None
+        self.valid = 0
+        self.hold_off = 0
+        self.next_tag = 0
+        self.sent = 0
+        self.listeners = []
+        self.ready_low_with_valid = 0
+        self.ready = 0
+        self.run_length = 0
+        self.runs = []
+        bench.on_reset.append(self.reset)
+
+    def reset(self):
+        self.current = None
+
+    def offer(self, lookups):
+        self.queue.extend(lookups)
+
+    def idle(self):
+        return self.current is None and not self.queue
+
+    def _next(self):
+        if self.queue:
+            return self.queue.popleft()
+        if self.source is not None:
+            return self.source()
+        return None
+
+    def drive(self):
+        if self.current is None:
+            lookup = None
+            if self.hold_off:
+                self.hold_off -= 1
+            elif self.rate >= 1.0 or self.rng.random() < self.rate:
+                lookup = self._next()
+            if lookup is not None:
+                self.current = lookup
+                lookup.tag = self.next_tag
+                self.next_tag = (self.next_tag + 1) & 0xFFFF
+                self.tdata.value = self.encode(lookup)
+        valid = 1 if self.current is not None else 0
+        if valid != self.valid:
+            self.tvalid.value = valid
+            self.valid = valid
+
+    def encode(self, lookup):
+        rng = self.rng
+        address = lookup.address
+        if lookup.family == 0:
+            address |= rng.getrandbits(96) << 32
+        return (address | (lookup.tag << 128) | (lookup.vrf << 144) | (lookup.family << 156)
+                | (rng.getrandbits(3) << 157))
+
+    def sample(self, edge):
+        ready = read(self.tready)
+        self.ready = ready
+        if not self.valid:
+            if self.run_length:
+                self.runs.append(self.run_length)
+                self.run_length = 0
+            return
+        if not ready:
+            self.ready_low_with_valid += 1
+            if self.run_length:
+                self.runs.append(self.run_length)
+                self.run_length = 0
+            return
+        self.run_length += 1
+        lookup = self.current
+        lookup.edge = edge
+        self.current = None
+        self.sent += 1
+        for listener in self.listeners:
+            listener(lookup)
+        if self.pause_chance and self.rng.random() < self.pause_chance:
+            self.hold_off = self.rng.randint(*self.pause)
+
+
+class ResultSink:
+    """Takes results with random backpressure and checks each against its key's transfer edge.
+
+    A result must transfer at the first edge, at or after 52 edges past its key and after the result before it,
+    at which tready is high.
+    """
+
+    def __init__(self, bench, on_result):
+        self.bench = bench
+        self.rng = bench.rng
+        dut = bench.dut
+        self.tvalid = dut.m_res_tvalid
+        self.tready = dut.m_res_tready
+        self.tdata = dut.m_res_tdata
+        self.on_result = on_result
+        self.tready.value = 0
+        self.pending = deque()
+        self.ready = 0
+        self.ready_chance = 1.0
+        self.stall_chance = 0.0
+        self.stall = (1, 40)
+        self.stall_left = 0
+        self.hold = False
+        self.last_edge = 0
+        self.last_valid = 0
+        self.last_data = None
+        self.received = 0
+        self.dropped = 0
+        self.max_outstanding = 0
+        bench.on_reset.append(self.reset)
+
+    def reset(self):
+        self.dropped += len(self.pending)
+        self.pending.clear()
+        self.last_valid = 0
+        self.last_edge = 0
+
+    def key_sent(self, lookup):
+        self.pending.append(lookup)
+        if len(self.pending) > self.max_outstanding:
+            self.max_outstanding = len(self.pending)
+        if len(self.pending) > CREDITS:
+            self.bench.fail(f"{len(self.pending)} keys admitted without a result, more than {CREDITS} slots")
+
+    def drive(self):
+        if self.hold:
+            ready = 0
+        elif self.stall_left:
+            self.stall_left -= 1
+            ready = 0
+        elif self.stall_chance and self.rng.random() < self.stall_chance:
+            self.stall_left = self.rng.randint(*self.stall) - 1
+            ready = 0
+        else:
+            ready = 1 if self.ready_chance >= 1.0 or self.rng.random() < self.ready_chance else 0
+        if ready != self.ready:
+            self.tready.value = ready
+            self.ready = ready
+
+    def sample(self, edge):
+        bench = self.bench
+        valid = read(self.tvalid)
+        data = read_vector(self.tdata) if valid else None
+        if self.last_valid:
+            if not valid:
+                bench.fail("m_res_tvalid dropped before the transfer")
+            if data != self.last_data:
+                bench.fail(f"m_res_tdata changed from {self.last_data:012x} to {data:012x} while stalled")
+        transfer = valid and self.ready
+        self.last_valid = valid and not self.ready
+        self.last_data = data
+        if bench._rst_driven == 0:
+            return
+
+        head = self.pending[0] if self.pending else None
+        if head is not None:
+            due = max(head.edge + LATENCY, self.last_edge + 1)
+            if transfer and edge < due:
+                bench.fail(f"result for key {head.describe()} (edge {head.edge}) at edge {edge}, before edge {due}")
+            if self.ready and not transfer and edge >= due:
+                bench.fail(f"no result for key {head.describe()} sent at edge {head.edge} by edge {edge} "
+                           f"with tready high (due at edge {due})")
+        elif transfer:
+            bench.fail(f"result {data:012x} without a key")
+        if not transfer:
+            return
+        self.pending.popleft()
+        self.last_edge = edge
+        self.received += 1
+        self.on_result(head, data, edge)
+
+
+class IntakeMonitor:
+    """Sorts the cycles in which a key waits with tready low: for a result slot (all 64 reserved) or otherwise.
+
+    It samples ahead of the key driver and the sink, so the slots it counts are those reserved before the edge.
+    """
+
+    def __init__(self, bench, keys, sink):
+        self.bench = bench
+        self.keys = keys
+        self.sink = sink
+        self.tready = bench.dut.s_key_tready
+        self.expect_open = False
+        self.credit = 0
+        self.other = 0
+        self.stretch = 0
+        self.stretches = []
+        self.other_edges = []
+
+    def clear(self):
+        self.credit = self.other = 0
+        self.stretch = 0
+        self.stretches = []
+        self.other_edges = []
+
+    def drive(self):
+        pass
+
+    def sample(self, edge):
+        bench = self.bench
+        if bench._rst_driven == 0:
+            return
+        ready = read(self.tready)
+        reserved = len(self.sink.pending)
+        if ready and reserved >= CREDITS:
+            bench.fail(f"s_key_tready high with all {CREDITS} result slots reserved")
+        if not self.keys.valid:
+            ready = 1
+        if ready or reserved >= CREDITS:
+            if self.stretch:
+                self.stretches.append(self.stretch)
+                self.stretch = 0
+            if not ready:
+                self.credit += 1
+            return
+        self.other += 1
+        self.stretch += 1
+        if len(self.other_edges) < 1000:
+            self.other_edges.append(edge)
+        if self.expect_open:
+            bench.error(f"s_key_tready low with a key waiting, {reserved} result slots reserved and no write "
+                        "waiting")
