@@ -269,8 +269,8 @@ def main():
         record(results)
     for problem in problems:
         print(f"error: {problem}")
-    others = [f"{counts[key]} {words}" for key, words in
-              (("unbuilt", "did not build"), ("gone", "lines gone"), ("timeout", "timed out"),
+    others = [f"{words}: {counts[key]}" for key, words in
+              (("unbuilt", "did not build"), ("gone", "line gone"), ("timeout", "timed out"),
                ("error", "could not run")) if counts[key]]
     if others:
         print(", ".join(others))

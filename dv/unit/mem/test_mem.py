@@ -569,6 +569,50 @@ async def scrub_writeback_dropped_after_write(dut):
 
 
 @cocotb.test()
+async def reset_while_scrubbing(dut):
+    """A reset that lands while a scrub read of a damaged word is in flight drops the read."""
+    bench = Bench(dut, 47)
+    await bench.start()
+    bench.model.allow_scrub_events = True
+    level, tile, word = 2, 1, 30
+    scrub = dut.g_level[level].u_level.u_scrub
+    target = (tile << WORD_BITS) | word
+
+    # In simulation the scrub grant stays unknown while the posted queue head is an entry never
+    # written, so every entry of the level's queue is written once first.
+    for index in range(8):
+        await bench.write(level, 0, 100 + index, bench.rng.getrandbits(256))
+    await bench.drain()
+
+    await bench.cycle({"inject": [(level, tile, word, 1 << 17)]})
+    bench.scrub_interval = 1
+    bench.probe = lambda: int(scrub.read_issue.value) == 1 and int(scrub.scan_addr.value) == target
+    issued = False
+    for _ in range(3 * (1 << (TILE_BITS + WORD_BITS))):
+        await bench.cycle()
+        issued = bench.probed
+        if issued:
+            break
+    bench.probe = None
+    assert issued, "scrub never read the target word"
+
+    # the read was issued at the last edge, reset comes before the next one
+    await FallingEdge(dut.clk)
+    bench.scrub_interval = 0
+    bench.drive({})
+    dut.rst_n.value = 0
+    await RisingEdge(dut.clk)
+    await bench.reset()
+
+    # the stale read must raise no event during the sweep and write nothing back after it
+    while not bench.model.init_done():
+        await bench.cycle()
+    await bench.idle(20)
+    assert bench.model.stats["scrub_events"] == 0
+    bench.compare_memory([(level, tile, word)])
+
+
+@cocotb.test()
 async def write_bursts(dut):
     """Idle tiles take a posted burst at one word per cycle; full queues hold the write back."""
     bench = Bench(dut, 57)
