@@ -100,7 +100,9 @@ module om_mem_sched #(
 
   // write slots, lookups first, then the commit, the posted head and the scrubber
   wire [TILES-1:0] posted_busy = sched_tile_read | sched_tile_commit;
-  wire [TILES-1:0] posted_head_tile = {{(TILES - 1) {1'b0}}, sched_posted_valid} << sched_posted_tile;
+  // gated by valid so that a never-written queue head cannot block the scrubber
+  wire [TILES-1:0] posted_head_tile =
+      sched_posted_valid ? ({{(TILES - 1) {1'b0}}, 1'b1} << sched_posted_tile) : {TILES{1'b0}};
 
   // The scrubber yields to the posted head's tile even when the head cannot land, which keeps
   // the landing decision off the scrubber's path.
