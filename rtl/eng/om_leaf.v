@@ -36,82 +36,292 @@ module om_leaf #(
 
   localparam SPACE = OM_CONT_ENTRY_SPACE;
   localparam LANES = SPACE / OM_ENTRY_FIXED_BITS;
-  localparam SPACE_BITS = 9;
-  localparam PRODUCT_BITS = 12;
-  localparam SKIP_BITS = 10;
   localparam FIRST_BITS = 7;
   localparam WIDTH_BITS = OM_LEAF_WIDTH_BITS;
   localparam COUNT_BITS = OM_LEAF_COUNT_BITS;
+  localparam COUNTS = 1 << COUNT_BITS;
   localparam HDR_LSB = OM_WORD_BITS - OM_LEAF_HDR_BITS;
   localparam SLOT2_BITS = OM_WORD_BITS / 2;
   localparam SLOT4_BITS = OM_WORD_BITS / 4;
   localparam SLOT_ENTRY_MSB = HDR_LSB - 1;
+  localparam SLOT2_SUFFIX_MAX = OM_SLOT2_ENTRY_SPACE - OM_ENTRY_FIXED_BITS;
+  localparam SLOT4_SUFFIX_MAX = OM_SLOT4_ENTRY_SPACE - OM_ENTRY_FIXED_BITS;
   localparam [OM_LEN_BITS:0] KEY_LIMIT = OM_KEY_BITS;
-  localparam [OM_LEN_BITS-1:0] FIXED_BITS = OM_ENTRY_FIXED_BITS;
+
+  // Synthesis shares logic freely where its own timing sees room, and would then hang the header
+  // decode and the shift selects on the wide entry selects. The keep attribute on the nets below
+  // holds the decode apart, at some cost in area.
+
+  // layout selects
+  wire slot2_d0 = leaf_packed && (leaf_pack == OM_PACK_2);
+  wire slot4_d0 = leaf_packed && (leaf_pack != OM_PACK_2);
+  (* keep *) wire first_sel_d0 = !leaf_packed && !leaf_continuation;
+  (* keep *) wire cont_sel_d0 = !leaf_packed && leaf_continuation;
+  (* keep *) wire [1:0] slot2_sel_d0 = {slot2_d0 && leaf_slot[0], slot2_d0 && !leaf_slot[0]};
+  (* keep *) wire [3:0] slot4_sel_d0 = {4{slot4_d0}} & (4'b0001 << leaf_slot);
+
+  // A packed word has a header every 64 bits, at the slot number of a four-slot word or at twice
+  // that of a two-slot word.
+  (* keep *)
+  wire [1:0] header_pos_d0 = !leaf_packed ? 2'd0 :
+                             (leaf_pack == OM_PACK_2) ? {leaf_slot[0], 1'b0} : leaf_slot;
 
   // header and entry space of the word, the continuation word or the packed slot
   reg [OM_LEAF_HDR_BITS-1:0] header_d0;
-  reg [           SPACE-1:0] entries_d0;
-  reg [      SPACE_BITS-1:0] space_d0;
-  reg                        cont_d0;
-  reg [     OM_PTR_BITS-1:0] cont_ptr_d0;
+  reg [SPACE-1:0] entries_d0;
+  reg cont_d0;
+  reg [OM_PTR_BITS-1:0] cont_ptr_d0;
+  integer slot;
 
   always @* begin
-    header_d0 = leaf_word[OM_WORD_BITS-1-:OM_LEAF_HDR_BITS];
-    entries_d0 = {leaf_word[OM_LEAF_ENTRY_MSB:0], {(SPACE - OM_LEAF_ENTRY_SPACE) {1'b0}}};
-    space_d0 = OM_LEAF_ENTRY_SPACE;
-    cont_d0 = leaf_word[OM_LEAF_CONT_BIT];
-    cont_ptr_d0 = leaf_word[OM_LEAF_CPTR_MSB:OM_LEAF_CPTR_LSB];
-    if (leaf_packed) begin
-      cont_d0 = 1'b0;
-      if (leaf_pack == OM_PACK_2) begin
-        header_d0 = leaf_word[OM_WORD_BITS-1-leaf_slot[0]*SLOT2_BITS-:OM_LEAF_HDR_BITS];
-        entries_d0 = {
-          leaf_word[SLOT_ENTRY_MSB-leaf_slot[0]*SLOT2_BITS-:OM_SLOT2_ENTRY_SPACE],
-          {(SPACE - OM_SLOT2_ENTRY_SPACE) {1'b0}}
-        };
-        space_d0 = OM_SLOT2_ENTRY_SPACE;
-      end else begin
-        header_d0 = leaf_word[OM_WORD_BITS-1-leaf_slot*SLOT4_BITS-:OM_LEAF_HDR_BITS];
-        entries_d0 = {
-          leaf_word[SLOT_ENTRY_MSB-leaf_slot*SLOT4_BITS-:OM_SLOT4_ENTRY_SPACE],
-          {(SPACE - OM_SLOT4_ENTRY_SPACE) {1'b0}}
-        };
-        space_d0 = OM_SLOT4_ENTRY_SPACE;
-      end
-    end else if (leaf_continuation) begin
-      entries_d0 = leaf_word[OM_CONT_ENTRY_MSB:0];
-      space_d0 = OM_CONT_ENTRY_SPACE;
-      cont_d0 = leaf_word[OM_CONT_CONT_BIT];
-      cont_ptr_d0 = leaf_word[OM_CONT_CPTR_MSB:OM_CONT_CPTR_LSB];
+    header_d0 = leaf_word[OM_WORD_BITS-1-header_pos_d0*SLOT4_BITS-:OM_LEAF_HDR_BITS];
+
+    entries_d0 = ({SPACE{first_sel_d0}} &
+                  {leaf_word[OM_LEAF_ENTRY_MSB:0], {(SPACE - OM_LEAF_ENTRY_SPACE) {1'b0}}}) |
+                 ({SPACE{cont_sel_d0}} & leaf_word[OM_CONT_ENTRY_MSB:0]);
+    for (slot = 0; slot < 2; slot = slot + 1) begin
+      entries_d0 = entries_d0 | ({SPACE{slot2_sel_d0[slot]}} & {
+        leaf_word[SLOT_ENTRY_MSB-slot*SLOT2_BITS-:OM_SLOT2_ENTRY_SPACE],
+        {(SPACE - OM_SLOT2_ENTRY_SPACE) {1'b0}}
+      });
     end
+    for (slot = 0; slot < 4; slot = slot + 1) begin
+      entries_d0 = entries_d0 | ({SPACE{slot4_sel_d0[slot]}} & {
+        leaf_word[SLOT_ENTRY_MSB-slot*SLOT4_BITS-:OM_SLOT4_ENTRY_SPACE],
+        {(SPACE - OM_SLOT4_ENTRY_SPACE) {1'b0}}
+      });
+    end
+
+    cont_d0 = !leaf_packed &&
+              (leaf_continuation ? leaf_word[OM_CONT_CONT_BIT] : leaf_word[OM_LEAF_CONT_BIT]);
+    cont_ptr_d0 = cont_sel_d0 ? leaf_word[OM_CONT_CPTR_MSB:OM_CONT_CPTR_LSB] :
+                                leaf_word[OM_LEAF_CPTR_MSB:OM_LEAF_CPTR_LSB];
   end
 
   wire [1:0] type_d0 = header_d0[OM_LEAF_TYPE_MSB-HDR_LSB:OM_LEAF_TYPE_LSB-HDR_LSB];
   wire [COUNT_BITS-1:0] count_d0 = header_d0[OM_LEAF_COUNT_MSB-HDR_LSB:OM_LEAF_COUNT_LSB-HDR_LSB];
+  (* keep *)
   wire [WIDTH_BITS-1:0] width_d0 = leaf_continuation ? leaf_width_in :
                                    header_d0[OM_LEAF_WIDTH_MSB-HDR_LSB:OM_LEAF_WIDTH_LSB-HDR_LSB];
+  (* keep *)
   wire [OM_POS_BITS-1:0] offset_d0 = leaf_continuation ? leaf_offset_in :
                                      header_d0[OM_LEAF_OFFSET_MSB-HDR_LSB:OM_LEAF_OFFSET_LSB-HDR_LSB];
 
   // word-level format checks
-  wire [OM_LEN_BITS-1:0] entry_bits_d0 = {1'b0, width_d0} + FIXED_BITS;
-  wire [PRODUCT_BITS-1:0] used_bits_d0 = {{(PRODUCT_BITS - COUNT_BITS) {1'b0}}, count_d0} *
-                                         {{(PRODUCT_BITS - OM_LEN_BITS) {1'b0}}, entry_bits_d0};
   wire [OM_LEN_BITS:0] reach_d0 = {2'b0, offset_d0} + {2'b0, width_d0};
   wire cont_range_err_d0 = ({1'b0, cont_ptr_d0[OM_PTR_BITS-1-:OM_PTR_TILE_BITS]} >> TILE_BITS) != 0 ||
                            ({1'b0, cont_ptr_d0[OM_PTR_WORD_BITS-1:0]} >> WORD_BITS) != 0;
-  wire word_err_d0 = (type_d0 != OM_TYPE_LEAF) ||
-                     (used_bits_d0 > {{(PRODUCT_BITS - SPACE_BITS) {1'b0}}, space_d0}) ||
-                     (reach_d0 > KEY_LIMIT) || (cont_d0 && (leaf_last_level || cont_range_err_d0));
 
-  // key aligned so that position o is its top bit
+  // The entries overrun their space when count (w + 28) > space, that is when w reaches
+  // space / count - 27. The bound depends only on the layout and the count, so it is read from a
+  // table while the width is still being selected, instead of a product that waits for the width.
+  localparam LAYOUTS = 4;
+
+  wire [LAYOUTS-1:0] layout_d0 = {slot4_d0, slot2_d0, cont_sel_d0, first_sel_d0};
+  wire [OM_LEN_BITS*LAYOUTS*COUNTS-1:0] fit_table;
+  reg [OM_LEN_BITS-1:0] fit_bound_d0;
+  integer layout;
+  integer count;
+
+  genvar table_layout;
+  genvar table_count;
+  generate
+    for (table_layout = 0; table_layout < LAYOUTS; table_layout = table_layout + 1) begin : fit
+      localparam LAYOUT_SPACE = table_layout == 0 ? OM_LEAF_ENTRY_SPACE :
+                                table_layout == 1 ? OM_CONT_ENTRY_SPACE :
+                                table_layout == 2 ? OM_SLOT2_ENTRY_SPACE : OM_SLOT4_ENTRY_SPACE;
+      for (table_count = 0; table_count < COUNTS; table_count = table_count + 1) begin : bound
+        localparam integer BOUND = table_count == 0 ? OM_KEY_BITS :
+            LAYOUT_SPACE / (table_count > 0 ? table_count : 1) - OM_ENTRY_FIXED_BITS + 1;
+        localparam [OM_LEN_BITS-1:0] CLIPPED = BOUND > 0 ? BOUND[OM_LEN_BITS-1:0] : {OM_LEN_BITS{1'b0}};
+        assign fit_table[OM_LEN_BITS*(COUNTS*table_layout+table_count)+:OM_LEN_BITS] = CLIPPED;
+      end
+    end
+  endgenerate
+
+  always @* begin
+    fit_bound_d0 = {OM_LEN_BITS{1'b0}};
+    for (layout = 0; layout < LAYOUTS; layout = layout + 1) begin
+      for (count = 0; count < COUNTS; count = count + 1) begin
+        if (layout_d0[layout] && count_d0 == count[COUNT_BITS-1:0]) begin
+          fit_bound_d0 = fit_bound_d0 | fit_table[OM_LEN_BITS*(COUNTS*layout+count)+:OM_LEN_BITS];
+        end
+      end
+    end
+  end
+
+  wire overrun_d0 = {1'b0, width_d0} >= fit_bound_d0;
+  wire word_err_d0 = (type_d0 != OM_TYPE_LEAF) || overrun_d0 || (reach_d0 > KEY_LIMIT) ||
+                     (cont_d0 && (leaf_last_level || cont_range_err_d0));
+
+  // Lowest set flag, found by a tree of halves. The first cycle builds the lower BLOCK_LEVELS
+  // levels, which give for each block of 2^BLOCK_LEVELS flags whether one is set and where the
+  // lowest one lies in the block. The second cycle joins the blocks, because the first has no time
+  // left after the shifts.
+  localparam TREE_LEAVES = 1 << FIRST_BITS;
+  localparam BLOCK_LEVELS = 3;
+  localparam BLOCKS = TREE_LEAVES >> BLOCK_LEVELS;
+  localparam BLOCK_WORD = BLOCKS * (BLOCK_LEVELS + 1);
+
+  function [BLOCK_WORD-1:0] block_first;
+    input [TREE_LEAVES-1:0] flags;
+    reg [TREE_LEAVES-1:0] found;
+    reg [BLOCK_LEVELS*TREE_LEAVES-1:0] index;
+    integer level;
+    integer node;
+    begin
+      found = flags;
+      index = {(BLOCK_LEVELS * TREE_LEAVES) {1'b0}};
+      for (level = 0; level < BLOCK_LEVELS; level = level + 1) begin
+        for (node = 0; node < (TREE_LEAVES >> (level + 1)); node = node + 1) begin
+          index[BLOCK_LEVELS*node+:BLOCK_LEVELS] = found[2*node] ?
+              index[BLOCK_LEVELS*2*node+:BLOCK_LEVELS] :
+              index[BLOCK_LEVELS*(2*node+1)+:BLOCK_LEVELS] | (1 << level);
+          found[node] = found[2*node] | found[2*node+1];
+        end
+      end
+      block_first = {found[BLOCKS-1:0], index[BLOCKS*BLOCK_LEVELS-1:0]};
+    end
+  endfunction
+
+  function [FIRST_BITS-1:0] join_blocks;
+    input [BLOCK_WORD-1:0] blocks;
+    reg [BLOCKS-1:0] found;
+    reg [FIRST_BITS*BLOCKS-1:0] index;
+    integer level;
+    integer node;
+    begin
+      found = blocks[BLOCKS*BLOCK_LEVELS+:BLOCKS];
+      for (node = 0; node < BLOCKS; node = node + 1) begin
+        index[FIRST_BITS*node+:FIRST_BITS] = {
+          {(FIRST_BITS - BLOCK_LEVELS) {1'b0}}, blocks[BLOCK_LEVELS*node+:BLOCK_LEVELS]
+        };
+      end
+      for (level = BLOCK_LEVELS; level < FIRST_BITS; level = level + 1) begin
+        for (node = 0; node < (TREE_LEAVES >> (level + 1)); node = node + 1) begin
+          index[FIRST_BITS*node+:FIRST_BITS] = found[2*node] ?
+              index[FIRST_BITS*2*node+:FIRST_BITS] :
+              index[FIRST_BITS*(2*node+1)+:FIRST_BITS] | (1 << level);
+          found[node] = found[2*node] | found[2*node+1];
+        end
+      end
+      join_blocks = index[FIRST_BITS-1:0];
+    end
+  endfunction
+
+  // A packed slot holds at most SLOT2_LANES entries, a four-slot one SLOT4_LANES. A lane past the
+  // count is ignored, and a word that fills a lane its layout has no room for fails the count check.
+  // So the lanes above take their width and entries from simpler selects, which only the layouts
+  // that can fill them set right, and which wait for no slot decode.
+  localparam SLOT4_LANES = OM_SLOT4_ENTRY_SPACE / OM_ENTRY_FIXED_BITS;
+  localparam SLOT2_LANES = OM_SLOT2_ENTRY_SPACE / OM_ENTRY_FIXED_BITS;
+
+  (* keep *)
+  wire [WIDTH_BITS-1:0] width_word_d0 = leaf_continuation ? leaf_width_in :
+                                        leaf_word[OM_LEAF_WIDTH_MSB:OM_LEAF_WIDTH_LSB];
+  (* keep *)
+  wire [WIDTH_BITS-1:0] width_slot2_d0 = leaf_continuation ? leaf_width_in :
+      leaf_word[OM_LEAF_WIDTH_MSB-(leaf_packed&&leaf_slot[0])*SLOT2_BITS-:WIDTH_BITS];
+  wire [SPACE-1:0] entries_word_d0 = ({SPACE{first_sel_d0}} &
+                                      {leaf_word[OM_LEAF_ENTRY_MSB:0], {(SPACE - OM_LEAF_ENTRY_SPACE) {1'b0}}}) |
+                                     ({SPACE{cont_sel_d0}} & leaf_word[OM_CONT_ENTRY_MSB:0]);
+  wire [SPACE-1:0] entries_slot2_d0 = entries_word_d0 | ({SPACE{slot2_sel_d0[0]}} & {
+    leaf_word[SLOT_ENTRY_MSB-:OM_SLOT2_ENTRY_SPACE], {(SPACE - OM_SLOT2_ENTRY_SPACE) {1'b0}}
+  }) | ({SPACE{slot2_sel_d0[1]}} & {
+    leaf_word[SLOT_ENTRY_MSB-SLOT2_BITS-:OM_SLOT2_ENTRY_SPACE], {(SPACE - OM_SLOT2_ENTRY_SPACE) {1'b0}}
+  });
+
+  // Key aligned so that position o is its top bit. The offset of a whole word needs no slot
+  // decode, so the key moves by it at once. The other header positions hold only packed slots,
+  // whose suffixes are short, and their shifts run beside it until the decode picks one. Key bits
+  // past a slot's longest suffix read as zero, which leaves the first difference alone wherever it
+  // can decide a match.
+  (* keep *)
+  wire [OM_POS_BITS-1:0] offset_word_d0 = leaf_continuation ? leaf_offset_in :
+                                          leaf_word[OM_LEAF_OFFSET_MSB:OM_LEAF_OFFSET_LSB];
+  (* keep *) wire [3:0] key_sel_d0 = leaf_continuation ? 4'b0001 : 4'b0001 << header_pos_d0;
+  wire [OM_KEY_BITS*4-1:0] key_at_d0;
+
+  genvar position;
+  generate
+    for (position = 0; position < 4; position = position + 1) begin : key_at
+      localparam SUFFIX = position == 0 ? OM_KEY_BITS - 1 :
+                          position == 2 ? SLOT2_SUFFIX_MAX : SLOT4_SUFFIX_MAX;
+      wire [OM_POS_BITS-1:0] offset = position == 0 ? offset_word_d0 :
+                                      leaf_word[OM_LEAF_OFFSET_MSB-position*SLOT4_BITS-:OM_POS_BITS];
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [OM_KEY_BITS-1:0] shifted = leaf_key << offset;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      // kept, or synthesis folds the shifts into one behind the decode
+      (* keep *) wire [SUFFIX-1:0] window = shifted[OM_KEY_BITS-1-:SUFFIX];
+
+      assign key_at_d0[OM_KEY_BITS*position+:OM_KEY_BITS] = {
+        {SUFFIX{key_sel_d0[position]}} & window, {(OM_KEY_BITS - SUFFIX) {1'b0}}
+      };
+    end
+  endgenerate
+
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [OM_KEY_BITS-1:0] key_aligned_d0 = leaf_key << offset_d0;
+  wire [OM_KEY_BITS-1:0] key_aligned_d0 = key_at_d0[0+:OM_KEY_BITS] |
+                                          key_at_d0[OM_KEY_BITS+:OM_KEY_BITS] |
+                                          key_at_d0[OM_KEY_BITS*2+:OM_KEY_BITS] |
+                                          key_at_d0[OM_KEY_BITS*3+:OM_KEY_BITS];
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Shift s (1 to LANES) moves the entry space up by (s - 1) 28 + s w bits, one stage of s 2^k
+  // bits per width bit k, the largest first so that the later stages carry only the bits that
+  // reach the top. Its top 28 bits are the length and result of entry s - 1, and the suffix of
+  // entry s follows. Shift 0 moves by w alone, for the length and result of entry 0. Shift s takes
+  // the selects and the width bits of entry s - 1 (of entry 1 for shift 1), which also serve entry s
+  // wherever that entry fits.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [OM_ENTRY_FIXED_BITS*(LANES+1)-1:0] fields_d0;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [SPACE*LANES-1:0] suffixes_d0;
+
+  assign suffixes_d0[SPACE-1:0] = entries_d0;
+
+  genvar step;
+  generate
+    for (step = 0; step <= LANES; step = step + 1) begin : shift
+      localparam SERVED_LANE = step > 1 ? step - 1 : step;
+      localparam SPAN = SPACE / (SERVED_LANE + 1) - OM_ENTRY_FIXED_BITS;
+      localparam SUFFIX_MAX = SPAN < OM_KEY_BITS - 1 ? SPAN : OM_KEY_BITS - 1;
+      localparam STEP_WIDTH_BITS = $clog2(SUFFIX_MAX + 1);
+      localparam MULTIPLE = step > 0 ? step : 1;
+      localparam FIXED_SKIP = step > 1 ? (step - 1) * OM_ENTRY_FIXED_BITS : 0;
+
+      wire [SPACE-1:0] entries = SERVED_LANE < SLOT4_LANES ? entries_d0 :
+                                SERVED_LANE < SLOT2_LANES ? entries_slot2_d0 : entries_word_d0;
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [WIDTH_BITS-1:0] width = SERVED_LANE < SLOT4_LANES ? width_d0 :
+                                    SERVED_LANE < SLOT2_LANES ? width_slot2_d0 : width_word_d0;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [STEP_WIDTH_BITS-1:0] step_width = width[STEP_WIDTH_BITS-1:0];
+
+      /* verilator lint_off UNUSEDSIGNAL */
+      reg [SPACE-1:0] shifted;
+      /* verilator lint_on UNUSEDSIGNAL */
+      integer stage;
+
+      always @* begin
+        shifted = entries << FIXED_SKIP;
+        for (stage = STEP_WIDTH_BITS - 1; stage >= 0; stage = stage - 1) begin
+          if (step_width[stage]) shifted = shifted << (MULTIPLE << stage);
+        end
+      end
+
+      assign fields_d0[OM_ENTRY_FIXED_BITS*step+:OM_ENTRY_FIXED_BITS] =
+          shifted[SPACE-1-:OM_ENTRY_FIXED_BITS];
+      if (step > 0 && step < LANES) begin : suffix
+        assign suffixes_d0[SPACE*step+:SPACE] = shifted << OM_ENTRY_FIXED_BITS;
+      end
+    end
+  endgenerate
+
   // entry lanes: lane j holds entry j, which fits only while (j + 1) (w + 28) <= SPACE
-  wire [FIRST_BITS*LANES-1:0] lane_first_d0;
+  wire [BLOCK_WORD*LANES-1:0] lane_blocks_d0;
   wire [OM_LEN_BITS*LANES-1:0] lane_len_d0;
   wire [OM_RESULT_BITS*LANES-1:0] lane_result_d0;
 
@@ -120,37 +330,30 @@ module om_leaf #(
     for (lane = 0; lane < LANES; lane = lane + 1) begin : entry
       localparam SPAN = SPACE / (lane + 1) - OM_ENTRY_FIXED_BITS;
       localparam SUFFIX_MAX = SPAN < OM_KEY_BITS - 1 ? SPAN : OM_KEY_BITS - 1;
-      localparam LANE_BITS = SUFFIX_MAX + OM_ENTRY_FIXED_BITS;
-      localparam LANE_WIDTH_BITS = $clog2(SUFFIX_MAX + 1);
-      localparam [SKIP_BITS-1:0] LANE_INDEX = lane;
-      localparam [FIRST_BITS-1:0] NO_DIFF = SUFFIX_MAX[FIRST_BITS-1:0];
+      localparam FIELD_STEP = lane > 0 ? lane + 1 : 0;
 
-      // A width above SUFFIX_MAX means that entry j cannot fit, so the word is either short of
-      // entry j or overruns its space. The lane keeps only the width bits it can use.
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [LANE_WIDTH_BITS-1:0] lane_width = width_d0[LANE_WIDTH_BITS-1:0];
-      wire [SPACE-1:0] fixed_skip = entries_d0 << (lane * OM_ENTRY_FIXED_BITS);
-      wire [SKIP_BITS-1:0] width_skip = {{(SKIP_BITS - LANE_WIDTH_BITS) {1'b0}}, lane_width} * LANE_INDEX;
-      wire [SPACE-1:0] shifted = fixed_skip << width_skip;
-      wire [LANE_BITS-1:0] bits = shifted[SPACE-1-:LANE_BITS];
-      wire [LANE_BITS-1:0] tail = bits << lane_width;
+      wire [SPACE-1:0] suffix = suffixes_d0[SPACE*lane+:SPACE];
       /* verilator lint_on UNUSEDSIGNAL */
-      wire [     SUFFIX_MAX-1:0] diff = bits[LANE_BITS-1-:SUFFIX_MAX] ^
-                                        key_aligned_d0[OM_KEY_BITS-1-:SUFFIX_MAX];
-      reg [FIRST_BITS-1:0] first;
+      wire [OM_ENTRY_FIXED_BITS-1:0] fields =
+          fields_d0[OM_ENTRY_FIXED_BITS*FIELD_STEP+:OM_ENTRY_FIXED_BITS];
+      wire [SUFFIX_MAX-1:0] diff = suffix[SPACE-1-:SUFFIX_MAX] ^
+                                   key_aligned_d0[OM_KEY_BITS-1-:SUFFIX_MAX];
+
+      // suffix bit t differs at flag t; the flags past the suffix stand for no difference
+      reg [TREE_LEAVES-1:0] differs;
       integer t;
 
-      // first differing suffix bit, SUFFIX_MAX when none
       always @* begin
-        first = NO_DIFF;
-        for (t = SUFFIX_MAX - 1; t >= 0; t = t - 1) begin
-          if (diff[SUFFIX_MAX-1-t]) first = t[FIRST_BITS-1:0];
+        differs = {TREE_LEAVES{1'b1}};
+        for (t = 0; t < SUFFIX_MAX; t = t + 1) begin
+          differs[t] = diff[SUFFIX_MAX-1-t];
         end
       end
 
-      assign lane_first_d0[FIRST_BITS*lane+:FIRST_BITS] = first;
-      assign lane_len_d0[OM_LEN_BITS*lane+:OM_LEN_BITS] = tail[LANE_BITS-1-:OM_LEN_BITS];
-      assign lane_result_d0[OM_RESULT_BITS*lane+:OM_RESULT_BITS] = tail[LANE_BITS-1-OM_LEN_BITS-:OM_RESULT_BITS];
+      assign lane_blocks_d0[BLOCK_WORD*lane+:BLOCK_WORD] = block_first(differs);
+      assign lane_len_d0[OM_LEN_BITS*lane+:OM_LEN_BITS] = fields[OM_ENTRY_FIXED_BITS-1-:OM_LEN_BITS];
+      assign lane_result_d0[OM_RESULT_BITS*lane+:OM_RESULT_BITS] = fields[OM_RESULT_BITS-1:0];
     end
   endgenerate
 
@@ -165,7 +368,7 @@ module om_leaf #(
   reg                             prior_hit_d1;
   reg  [         OM_LEN_BITS-1:0] prior_len_d1;
   reg  [      OM_RESULT_BITS-1:0] prior_result_d1;
-  reg  [    FIRST_BITS*LANES-1:0] lane_first_d1;
+  reg  [    BLOCK_WORD*LANES-1:0] lane_blocks_d1;
   reg  [   OM_LEN_BITS*LANES-1:0] lane_len_d1;
   reg  [OM_RESULT_BITS*LANES-1:0] lane_result_d1;
 
@@ -190,10 +393,21 @@ module om_leaf #(
     prior_hit_d1 <= leaf_prior_hit;
     prior_len_d1 <= leaf_prior_len;
     prior_result_d1 <= leaf_prior_result;
-    lane_first_d1 <= lane_first_d0;
+    lane_blocks_d1 <= lane_blocks_d0;
     lane_len_d1 <= lane_len_d0;
     lane_result_d1 <= lane_result_d0;
   end
+
+  // first differing suffix bit of each lane, SUFFIX_MAX when none
+  wire [FIRST_BITS*LANES-1:0] lane_first_d1;
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : first
+      assign lane_first_d1[FIRST_BITS*lane+:FIRST_BITS] = join_blocks(
+          lane_blocks_d1[BLOCK_WORD*lane+:BLOCK_WORD]
+      );
+    end
+  endgenerate
 
   // per-entry match and length checks
   reg     [      LANES-1:0] match_d1;
