@@ -154,7 +154,6 @@ begin
   return d;
 end;
 
--- words reachable from the live slot or a slot staged for a flip
 -- words reachable from the live slot, and words that a slot staged for a flip
 -- or a staged node still points to; software frees neither
 procedure relink();
@@ -403,8 +402,8 @@ end;
 
 procedure pop_token();
 begin
-  for k := 0 to TOKEN_DEPTH - 2 do
-    tokens.item[k] := tokens.item[k + 1];
+  for k := 0 to TOKEN_DEPTH - 1 do
+    if k + 1 < TOKEN_DEPTH then tokens.item[k] := tokens.item[k + 1]; end;
   end;
   undefine tokens.item[TOKEN_DEPTH - 1];
   tokens.count := tokens.count - 1;
@@ -412,8 +411,8 @@ end;
 
 procedure pop_queue(r : ram_t);
 begin
-  for k := 0 to QUEUE_DEPTH - 2 do
-    queue[r].item[k] := queue[r].item[k + 1];
+  for k := 0 to QUEUE_DEPTH - 1 do
+    if k + 1 < QUEUE_DEPTH then queue[r].item[k] := queue[r].item[k + 1]; end;
   end;
   undefine queue[r].item[QUEUE_DEPTH - 1];
   queue[r].count := queue[r].count - 1;
@@ -440,7 +439,8 @@ begin
   vacate(p);
 end;
 
-procedure note(p : pos_t; r : ram_t; v : version_t);
+-- the version of each item is checked as it is read rather than kept
+procedure note(p : pos_t; v : version_t);
 begin
   if !OLD_COMMIT_RULE then
     assert v <= pipe[p].intake "lookup read an item newer than its intake version";
@@ -452,14 +452,14 @@ var e : entry_t; bank : index_t;
 begin
   if p = POS_D then
     e := memory[SEL][0];
-    note(p, SEL, e.version);
+    note(p, e.version);
     bank := e.value.ptr;
     e := memory[DISP][bank];
-    note(p, DISP, e.version);
+    note(p, e.version);
     pipe[p].ptr := e.value.ptr;
   elsif p = POS_R then
     e := memory[REC][pipe[p].ptr];
-    note(p, REC, e.version);
+    note(p, e.version);
     if e.value.kind != NODE then
       finish(p, 0);
     else
@@ -468,7 +468,7 @@ begin
     end;
   elsif p = POS_M0 then
     e := memory[L0][pipe[p].ptr];
-    note(p, L0, e.version);
+    note(p, e.version);
     if e.value.kind = INVALID then
       finish(p, FAULT);
     elsif e.value.kind = LEAF then
@@ -478,7 +478,7 @@ begin
     end;
   elsif p = POS_M1 then
     e := memory[L1][pipe[p].ptr];
-    note(p, L1, e.version);
+    note(p, e.version);
     if e.value.kind != LEAF then
       finish(p, FAULT);
     elsif e.value.result != 0 then
@@ -503,8 +503,8 @@ begin
   end;
 end;
 
--- one clock
--- a scrub read that finds a correctable error in one word, or none
+-- one clock, with or without a key offered, and with a scrub read that finds
+-- a correctable error in one word, or none
 ruleset key : boolean; scrubbing : boolean; scrub_target : ram_t; scrub_index : index_t do
 rule "cycle"
   ((scrubbing & !scrub.held & scrub_ok(scrub_target, key)) |

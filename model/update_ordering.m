@@ -4,10 +4,10 @@ const
   -- commands after a fence wait for its completion, as the specification states
   FENCE_BARRIER : true;
 
-  COMMANDS : 6;
+  COMMANDS : 5;
   RING_DEPTH : 2;
   QUEUE_DEPTH : 2;
-  COMMIT_DEPTH : 1;
+  COMMIT_DEPTH : 2;
   TOKEN_DEPTH : 2;
   COMPLETION_DEPTH : 1;
   FENCES : 2;
@@ -577,6 +577,18 @@ begin
   renumber();
 end;
 
+-- every write before the fence has landed and every lookup admitted before
+-- its token has finished reading
+procedure complete(p : pos_t);
+begin
+  assert !earlier_any(pipe[p].token.seq) "completion before an earlier write landed";
+  for q : pos_t do
+    if q > p then
+      assert pipe[q].kind != KEY "completion before the drain";
+    end;
+  end;
+end;
+
 rule "write held completion"
   held_completion & completions < COMPLETION_DEPTH
 ==>
@@ -684,7 +696,7 @@ begin
     end;
   end;
   if pipe[DEPTH].kind = FENCE then
-    assert !earlier_any(pipe[DEPTH].token.seq) "completion before an earlier write landed";
+    complete(DEPTH);
     vacate(DEPTH);
     if completions < COMPLETION_DEPTH then
       completions := completions + 1;
