@@ -38,7 +38,7 @@ type
   flip_t : enum { FLIP_IDLE, FLIP_TOGGLE };
 
   -- sel: ptr is the bank; disp, other: ptr is the slot; record: NODE with ptr
-  -- the level-0 root; leaf contents are not modelled
+  -- the level-0 root; leaf contents are not modeled
   cell_t : record
     kind : kind_t;
     ptr : index_t;
@@ -604,8 +604,9 @@ rule "cycle"
   key | !full_load
 ==>
 var admit : boolean; ready : boolean; head : token_t; w : write_t; t : table_t;
-    land_queue : array [ram_t] of boolean;
+    land_queue : array [ram_t] of boolean; toggled : boolean;
 begin
+  toggled := false;
   admit := key & !(admitted = BUBBLE & waiting());
   if admit & full_load then
     if admitted < BUBBLE then admitted := admitted + 1; end;
@@ -660,9 +661,7 @@ begin
           assert memory[DISP][w.value.ptr].ptr = w.expect_disp &
                  memory[OTHER][w.value.ptr].ptr = w.expect_other
             "bank made active without every entry of its flips";
-          push_queue(copy_write);
-          undefine copy_write;
-          flip := FLIP_IDLE;
+          toggled := true;
         end;
       end;
     end;
@@ -681,6 +680,13 @@ begin
       pop_queue(r);
       land(w, true);
     end;
+  end;
+
+  -- the copy-back is queued after the toggle's cycle
+  if toggled then
+    push_queue(copy_write);
+    undefine copy_write;
+    flip := FLIP_IDLE;
   end;
 
   -- a lookup keeps only the words still ahead of it and leaves after its
