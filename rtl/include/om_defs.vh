@@ -213,16 +213,15 @@ localparam [1:0] OM_STATUS_MISS = 2'd0;
 localparam [1:0] OM_STATUS_HIT = 2'd1;
 localparam [1:0] OM_STATUS_POISON = 2'd2;
 
-// commit tokens in the lookup pipeline
-localparam OM_TOK_KIND_BITS = 3;
-localparam [2:0] OM_TOK_NONE = 3'd0;
-localparam [2:0] OM_TOK_NODE = 3'd1;
-localparam [2:0] OM_TOK_RECORD = 3'd2;
-localparam [2:0] OM_TOK_SPT = 3'd3;
-localparam [2:0] OM_TOK_VDEF = 3'd4;
-localparam [2:0] OM_TOK_FLIP = 3'd5;
-localparam [2:0] OM_TOK_MAP = 3'd6;
-localparam [2:0] OM_TOK_FENCE = 3'd7;
+// commit tokens in the lookup pipeline: one bit per RAM that the token's group commits to
+localparam OM_TOK_MASK_BITS = 21;
+localparam OM_TOK_NODE_LSB = 0;
+localparam OM_TOK_MAP_LSB = 8;
+localparam OM_TOK_RECORD_BIT = 16;
+localparam OM_TOK_SPT_BIT = 17;
+localparam OM_TOK_VDEF_BIT = 18;
+localparam OM_TOK_FLIP_BIT = 19;
+localparam OM_TOK_FENCE_BIT = 20;
 
 // error event from a RAM to the error log
 localparam OM_ERR_INFO_BITS = 33;

@@ -11,13 +11,11 @@ module om_kin (
     input  wire [  4:0] kin_w_ipv6,
     input  wire         kin_write_waiting,
     input  wire         kin_tok_valid,
-    input  wire [  2:0] kin_tok_kind,
-    input  wire [  2:0] kin_tok_level,
+    input  wire [ 20:0] kin_tok_mask,
     output wire         kin_tok_ready,
     input  wire         kin_credit_return,
     output wire         kin_valid_s1,
-    output wire [  2:0] kin_tok_kind_s1,
-    output wire [  2:0] kin_tok_level_s1,
+    output wire [ 20:0] kin_tok_mask_s1,
     output wire [127:0] kin_key_s1,
     output wire [ 15:0] kin_tag_s1,
     output wire [ 11:0] kin_vrf_s1,
@@ -91,8 +89,7 @@ module om_kin (
 
   // stage 0: intake register
   reg                        kin_valid_s0;
-  reg  [OM_TOK_KIND_BITS-1:0] kin_tok_kind_s0;
-  reg  [  OM_LEVEL_BITS-1:0] kin_tok_level_s0;
+  reg  [OM_TOK_MASK_BITS-1:0] kin_tok_mask_s0;
   reg  [    OM_KEY_BITS-1:0] kin_addr_s0;
   reg  [    OM_TAG_BITS-1:0] kin_tag_s0;
   reg  [    OM_VRF_BITS-1:0] kin_vrf_s0;
@@ -101,12 +98,10 @@ module om_kin (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       kin_valid_s0 <= 1'b0;
-      kin_tok_kind_s0 <= OM_TOK_NONE;
-      kin_tok_level_s0 <= {OM_LEVEL_BITS{1'b0}};
+      kin_tok_mask_s0 <= {OM_TOK_MASK_BITS{1'b0}};
     end else begin
       kin_valid_s0 <= kin_admit;
-      kin_tok_kind_s0 <= kin_tok_take ? kin_tok_kind : OM_TOK_NONE;
-      kin_tok_level_s0 <= kin_tok_take ? kin_tok_level : {OM_LEVEL_BITS{1'b0}};
+      kin_tok_mask_s0 <= kin_tok_take ? kin_tok_mask : {OM_TOK_MASK_BITS{1'b0}};
     end
   end
 
@@ -131,8 +126,7 @@ module om_kin (
   assign kin_bin = kin_key_norm[OM_KEY_BITS-1-:OM_BIN_BITS] >> kin_bin_shift;
 
   reg                         kin_valid_q1;
-  reg  [OM_TOK_KIND_BITS-1:0] kin_tok_kind_q1;
-  reg  [   OM_LEVEL_BITS-1:0] kin_tok_level_q1;
+  reg  [OM_TOK_MASK_BITS-1:0] kin_tok_mask_q1;
   reg  [     OM_KEY_BITS-1:0] kin_key_q1;
   reg  [     OM_TAG_BITS-1:0] kin_tag_q1;
   reg  [     OM_VRF_BITS-1:0] kin_vrf_q1;
@@ -142,12 +136,10 @@ module om_kin (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       kin_valid_q1 <= 1'b0;
-      kin_tok_kind_q1 <= OM_TOK_NONE;
-      kin_tok_level_q1 <= {OM_LEVEL_BITS{1'b0}};
+      kin_tok_mask_q1 <= {OM_TOK_MASK_BITS{1'b0}};
     end else begin
       kin_valid_q1 <= kin_valid_s0;
-      kin_tok_kind_q1 <= kin_tok_kind_s0;
-      kin_tok_level_q1 <= kin_tok_level_s0;
+      kin_tok_mask_q1 <= kin_tok_mask_s0;
     end
   end
 
@@ -160,8 +152,7 @@ module om_kin (
   end
 
   assign kin_valid_s1 = kin_valid_q1;
-  assign kin_tok_kind_s1 = kin_tok_kind_q1;
-  assign kin_tok_level_s1 = kin_tok_level_q1;
+  assign kin_tok_mask_s1 = kin_tok_mask_q1;
   assign kin_key_s1 = kin_key_q1;
   assign kin_tag_s1 = kin_tag_q1;
   assign kin_vrf_s1 = kin_vrf_q1;
@@ -169,6 +160,6 @@ module om_kin (
   assign kin_bin_s1 = kin_bin_q1;
 
   assign kin_busy = kin_valid_s0 || kin_valid_q1 ||
-      (kin_tok_kind_s0 != OM_TOK_NONE) || (kin_tok_kind_q1 != OM_TOK_NONE);
+      (kin_tok_mask_s0 != {OM_TOK_MASK_BITS{1'b0}}) || (kin_tok_mask_q1 != {OM_TOK_MASK_BITS{1'b0}});
 
 endmodule

@@ -9,20 +9,17 @@ module om_kin_sva (
     input logic [  5:0] kin_bubble_limit,
     input logic         kin_write_waiting,
     input logic         kin_tok_valid,
-    input logic [  2:0] kin_tok_kind,
-    input logic [  2:0] kin_tok_level,
+    input logic [ 20:0] kin_tok_mask,
     input logic         kin_tok_ready,
     input logic         kin_credit_return,
     input logic         kin_valid_s0,
-    input logic [  2:0] kin_tok_kind_s0,
-    input logic [  2:0] kin_tok_level_s0,
+    input logic [ 20:0] kin_tok_mask_s0,
     input logic [127:0] kin_addr_s0,
     input logic [ 15:0] kin_tag_s0,
     input logic [ 11:0] kin_vrf_s0,
     input logic         kin_family_s0,
     input logic         kin_valid_s1,
-    input logic [  2:0] kin_tok_kind_s1,
-    input logic [  2:0] kin_tok_level_s1,
+    input logic [ 20:0] kin_tok_mask_s1,
     input logic [  6:0] kin_credits_q,
     input logic         kin_stall_credit,
     input logic         kin_stall_bubble,
@@ -135,20 +132,12 @@ module om_kin_sva (
   assert property (kin_tok_ready == !admit)
   else $error("token slot offered beside an admission, or withheld from a gap");
 
-  a_token_not_none :
-  assert property (kin_tok_valid |-> kin_tok_kind != OM_TOK_NONE)
-  else $error("token of kind none offered");
+  a_token_not_empty :
+  assert property (kin_tok_valid |-> kin_tok_mask != '0)
+  else $error("token with an empty group offered");
 
   a_token_to_stage0 :
-  assert property (1'b1 |=> kin_tok_kind_s0 == ($past(
-      token_take
-  ) ? $past(
-      kin_tok_kind
-  ) : OM_TOK_NONE) && (!$past(
-      token_take
-  ) || kin_tok_level_s0 == $past(
-      kin_tok_level
-  )))
+  assert property (1'b1 |=> kin_tok_mask_s0 == ($past(token_take) ? $past(kin_tok_mask) : '0))
   else $error("stage 0 token differs from the token taken");
 
   // stage 0 and stage 1
@@ -169,16 +158,14 @@ module om_kin_sva (
   else $error("stage 0 key, tag, VRF or family differs from the key transferred");
 
   a_stage0_one_kind :
-  assert property (!(kin_valid_s0 && (kin_tok_kind_s0 != OM_TOK_NONE)))
+  assert property (!(kin_valid_s0 && (kin_tok_mask_s0 != '0)))
   else $error("lookup and token share stage 0");
 
   a_stage1_follows :
   assert property (1'b1 |=> kin_valid_s1 == $past(
       kin_valid_s0
-  ) && kin_tok_kind_s1 == $past(
-      kin_tok_kind_s0
-  ) && kin_tok_level_s1 == $past(
-      kin_tok_level_s0
+  ) && kin_tok_mask_s1 == $past(
+      kin_tok_mask_s0
   ))
   else $error("stage 1 differs from stage 0 of the previous cycle");
 
@@ -196,13 +183,13 @@ module om_kin_sva (
   else $error("credit stall with %0d credits free", credits);
 
   a_busy :
-  assert property (kin_busy == (kin_valid_s0 || kin_valid_s1 || (kin_tok_kind_s0 != OM_TOK_NONE) ||
-                                (kin_tok_kind_s1 != OM_TOK_NONE)))
+  assert property (kin_busy == (kin_valid_s0 || kin_valid_s1 || (kin_tok_mask_s0 != '0) ||
+                                (kin_tok_mask_s1 != '0)))
   else $error("busy disagrees with stages 0 and 1");
 
   a_known :
   assert property (!$isunknown(
-      {s_key_tready, kin_tok_ready, kin_valid_s0, kin_valid_s1, kin_tok_kind_s0, kin_tok_kind_s1}
+      {s_key_tready, kin_tok_ready, kin_valid_s0, kin_valid_s1, kin_tok_mask_s0, kin_tok_mask_s1}
   ))
   else $error("intake control unknown");
 
@@ -239,20 +226,17 @@ bind om_kin om_kin_sva u_om_kin_sva (
     .kin_bubble_limit  (kin_bubble_limit),
     .kin_write_waiting (kin_write_waiting),
     .kin_tok_valid     (kin_tok_valid),
-    .kin_tok_kind      (kin_tok_kind),
-    .kin_tok_level     (kin_tok_level),
+    .kin_tok_mask      (kin_tok_mask),
     .kin_tok_ready     (kin_tok_ready),
     .kin_credit_return (kin_credit_return),
     .kin_valid_s0      (kin_valid_s0),
-    .kin_tok_kind_s0   (kin_tok_kind_s0),
-    .kin_tok_level_s0  (kin_tok_level_s0),
+    .kin_tok_mask_s0   (kin_tok_mask_s0),
     .kin_addr_s0       (kin_addr_s0),
     .kin_tag_s0        (kin_tag_s0),
     .kin_vrf_s0        (kin_vrf_s0),
     .kin_family_s0     (kin_family_s0),
     .kin_valid_s1      (kin_valid_s1),
-    .kin_tok_kind_s1   (kin_tok_kind_s1),
-    .kin_tok_level_s1  (kin_tok_level_s1),
+    .kin_tok_mask_s1   (kin_tok_mask_s1),
     .kin_credits_q     (kin_credits_q),
     .kin_stall_credit  (kin_stall_credit),
     .kin_stall_bubble  (kin_stall_bubble),

@@ -106,13 +106,11 @@ module om_top #(
 
   // intake
   wire         kin_tok_valid;
-  wire [  2:0] kin_tok_kind;
-  wire [  2:0] kin_tok_level;
+  wire [ 20:0] kin_tok_mask;
   wire         kin_tok_ready;
   wire         kin_credit_return;
   wire         kin_valid_s1;
-  wire [  2:0] kin_tok_kind_s1;
-  wire [  2:0] kin_tok_level_s1;
+  wire [ 20:0] kin_tok_mask_s1;
   wire [127:0] kin_key_s1;
   wire [ 15:0] kin_tag_s1;
   wire [ 11:0] kin_vrf_s1;
@@ -127,8 +125,7 @@ module om_top #(
 
   // context pipeline, stages 2 to CTX_LAST; stage 1 is the intake's own register
   reg          ctx_valid    [2:CTX_LAST];
-  reg  [  2:0] ctx_tok_kind [2:CTX_LAST];
-  reg  [  2:0] ctx_tok_level[2:CTX_LAST];
+  reg  [ 20:0] ctx_tok_mask [2:CTX_LAST];
   reg  [127:0] ctx_key      [2:CTX_LAST];
   reg  [ 15:0] ctx_tag      [2:CTX_LAST];
 
@@ -136,17 +133,14 @@ module om_top #(
     if (!rst_sync_n) begin
       for (n = 2; n <= CTX_LAST; n = n + 1) begin
         ctx_valid[n] <= 1'b0;
-        ctx_tok_kind[n] <= OM_TOK_NONE;
-        ctx_tok_level[n] <= 3'd0;
+        ctx_tok_mask[n] <= {OM_TOK_MASK_BITS{1'b0}};
       end
     end else begin
       ctx_valid[2] <= kin_valid_s1;
-      ctx_tok_kind[2] <= kin_tok_kind_s1;
-      ctx_tok_level[2] <= kin_tok_level_s1;
+      ctx_tok_mask[2] <= kin_tok_mask_s1;
       for (n = 3; n <= CTX_LAST; n = n + 1) begin
         ctx_valid[n] <= ctx_valid[n-1];
-        ctx_tok_kind[n] <= ctx_tok_kind[n-1];
-        ctx_tok_level[n] <= ctx_tok_level[n-1];
+        ctx_tok_mask[n] <= ctx_tok_mask[n-1];
       end
     end
   end
@@ -161,19 +155,19 @@ module om_top #(
   end
 
   // token strobes at the stage of each RAM
-  wire       tok_flip_s2 = (ctx_tok_kind[OM_STAGE_DISP_READ] == OM_TOK_FLIP);
-  wire       tok_record_s5 = (ctx_tok_kind[OM_STAGE_RECORD_READ] == OM_TOK_RECORD);
-  wire       tok_spt_s5 = (ctx_tok_kind[OM_STAGE_RECORD_READ] == OM_TOK_SPT);
-  wire       tok_vdef_s5 = (ctx_tok_kind[OM_STAGE_RECORD_READ] == OM_TOK_VDEF);
-  wire       tok_fence_done = (ctx_tok_kind[OM_STAGE_LAST_READ+1] == OM_TOK_FENCE);
+  wire       tok_flip_s2 = ctx_tok_mask[OM_STAGE_DISP_READ][OM_TOK_FLIP_BIT];
+  wire       tok_record_s5 = ctx_tok_mask[OM_STAGE_RECORD_READ][OM_TOK_RECORD_BIT];
+  wire       tok_spt_s5 = ctx_tok_mask[OM_STAGE_RECORD_READ][OM_TOK_SPT_BIT];
+  wire       tok_vdef_s5 = ctx_tok_mask[OM_STAGE_RECORD_READ][OM_TOK_VDEF_BIT];
+  wire       tok_fence_done = ctx_tok_mask[OM_STAGE_LAST_READ+1][OM_TOK_FENCE_BIT];
   wire [7:0] tok_node;
   wire [7:0] tok_map;
 
   generate
     for (l = 0; l < OM_LEVELS; l = l + 1) begin : g_tok
       localparam STAGE = OM_STAGE_LEVEL0 + OM_LEVEL_CYCLES * l;
-      assign tok_node[l] = (ctx_tok_kind[STAGE] == OM_TOK_NODE) && (ctx_tok_level[STAGE] == l);
-      assign tok_map[l] = (ctx_tok_kind[STAGE] == OM_TOK_MAP) && (ctx_tok_level[STAGE] == l);
+      assign tok_node[l] = ctx_tok_mask[STAGE][OM_TOK_NODE_LSB+l];
+      assign tok_map[l] = ctx_tok_mask[STAGE][OM_TOK_MAP_LSB+l];
     end
   endgenerate
 
@@ -183,7 +177,7 @@ module om_top #(
   always @(*) begin
     ctx_busy = kin_busy;
     for (n = 2; n <= CTX_LAST; n = n + 1) begin
-      ctx_busy = ctx_busy || ctx_valid[n] || (ctx_tok_kind[n] != OM_TOK_NONE);
+      ctx_busy = ctx_busy || ctx_valid[n] || (ctx_tok_mask[n] != {OM_TOK_MASK_BITS{1'b0}});
     end
   end
 
@@ -200,13 +194,11 @@ module om_top #(
       .kin_w_ipv6        (csr_w_ipv6),
       .kin_write_waiting (top_write_waiting),
       .kin_tok_valid     (kin_tok_valid),
-      .kin_tok_kind      (kin_tok_kind),
-      .kin_tok_level     (kin_tok_level),
+      .kin_tok_mask      (kin_tok_mask),
       .kin_tok_ready     (kin_tok_ready),
       .kin_credit_return (kin_credit_return),
       .kin_valid_s1      (kin_valid_s1),
-      .kin_tok_kind_s1   (kin_tok_kind_s1),
-      .kin_tok_level_s1  (kin_tok_level_s1),
+      .kin_tok_mask_s1   (kin_tok_mask_s1),
       .kin_key_s1        (kin_key_s1),
       .kin_tag_s1        (kin_tag_s1),
       .kin_vrf_s1        (kin_vrf_s1),
@@ -590,8 +582,7 @@ module om_top #(
       .upd_cpl_wr_error_event(upd_cpl_wr_error_event),
       .upd_reset_done_event  (upd_reset_done_event),
       .upd_tok_valid         (kin_tok_valid),
-      .upd_tok_kind          (kin_tok_kind),
-      .upd_tok_level         (kin_tok_level),
+      .upd_tok_mask          (kin_tok_mask),
       .upd_tok_ready         (kin_tok_ready),
       .upd_fence_drained     (tok_fence_done),
       .mem_wr_valid          (mem_wr_valid),

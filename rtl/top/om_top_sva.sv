@@ -14,12 +14,11 @@ module om_top_sva (
     input logic          top_init_done,
     input logic          kin_tok_valid,
     input logic          kin_tok_ready,
-    input logic [   2:0] kin_tok_kind,
-    input logic [   2:0] kin_tok_level,
+    input logic [  20:0] kin_tok_mask,
     input logic          kin_valid_s1,
-    input logic [   2:0] kin_tok_kind_s1,
+    input logic [  20:0] kin_tok_mask_s1,
     input logic          ctx_valid      [2:48],
-    input logic [   2:0] ctx_tok_kind   [2:48],
+    input logic [  20:0] ctx_tok_mask   [2:48],
     input logic          tok_flip_s2,
     input logic          tok_record_s5,
     input logic          tok_spt_s5,
@@ -61,8 +60,7 @@ module om_top_sva (
   logic                   result_fire;
   logic [OM_KEY_BITS-1:0] key_norm;
   logic                   lookup_at   [ 0:DUE];
-  logic [            2:0] kind_at     [0:LAST];
-  logic [            2:0] level_at    [0:LAST];
+  logic [           20:0] mask_at     [0:LAST];
   logic [OM_KEY_BITS-1:0] key_at      [0:LAST];
 
   assign key_fire = s_key_tvalid && s_key_tready;
@@ -74,19 +72,12 @@ module om_top_sva (
   always_ff @(posedge clk or negedge rst_sync_n) begin
     if (!rst_sync_n) begin
       for (int n = 0; n <= DUE; n++) lookup_at[n] <= 1'b0;
-      for (int n = 0; n <= LAST; n++) begin
-        kind_at[n]  <= OM_TOK_NONE;
-        level_at[n] <= 3'd0;
-      end
+      for (int n = 0; n <= LAST; n++) mask_at[n] <= '0;
     end else begin
       lookup_at[0] <= key_fire;
-      kind_at[0]   <= token_fire ? kin_tok_kind : OM_TOK_NONE;
-      level_at[0]  <= token_fire ? kin_tok_level : 3'd0;
+      mask_at[0]   <= token_fire ? kin_tok_mask : '0;
       for (int n = 1; n <= DUE; n++) lookup_at[n] <= lookup_at[n-1];
-      for (int n = 1; n <= LAST; n++) begin
-        kind_at[n]  <= kind_at[n-1];
-        level_at[n] <= level_at[n-1];
-      end
+      for (int n = 1; n <= LAST; n++) mask_at[n] <= mask_at[n-1];
     end
   end
 
@@ -97,19 +88,19 @@ module om_top_sva (
 
   // one lookup or one token per stage, each where the handshakes put it
   a_stage1 :
-  assert property (kin_valid_s1 == lookup_at[1] && kin_tok_kind_s1 == kind_at[1] &&
-                   !(kin_valid_s1 && kin_tok_kind_s1 != OM_TOK_NONE))
+  assert property (kin_valid_s1 == lookup_at[1] && kin_tok_mask_s1 == mask_at[1] &&
+                   !(kin_valid_s1 && kin_tok_mask_s1 != '0))
   else $error("stage 1 holds the wrong lookup or token");
 
   genvar stage;
   generate
     for (stage = 2; stage <= LAST; stage++) begin : g_stage
       a_one_per_stage :
-      assert property (!(ctx_valid[stage] && ctx_tok_kind[stage] != OM_TOK_NONE))
+      assert property (!(ctx_valid[stage] && ctx_tok_mask[stage] != '0))
       else $error("lookup and token share stage %0d", stage);
 
       a_context :
-      assert property (ctx_valid[stage] == lookup_at[stage] && ctx_tok_kind[stage] == kind_at[stage])
+      assert property (ctx_valid[stage] == lookup_at[stage] && ctx_tok_mask[stage] == mask_at[stage])
       else $error("stage %0d holds the wrong lookup or token", stage);
     end
   endgenerate
@@ -120,23 +111,23 @@ module om_top_sva (
 
   // token strobes at the stage of each RAM
   a_flip_strobe :
-  assert property (tok_flip_s2 == (kind_at[OM_STAGE_DISP_READ] == OM_TOK_FLIP))
+  assert property (tok_flip_s2 == mask_at[OM_STAGE_DISP_READ][OM_TOK_FLIP_BIT])
   else $error("flip strobe not exactly 2 cycles after the token entered stage 0");
 
   a_record_strobe :
-  assert property (tok_record_s5 == (kind_at[OM_STAGE_RECORD_READ] == OM_TOK_RECORD))
+  assert property (tok_record_s5 == mask_at[OM_STAGE_RECORD_READ][OM_TOK_RECORD_BIT])
   else $error("record strobe not exactly 5 cycles after the token entered stage 0");
 
   a_spt_strobe :
-  assert property (tok_spt_s5 == (kind_at[OM_STAGE_RECORD_READ] == OM_TOK_SPT))
+  assert property (tok_spt_s5 == mask_at[OM_STAGE_RECORD_READ][OM_TOK_SPT_BIT])
   else $error("short-prefix strobe not exactly 5 cycles after the token entered stage 0");
 
   a_vdef_strobe :
-  assert property (tok_vdef_s5 == (kind_at[OM_STAGE_RECORD_READ] == OM_TOK_VDEF))
+  assert property (tok_vdef_s5 == mask_at[OM_STAGE_RECORD_READ][OM_TOK_VDEF_BIT])
   else $error("VRF default strobe not exactly 5 cycles after the token entered stage 0");
 
   a_fence_drained :
-  assert property (tok_fence_done == (kind_at[OM_STAGE_LAST_READ+1] == OM_TOK_FENCE))
+  assert property (tok_fence_done == mask_at[OM_STAGE_LAST_READ+1][OM_TOK_FENCE_BIT])
   else
     $error("fence drained pulse not exactly when the fence passed stage %0d", OM_STAGE_LAST_READ);
 
@@ -147,11 +138,11 @@ module om_top_sva (
       localparam KEY_AT = AT + OM_MEM_RESP_DELAY;
 
       a_node_strobe :
-      assert property (tok_node[level] == (kind_at[AT] == OM_TOK_NODE && level_at[AT] == 3'(level)))
+      assert property (tok_node[level] == mask_at[AT][OM_TOK_NODE_LSB+level])
       else $error("node commit strobe of level %0d not at stage %0d", level, AT);
 
       a_map_strobe :
-      assert property (tok_map[level] == (kind_at[AT] == OM_TOK_MAP && level_at[AT] == 3'(level)))
+      assert property (tok_map[level] == mask_at[AT][OM_TOK_MAP_LSB+level])
       else $error("reassign strobe of level %0d not at stage %0d", level, AT);
 
       a_engine_key :
@@ -188,7 +179,7 @@ module om_top_sva (
 
   always_comb begin
     tokens_in_flight = 1'b0;
-    for (int at = 0; at <= LAST; at++) tokens_in_flight |= (kind_at[at] != OM_TOK_NONE);
+    for (int at = 0; at <= LAST; at++) tokens_in_flight |= (mask_at[at] != '0);
   end
 
   a_credits :
@@ -245,12 +236,11 @@ bind om_top om_top_sva u_om_top_sva (
     .top_init_done  (top_init_done),
     .kin_tok_valid  (kin_tok_valid),
     .kin_tok_ready  (kin_tok_ready),
-    .kin_tok_kind   (kin_tok_kind),
-    .kin_tok_level  (kin_tok_level),
+    .kin_tok_mask   (kin_tok_mask),
     .kin_valid_s1   (kin_valid_s1),
-    .kin_tok_kind_s1(kin_tok_kind_s1),
+    .kin_tok_mask_s1(kin_tok_mask_s1),
     .ctx_valid      (ctx_valid),
-    .ctx_tok_kind   (ctx_tok_kind),
+    .ctx_tok_mask   (ctx_tok_mask),
     .tok_flip_s2    (tok_flip_s2),
     .tok_record_s5  (tok_record_s5),
     .tok_spt_s5     (tok_spt_s5),

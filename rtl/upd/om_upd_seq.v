@@ -9,8 +9,7 @@ module om_upd_seq (
     input  wire [2:0] seq_push_level,
     output wire       seq_room,
     output wire       upd_tok_valid,
-    output wire [2:0] upd_tok_kind,
-    output wire [2:0] upd_tok_level,
+    output wire [20:0] upd_tok_mask,
     input  wire       upd_tok_ready,
     input  wire       upd_fence_drained,
     input  wire       dir_flip_staged,
@@ -22,6 +21,8 @@ module om_upd_seq (
 );
 
   `include "om_defs.vh"
+
+  `include "om_cmd.vh"
 
   localparam COUNT_BITS = 12;
   localparam SNAP_BITS = OM_LEVELS * COUNT_BITS;
@@ -133,8 +134,21 @@ module om_upd_seq (
 
   assign seq_room = queue_count_q < QUEUE_DEPTH;
   assign upd_tok_valid = tok_valid_q;
-  assign upd_tok_kind = tok_kind_q;
-  assign upd_tok_level = tok_level_q;
+  reg [OM_TOK_MASK_BITS-1:0] tok_mask;
+  always @(*) begin
+    tok_mask = {OM_TOK_MASK_BITS{1'b0}};
+    case (tok_kind_q)
+      OM_TOK_NODE: tok_mask[OM_TOK_NODE_LSB+tok_level_q] = 1'b1;
+      OM_TOK_MAP: tok_mask[OM_TOK_MAP_LSB+tok_level_q] = 1'b1;
+      OM_TOK_RECORD: tok_mask[OM_TOK_RECORD_BIT] = 1'b1;
+      OM_TOK_SPT: tok_mask[OM_TOK_SPT_BIT] = 1'b1;
+      OM_TOK_VDEF: tok_mask[OM_TOK_VDEF_BIT] = 1'b1;
+      OM_TOK_FLIP: tok_mask[OM_TOK_FLIP_BIT] = 1'b1;
+      OM_TOK_FENCE: tok_mask[OM_TOK_FENCE_BIT] = 1'b1;
+      default: tok_mask = {OM_TOK_MASK_BITS{1'b0}};
+    endcase
+  end
+  assign upd_tok_mask = tok_mask;
   assign seq_fence_idle = queue_count_q == 0 && !head_valid_q && !tok_valid_q && !fence_wait_q;
   assign seq_flip_pending = flip_pending_q;
   assign seq_tok_pending = queue_count_q != 0 || head_valid_q || tok_valid_q;

@@ -330,5 +330,7 @@ bind om_upd om_upd_sva u_om_upd_sva (
     .seq_push       (u_seq.seq_push),
     .seq_pop        (u_seq.queue_pop),
     .seq_count      (u_seq.queue_count_q),
+    .upd_tok_kind   (u_seq.tok_kind_q),
+    .upd_tok_level  (u_seq.tok_level_q),
     .*
 );

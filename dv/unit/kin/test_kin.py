@@ -17,7 +17,7 @@ from tb.defs import OM
 
 CLOCK_PS = 2500
 CREDITS = OM["OM_RESULT_CREDITS"]
-TOKEN_KINDS = range(1, 8)
+TOKEN_MASK_BITS = OM["OM_TOK_MASK_BITS"]
 
 
 def normalize(address, family):
@@ -68,7 +68,7 @@ class KinBench:
         dut = self.dut
         dut.rst_n.value = 0
         for name in ("s_key_tvalid", "s_key_tdata", "kin_lookup_en", "kin_init_done", "kin_write_waiting",
-                     "kin_tok_valid", "kin_tok_kind", "kin_tok_level", "kin_credit_return"):
+                     "kin_tok_valid", "kin_tok_mask", "kin_credit_return"):
             getattr(dut, name).value = 0
         dut.kin_bubble_limit.value = 63
         dut.kin_w_ipv4.value, dut.kin_w_ipv6.value = self.widths
@@ -98,7 +98,7 @@ class KinBench:
         }
         family = rng.getrandbits(1)
         address, tag, vrf = rng.getrandbits(128), rng.getrandbits(16), rng.getrandbits(12)
-        kind, level = rng.choice(TOKEN_KINDS), rng.getrandbits(3)
+        mask = rng.randrange(1, 1 << TOKEN_MASK_BITS)
         dut.s_key_tvalid.value = s["tvalid"]
         dut.s_key_tdata.value = (address | tag << 128 | vrf << 144 | family << 156
                                  | rng.getrandbits(3) << 157)
@@ -107,8 +107,7 @@ class KinBench:
         dut.kin_bubble_limit.value = s["bubble_limit"]
         dut.kin_write_waiting.value = s["write_waiting"]
         dut.kin_tok_valid.value = s["tok_valid"]
-        dut.kin_tok_kind.value = kind
-        dut.kin_tok_level.value = level
+        dut.kin_tok_mask.value = mask
         dut.kin_credit_return.value = s["credit_return"]
 
         await ReadOnly()
@@ -135,7 +134,7 @@ class KinBench:
             self.outstanding += 1
             self.counts["admit"] += 1
         elif s["tok_valid"]:
-            self.stage0 = ("token", kind, level)
+            self.stage0 = ("token", mask)
             self.counts["token"] += 1
         else:
             self.stage0 = "idle"
@@ -149,19 +148,18 @@ class KinBench:
     def check_stage1(self):
         dut = self.dut
         item = self.stage1
-        valid, kind = int(dut.kin_valid_s1.value), int(dut.kin_tok_kind_s1.value)
+        valid, mask = int(dut.kin_valid_s1.value), int(dut.kin_tok_mask_s1.value)
         if item == "idle":
-            assert valid == 0 and kind == OM["OM_TOK_NONE"], "stage 1 not empty"
+            assert valid == 0 and mask == 0, "stage 1 not empty"
         elif item[0] == "token":
-            assert valid == 0 and kind == item[1] and int(dut.kin_tok_level_s1.value) == item[2], \
-                f"stage 1 token {kind}, expected {item[1]}"
+            assert valid == 0 and mask == item[1], f"stage 1 token {mask:#x}, expected {item[1]:#x}"
         else:
             _, key, tag, vrf, family = item
             width = self.widths[family]
             got = (int(dut.kin_key_s1.value), int(dut.kin_tag_s1.value), int(dut.kin_vrf_s1.value),
                    int(dut.kin_family_s1.value), int(dut.kin_bin_s1.value))
             expected = (key, tag, vrf, family, bin_bits(key, width))
-            assert valid == 1 and kind == OM["OM_TOK_NONE"] and got == expected, \
+            assert valid == 1 and mask == 0 and got == expected, \
                 f"stage 1 key {[hex(v) for v in got]}, expected {[hex(v) for v in expected]}"
 
     async def run(self, cycles):

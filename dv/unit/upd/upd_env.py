@@ -271,7 +271,7 @@ class UpdEnv:
 
         out = {name: self._value(name) for name in (
             "m_axi_arvalid", "m_axi_arlen", "m_axi_rready", "m_axi_awvalid", "m_axi_wvalid",
-            "m_axi_bready", "upd_tok_valid", "upd_tok_kind", "upd_tok_level", "mem_wr_valid",
+            "m_axi_bready", "upd_tok_valid", "upd_tok_mask", "mem_wr_valid",
             "mem_wr_level", "mem_wr_tile", "mem_wr_word", "mem_wr_commit", "mem_map_wr_valid",
             "mem_map_wr_level", "mem_map_wr_tile", "mem_map_wr_engine", "dir_rec_wr_valid",
             "dir_rec_wr_slot", "dir_flip_wr_valid", "dir_flip_wr_bucket", "dir_flip_wr_d0",
@@ -432,7 +432,7 @@ class UpdEnv:
         tok_ready = 1 if (self.tok_hold <= now and self._rand(knobs.tok_ready)) else 0
         dut.upd_tok_ready.value = tok_ready
         if out["upd_tok_valid"] and tok_ready:
-            self._token(out["upd_tok_kind"], out["upd_tok_level"], now)
+            self._token(*model.token_kind_level(out["upd_tok_mask"]), now)
 
         drained = 1 if self.drains and self.drains[0] <= now else 0
         if drained:

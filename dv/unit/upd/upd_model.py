@@ -38,6 +38,21 @@ TOK_FLIP = 5
 TOK_MAP = 6
 TOK_FENCE = 7
 
+
+def token_kind_level(mask):
+    """The one commit of a single-commit token group, as (kind, level)."""
+    if mask >> 20 & 1:
+        return TOK_FENCE, 0
+    for bit, kind in ((16, TOK_RECORD), (17, TOK_SPT), (18, TOK_VDEF), (19, TOK_FLIP)):
+        if mask >> bit & 1:
+            return kind, 0
+    for level in range(LEVELS):
+        if mask >> level & 1:
+            return TOK_NODE, level
+        if mask >> (8 + level) & 1:
+            return TOK_MAP, level
+    return 0, 0
+
 LEVELS = 8
 ENGINES = 4
 NODE_TARGETS = 8
