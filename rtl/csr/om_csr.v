@@ -58,7 +58,8 @@ module om_csr #(
     input  wire         csr_reset_done_event,
     input  wire [ 10:0] csr_err_valid,
     input  wire [362:0] csr_err_info,
-    input  wire [ 12:0] csr_cnt_inc
+    input  wire [ 12:0] csr_cnt_inc,
+    input  wire [ 10:0] csr_scrub_pass
 );
 
   `include "om_defs.vh"
@@ -348,6 +349,17 @@ module om_csr #(
   assign int_set[OM_INT_SHAPE_REFUSED] = csr_wr_fire && wr_shape_refused_c;
   assign int_set[OM_INT_RING_RESET_DONE] = csr_reset_done_event;
 
+  // passes ended this cycle, one bit per RAM
+  reg     [3:0] scrub_pass_c;
+  integer       pass_ram;
+
+  always @(*) begin
+    scrub_pass_c = 4'd0;
+    for (pass_ram = 0; pass_ram < OM_RAMS; pass_ram = pass_ram + 1) begin
+      scrub_pass_c = scrub_pass_c + {3'd0, csr_scrub_pass[pass_ram]};
+    end
+  end
+
   // counters
   reg  [CNT_BITS-1:0] cnt_q[0:OM_COUNTERS-1];
   reg  [        31:0] cnt_hi_latch_q;
@@ -360,6 +372,8 @@ module om_csr #(
         assign cnt_step[c] = ev_corr_c;
       end else if (c == OM_CNT_UNCORRECTABLE) begin : g_unc
         assign cnt_step[c] = ev_unc_c;
+      end else if (c == OM_CNT_SCRUB_PASSES) begin : g_scrub
+        assign cnt_step[c] = scrub_pass_c;
       end else begin : g_inc
         assign cnt_step[c] = {3'd0, csr_cnt_inc[c]};
       end
@@ -547,7 +561,7 @@ module om_csr #(
 
   // fields wider than the registers they feed
   wire csr_unused = &{1'b0, s_axil_awaddr[1:0], s_axil_awprot, s_axil_araddr[1:0], s_axil_arprot,
-                      csr_cnt_inc[OM_CNT_UNCORRECTABLE:OM_CNT_CORRECTED], shape_new[31:13], shape_new[7:5],
+                      csr_cnt_inc[OM_CNT_UNCORRECTABLE:OM_CNT_CORRECTED], csr_cnt_inc[OM_CNT_SCRUB_PASSES], shape_new[31:13], shape_new[7:5],
                       cmd_size_new[31:5], cpl_size_new[31:5], cmd_cons_new[31:20], scrub_new[31:16],
                       cmd_prod_new[31:20], cpl_cons_new[31:20], int_enable_new[31:8], coalesce_new[15:8], k[LOG_DEPTH_BITS],
                       cnt_offset[11:7], cnt_offset[1:0], ue_offset[11:6], ue_offset[1:0]};

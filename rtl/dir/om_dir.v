@@ -31,6 +31,7 @@ module om_dir #(
     input  wire [ 15:0] dir_scrub_interval,
     output wire         dir_init_done,
     output wire         dir_write_waiting,
+    output wire [  1:0] dir_scrub_pass,
     output wire [  1:0] dir_err_valid,
     output wire [ 65:0] dir_err_info
 );
@@ -206,7 +207,8 @@ module om_dir #(
       .scrub_result_double(dir_disp_double_s4),
       .scrub_result_word  (dir_disp_data_s4),
       .scrub_write_seen   (dir_disp_wr_busy),
-      .scrub_write_addr   (dir_disp_wr_addr)
+      .scrub_write_addr   (dir_disp_wr_addr),
+      .scrub_pass         (dir_scrub_pass[1])
   );
 
   om_secded_enc72 u_dscrub_enc (
@@ -430,7 +432,8 @@ module om_dir #(
       .scrub_result_double(|dir_rec_double_s7),
       .scrub_result_word  (dir_rec_s7),
       .scrub_write_seen   (dir_commit_write),
-      .scrub_write_addr   (dir_head_slot_q)
+      .scrub_write_addr   (dir_head_slot_q),
+      .scrub_pass         (dir_scrub_pass[0])
   );
 
   generate

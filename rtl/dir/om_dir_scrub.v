@@ -17,7 +17,8 @@ module om_dir_scrub #(
     input  wire                 scrub_result_double,
     input  wire [WORD_BITS-1:0] scrub_result_word,
     input  wire                 scrub_write_seen,
-    input  wire [ADDR_BITS-1:0] scrub_write_addr
+    input  wire [ADDR_BITS-1:0] scrub_write_addr,
+    output reg                  scrub_pass
 );
 
   localparam COUNT_BITS = 16;
@@ -82,6 +83,12 @@ module om_dir_scrub #(
 
   always @(posedge clk) begin
     if (scrub_result_valid) scrub_word_q <= scrub_result_word;
+  end
+
+  // pass ends with the check of the last word
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) scrub_pass <= 1'b0;
+    else scrub_pass <= scrub_result_valid && (&scrub_addr_q);
   end
 
 endmodule

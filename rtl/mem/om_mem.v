@@ -32,6 +32,7 @@ module om_mem #(
     input  wire [  15:0] mem_scrub_interval,
     output wire          mem_init_done,
     output wire          mem_write_waiting,
+    output wire [   7:0] mem_scrub_pass,
     output wire [   7:0] mem_err_valid,
     output wire [ 263:0] mem_err_info,
     output wire          mem_cnt_node_word
@@ -144,6 +145,7 @@ module om_mem #(
           .level_map_full      (map_full[level]),
           .level_scrub_interval(mem_scrub_interval),
           .level_write_waiting (level_waiting[level]),
+          .level_scrub_pass    (mem_scrub_pass[level]),
           .level_err_valid     (mem_err_valid[level]),
           .level_err_info      (mem_err_info[OM_ERR_INFO_BITS*level+:OM_ERR_INFO_BITS])
       );

@@ -28,6 +28,7 @@ module om_mem_level #(
     output wire                 level_map_full,
     input  wire [         15:0] level_scrub_interval,
     output wire                 level_write_waiting,
+    output wire                 level_scrub_pass,
     output reg                  level_err_valid,
     output reg  [         32:0] level_err_info
 );
@@ -95,7 +96,9 @@ module om_mem_level #(
       .count    (commit_count)
   );
 
-  assign level_write_waiting = ~posted_empty | ~commit_empty;
+  wire scrub_waiting;
+
+  assign level_write_waiting = ~posted_empty | ~commit_empty | scrub_waiting;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -355,6 +358,7 @@ module om_mem_level #(
       .rst_n             (rst_n),
       .scrub_init_done   (level_init_done),
       .scrub_interval    (level_scrub_interval),
+      .scrub_waiting     (scrub_waiting),
       .scrub_req_valid   (scrub_req_valid),
       .scrub_req_write   (scrub_req_write),
       .scrub_req_tile    (scrub_req_tile),
@@ -370,7 +374,8 @@ module om_mem_level #(
       .scrub_commit_word (commit_word),
       .scrub_event_valid (scrub_event_valid),
       .scrub_event_info  (scrub_event_info),
-      .scrub_event_taken (scrub_event_taken)
+      .scrub_event_taken (scrub_event_taken),
+      .scrub_pass        (level_scrub_pass)
   );
 
 endmodule

@@ -6,6 +6,7 @@ module om_mem_scrub #(
     input  wire                        rst_n,
     input  wire                        scrub_init_done,
     input  wire [                15:0] scrub_interval,
+    output wire                        scrub_waiting,
     output wire                        scrub_req_valid,
     output wire                        scrub_req_write,
     output wire [       TILE_BITS-1:0] scrub_req_tile,
@@ -21,7 +22,8 @@ module om_mem_scrub #(
     input  wire [       WORD_BITS-1:0] scrub_commit_word,
     output reg                         scrub_event_valid,
     output reg  [                32:0] scrub_event_info,
-    input  wire                        scrub_event_taken
+    input  wire                        scrub_event_taken,
+    output reg                         scrub_pass
 );
 
   `include "om_defs.vh"
@@ -63,6 +65,10 @@ module om_mem_scrub #(
   wire                           wb_issue = scrub_grant & wb_valid;
 
   assign scrub_req_valid = wb_valid ? ~wb_dirty : (read_due & ~scrub_event_valid);
+
+  // A due read counts as waiting while its event is still staged, so that the forced bubble also
+  // gives the staged event a cycle free of lookup errors.
+  assign scrub_waiting = wb_valid ? ~wb_dirty : read_due;
   assign scrub_req_write = wb_valid;
   assign scrub_req_tile = wb_valid ? wb_addr[ADDR_BITS-1:WORD_BITS] : scan_addr[ADDR_BITS-1:WORD_BITS];
   assign scrub_req_word = wb_valid ? wb_addr[WORD_BITS-1:0] : scan_addr[WORD_BITS-1:0];
@@ -223,6 +229,15 @@ module om_mem_scrub #(
     if (accept && needs_wb) begin
       wb_addr <= addr_s3;
       wb_data <= data_s3;
+    end
+  end
+
+  // pass ends with the check of the last word
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_pass <= 1'b0;
+    end else begin
+      scrub_pass <= accept & (&addr_s3);
     end
   end
 

@@ -21,6 +21,7 @@ module om_spt (
     input  wire [15:0] spt_scrub_interval,
     output wire        spt_init_done,
     output wire        spt_write_waiting,
+    output wire        spt_scrub_pass,
     output wire        spt_err_valid,
     output wire [32:0] spt_err_info
 );
@@ -292,7 +293,8 @@ module om_spt (
       .scrub_result_double(spt_vdef_double_s7),
       .scrub_result_word  (spt_vdef_data_s7),
       .scrub_write_seen   (spt_vdef_write),
-      .scrub_write_addr   (spt_head_index)
+      .scrub_write_addr   (spt_head_index),
+      .scrub_pass         (spt_scrub_pass)
   );
 
   om_secded_enc72 u_scrub_enc (

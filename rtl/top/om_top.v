@@ -231,6 +231,7 @@ module om_top #(
   wire         dir_flip_busy;
   wire         dir_init_done;
   wire         dir_write_waiting;
+  wire [  1:0] dir_scrub_pass;
   wire [  1:0] dir_err_valid;
   wire [ 65:0] dir_err_info;
 
@@ -267,6 +268,7 @@ module om_top #(
       .dir_scrub_interval(csr_scrub_interval),
       .dir_init_done     (dir_init_done),
       .dir_write_waiting (dir_write_waiting),
+      .dir_scrub_pass    (dir_scrub_pass),
       .dir_err_valid     (dir_err_valid),
       .dir_err_info      (dir_err_info)
   );
@@ -285,6 +287,7 @@ module om_top #(
   wire [63:0] spt_wr_data;
   wire        spt_init_done;
   wire        spt_write_waiting;
+  wire        spt_scrub_pass;
   wire        spt_err_valid;
   wire [32:0] spt_err_info;
 
@@ -311,6 +314,7 @@ module om_top #(
       .spt_scrub_interval(csr_scrub_interval),
       .spt_init_done     (spt_init_done),
       .spt_write_waiting (spt_write_waiting),
+      .spt_scrub_pass    (spt_scrub_pass),
       .spt_err_valid     (spt_err_valid),
       .spt_err_info      (spt_err_info)
   );
@@ -397,6 +401,7 @@ module om_top #(
   wire [  1:0] mem_map_wr_engine;
   wire         mem_init_done;
   wire         mem_write_waiting;
+  wire [  7:0] mem_scrub_pass;
   wire [  7:0] mem_err_valid;
   wire [263:0] mem_err_info;
   wire         mem_cnt_node_word;
@@ -430,6 +435,7 @@ module om_top #(
       .mem_scrub_interval(csr_scrub_interval),
       .mem_init_done     (mem_init_done),
       .mem_write_waiting (mem_write_waiting),
+      .mem_scrub_pass    (mem_scrub_pass),
       .mem_err_valid     (mem_err_valid),
       .mem_err_info      (mem_err_info),
       .mem_cnt_node_word (mem_cnt_node_word)
@@ -643,6 +649,7 @@ module om_top #(
   wire [ 10:0] csr_err_valid = {spt_err_valid, dir_err_valid, lvl_err_valid};
   wire [362:0] csr_err_info = {spt_err_info, dir_err_info, lvl_err_info};
   wire [ 12:0] csr_cnt_inc;
+  wire [ 10:0] csr_scrub_pass = {spt_scrub_pass, dir_scrub_pass, mem_scrub_pass};
 
   assign csr_cnt_inc[OM_CNT_LOOKUPS] = res_cnt_lookup;
   assign csr_cnt_inc[OM_CNT_HITS] = res_cnt_hit;
@@ -654,6 +661,7 @@ module om_top #(
   assign csr_cnt_inc[OM_CNT_STALL_DISABLED] = kin_stall_disabled;
   assign csr_cnt_inc[OM_CNT_COMMANDS] = upd_cnt_command;
   assign csr_cnt_inc[OM_CNT_NODE_WORDS] = mem_cnt_node_word;
+  // counted in the register block from the error events and csr_scrub_pass
   assign csr_cnt_inc[OM_CNT_CORRECTED] = 1'b0;
   assign csr_cnt_inc[OM_CNT_UNCORRECTABLE] = 1'b0;
   assign csr_cnt_inc[OM_CNT_SCRUB_PASSES] = 1'b0;
@@ -718,7 +726,8 @@ module om_top #(
       .csr_reset_done_event  (upd_reset_done_event),
       .csr_err_valid         (csr_err_valid),
       .csr_err_info          (csr_err_info),
-      .csr_cnt_inc           (csr_cnt_inc)
+      .csr_cnt_inc           (csr_cnt_inc),
+      .csr_scrub_pass        (csr_scrub_pass)
   );
 
 endmodule
