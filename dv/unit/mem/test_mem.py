@@ -21,6 +21,8 @@ class Bench:
         self.rng = random.Random(seed)
         self.model = None
         self.scrub_interval = 0
+        # a write-back can still wait after the scrubber is turned off
+        self.scrub_lenient = False
         self.last = None
         self.probe = None
         self.probed = None
@@ -63,6 +65,8 @@ class Bench:
             dut.mem_map_wr_tile.value = map_write[1]
             dut.mem_map_wr_engine.value = map_write[2]
         dut.mem_scrub_interval.value = self.scrub_interval
+        if self.model is not None:
+            self.model.scrub_on = self.scrub_interval != 0 or self.scrub_lenient
         for level, tile, word, mask in stim.get("inject", ()):
             self.poke(level, tile, word, self.peek(level, tile, word) ^ mask)
 
@@ -85,8 +89,11 @@ class Bench:
 
     async def cycle(self, stim=None):
         # drive at the falling edge, after the rising edge has updated every register and RAM word
-        stim = stim or {}
         await FallingEdge(self.dut.clk)
+        # a callable stimulus is built here, from the state that the last edge left
+        if callable(stim):
+            stim = stim()
+        stim = stim or {}
         self.drive(stim)
         await ReadOnly()
         obs = self.sample()
@@ -137,6 +144,10 @@ class Bench:
     async def idle(self, cycles):
         for _ in range(cycles):
             await self.cycle()
+
+    async def idle_with(self, stim, cycles):
+        for _ in range(cycles):
+            await self.cycle(stim)
 
     def read_stim(self, reads):
         valid = 0
@@ -719,3 +730,279 @@ async def reset_in_traffic(dut):
     await bench.cycle(bench.read_stim(reads))
     await bench.idle(RESP_WAIT)
     assert bench.model.map[level][tile] == new_engine
+
+
+def level_stage(level):
+    """Stage of the block's pipeline at which lookups read a memory level."""
+    return 8 + 5 * level
+
+
+class IntakeGaps:
+    """The key port's bubble rule at 100% offered load: a key every cycle, and one cycle without a key
+    once the run of admitted keys reaches the limit while a write or scrub access waits."""
+
+    def __init__(self, bubble):
+        self.bubble = bubble
+        self.run = 63
+        self.decided = set()
+
+    def gap(self, cycle, stage):
+        # a bubble decided in cycle c leaves stage s without a lookup in cycle c + 1 + s
+        return cycle - 1 - stage in self.decided
+
+    def decide(self, cycle, waiting):
+        admitted = cycle - 1 not in self.decided
+        run_next = min(self.run + 1, 63) if admitted else 0
+        if run_next >= self.bubble and waiting:
+            self.decided.add(cycle)
+        self.run = run_next
+
+
+def full_load_stim(bench, gaps, words):
+    """Every engine reads every cycle, and the tile that each scrubber asks for is always among the
+    tiles read, except in the intake's gaps."""
+    model = bench.model
+    number = model.cycle
+    stim = {"req_valid": 0, "req_ptr": {}}
+    for level in range(LEVELS):
+        if gaps.gap(number, level_stage(level)):
+            continue
+        wanted = int(bench.dut.g_level[level].u_level.scrub_req_tile.value)
+        for engine in range(ENGINES):
+            owned = owned_tiles(model, level, engine)
+            if not owned:
+                continue
+            tile = wanted if wanted in owned else bench.rng.choice(owned)
+            index = slot(level, engine)
+            stim["req_valid"] |= 1 << index
+            stim["req_ptr"][index] = make_ptr(tile, bench.rng.choice(words))
+    return stim
+
+
+def scrub_probe(dut):
+    levels = []
+    for level in range(LEVELS):
+        unit = dut.g_level[level].u_level
+        levels.append((int(unit.scrub_req_valid.value), int(unit.scrub_grant.value), int(unit.scrub_req_write.value),
+                       (int(unit.scrub_req_tile.value) << WORD_BITS) | int(unit.scrub_req_word.value)))
+    return levels, int(dut.mem_scrub_pass.value)
+
+
+@cocotb.test()
+async def scrub_at_full_load(dut):
+    """At 100% read load every level's scrubber gets its slots from the forced bubbles alone: each
+    access within BUBBLE + 1 + s cycles of its request, each pass within the specified bound, planted
+    single-bit errors repaired, and one pass reported per pass."""
+    bench = Bench(dut, 211)
+    await bench.start()
+    rng = bench.rng
+    bench.model.allow_scrub_events = True
+    bubble = 3
+    interval = 2
+    passes = 2
+    word_count = (1 << TILE_BITS) << WORD_BITS
+    hot = list(range(16))
+
+    # one planted error at a random cold word and one at the last word of every level
+    planted = {}
+    for level in range(LEVELS):
+        tile = rng.randrange(1 << TILE_BITS)
+        word = rng.randrange(len(hot), 1 << WORD_BITS)
+        for key in ((level, tile, word), (level, (1 << TILE_BITS) - 1, (1 << WORD_BITS) - 1)):
+            planted[key] = 1 << (72 * rng.randrange(4) + rng.randrange(72))
+    await bench.cycle({"inject": [(*key, mask) for key, mask in planted.items()]})
+
+    gaps = IntakeGaps(bubble)
+    bench.scrub_interval = interval
+    bench.probe = lambda: scrub_probe(dut)
+    period = [interval + bubble + level_stage(level) + 4 for level in range(LEVELS)]
+    per_pass = [period[level] * (word_count + 3 * 2) for level in range(LEVELS)]
+    pending = [None] * LEVELS
+    read_at = {}
+    repaired_at = {}
+    pass_starts = [[] for _ in range(LEVELS)]
+    last_read = [None] * LEVELS
+    pulses = [0] * LEVELS
+    refused = 0
+    longest = [0] * LEVELS
+    limit = passes * max(per_pass) + 200
+    for _ in range(limit):
+        number = bench.model.cycle
+        obs, _, _ = await bench.cycle(lambda: full_load_stim(bench, gaps, hot))
+        gaps.decide(number, obs["write_waiting"])
+        levels, pass_bits = bench.probed
+        for level, (request, grant, write, address) in enumerate(levels):
+            stage = level_stage(level)
+            if request and pending[level] is None:
+                pending[level] = number
+            if not request:
+                pending[level] = None
+            if request and not grant:
+                refused += 1
+            if grant:
+                wait = number - pending[level]
+                longest[level] = max(longest[level], wait)
+                assert wait <= bubble + 1 + stage, \
+                    f"level {level}: scrub access waited {wait} cycles, bound {bubble + 1 + stage}"
+                pending[level] = None
+                key = (level, address >> WORD_BITS, address & ((1 << WORD_BITS) - 1))
+                if write:
+                    assert key in planted and key in read_at, f"write-back of {key}, which holds no error"
+                    delay = number - read_at[key]
+                    assert delay <= bubble + stage + 5, f"{key}: write-back {delay} cycles after its read"
+                    repaired_at.setdefault(key, number)
+                else:
+                    if key in planted and key not in repaired_at:
+                        read_at[key] = number
+                    # a repeated read of word 0 belongs to the pass already started
+                    starts = pass_starts[level]
+                    if address == 0 and (not starts or (last_read[level] or -1) > starts[-1]):
+                        starts.append(number)
+                    if address == word_count - 1:
+                        last_read[level] = number
+            if (pass_bits >> level) & 1:
+                pulses[level] += 1
+                assert last_read[level] == number - 4, f"level {level}: pass reported without its last read"
+                duration = number - pass_starts[level].pop(0)
+                assert duration <= per_pass[level], \
+                    f"level {level}: pass took {duration} cycles, bound {per_pass[level]}"
+        if min(pulses) >= passes:
+            break
+    bench.probe = None
+    assert min(pulses) >= passes, f"passes reported per level {pulses} after {limit} cycles"
+    assert refused > 0, "no scrub access ever found its tile busy"
+    bench.scrub_interval = 0
+    await bench.idle(RESP_WAIT)
+    for key, mask in planted.items():
+        assert key in repaired_at, f"{key} never written back"
+        assert bench.peek(*key) == bench.model.code(*key) ^ mask, f"{key} not repaired"
+    corrected = {(level, fields["addr"] >> PTR_WORD_BITS, fields["addr"] & ((1 << PTR_WORD_BITS) - 1))
+                 for _, level, fields in bench.model.scrub_events if fields["kind"] == ERRK_CORRECTED}
+    assert corrected == set(planted), corrected ^ set(planted)
+    dut._log.info("bubbles %d, longest waits %s, passes %s", len(gaps.decided), longest, pulses)
+
+
+@cocotb.test()
+async def commit_posted_and_scrub_meet(dut):
+    """A commit, the posted-queue head and a scrub read of a damaged word meet on one tile in one cycle:
+    the commit writes and the others skip the tile. A commit that rewrites the scrubbed word after the
+    scrub read, at each step of the read pipeline and while the write-back waits, makes the scrubber
+    drop its write-back; a commit to another word of the tile only delays it."""
+    bench = Bench(dut, 223)
+    await bench.start()
+    rng = bench.rng
+    bench.model.allow_scrub_events = True
+    bench.scrub_lenient = True
+    level, tile = 2, 1
+    owner = bench.model.map[level][tile]
+    unit = dut.g_level[level].u_level
+    scrub = unit.u_scrub
+    block = bench.read_stim([(level, owner, make_ptr(tile, 3))])
+
+    def address(word):
+        return (tile << WORD_BITS) | word
+
+    def probe():
+        return {
+            "commit": int(unit.commit_write.value),
+            "posted": int(unit.posted_land.value),
+            "grant": int(unit.scrub_grant.value),
+            "write": int(unit.scrub_req_write.value),
+            "scrub_address": (int(unit.scrub_req_tile.value) << WORD_BITS) | int(unit.scrub_req_word.value),
+            "scan": int(scrub.scan_addr.value),
+            "tile_commit": int(unit.tile_commit.value),
+            "tile_posted": int(unit.tile_posted.value),
+            "tile_scrub": int(unit.tile_scrub.value),
+        }
+
+    bench.probe = probe
+    masks = {word: 1 << (72 * (word % 4) + rng.randrange(72)) for word in (0, 16, 17, 18, 20, 24)}
+    await bench.cycle({"inject": [(level, tile, word, mask) for word, mask in masks.items()]})
+
+    # tile 1 is read every cycle while the commit and the posted write queue up behind it
+    commit_data = rng.getrandbits(256)
+    posted_data = rng.getrandbits(256)
+    await bench.write(level, tile, 9, commit_data, commit=True, extra=block)
+    await bench.write(level, tile, 5, posted_data, extra=block)
+    bench.scrub_interval = 1
+    for _ in range(3 * (1 << WORD_BITS)):
+        await bench.cycle(block)
+        if bench.probed["scan"] == address(0):
+            break
+    await bench.idle_with(block, 4)
+    seen = bench.probed
+    assert seen["scan"] == address(0) and not seen["grant"] and bench.model.posted[level], seen
+
+    # the token's cycle: only the commit uses the tile
+    await bench.cycle({"tok_node": 1 << level})
+    seen = bench.probed
+    assert seen["commit"] and seen["tile_commit"] == 1 << tile, seen
+    assert not seen["posted"] and not seen["grant"] and not seen["tile_posted"] and not seen["tile_scrub"], seen
+    # next the posted head, then the scrub read, then its write-back
+    await bench.cycle()
+    seen = bench.probed
+    assert seen["posted"] and seen["tile_posted"] == 1 << tile and not seen["grant"], seen
+    await bench.cycle()
+    seen = bench.probed
+    assert seen["grant"] and not seen["write"] and seen["scrub_address"] == address(0), seen
+    written_back = False
+    for _ in range(8):
+        await bench.cycle()
+        seen = bench.probed
+        written_back |= bool(seen["grant"] and seen["write"] and seen["scrub_address"] == address(0))
+    assert written_back, "the damaged word was not written back"
+    assert bench.peek(level, tile, 0) == bench.model.code(level, tile, 0) ^ masks[0], "word 0 not repaired"
+    bench.compare_memory([(level, tile, 9), (level, tile, 5)])
+
+    async def scrub_read_of(word):
+        """Open the tile one word at a time until the scrubber has read the given word."""
+        bench.scrub_interval = 1
+        state = {"opened": True}
+
+        def stim():
+            state["opened"] = int(scrub.scan_addr.value) < address(word)
+            return None if state["opened"] else block
+
+        for _ in range(4 << WORD_BITS):
+            await bench.cycle(stim)
+            if not state["opened"]:
+                break
+        await bench.cycle()
+        seen = bench.probed
+        assert seen["grant"] and not seen["write"] and seen["scrub_address"] == address(word), (word, seen)
+        # no further reads, so that the open cycles below serve only the write-back
+        bench.scrub_interval = 0
+
+    # commits to the scrubbed word 1, 2, 3 and 5 cycles after its read
+    for word, delay in ((16, 1), (17, 2), (18, 3), (20, 5)):
+        data = rng.getrandbits(256)
+        await bench.write(level, tile, word, data, commit=True, extra=block)
+        await scrub_read_of(word)
+        stale_writes = 0
+        for step in range(1, 12):
+            if step == delay:
+                await bench.cycle({"tok_node": 1 << level})
+                assert bench.probed["commit"], bench.probed
+            else:
+                await bench.cycle(block if step < delay else None)
+            seen = bench.probed
+            stale_writes += bool(seen["grant"] and seen["write"] and seen["scrub_address"] == address(word))
+        assert stale_writes == 0, f"word {word}: write-back landed after a commit {delay} cycles behind its read"
+        assert bench.peek(level, tile, word) == encode_word(data), f"word {word} lost its commit"
+
+    # a commit to another word of the tile while the write-back waits: the commit first, then the repair
+    other = rng.getrandbits(256)
+    await bench.write(level, tile, 30, other, commit=True, extra=block)
+    await scrub_read_of(24)
+    for _ in range(5):
+        await bench.cycle(block)
+    assert int(scrub.wb_valid.value) == 1 and int(scrub.wb_dirty.value) == 0
+    await bench.cycle({"tok_node": 1 << level})
+    assert bench.probed["commit"] and not bench.probed["grant"], bench.probed
+    await bench.cycle()
+    assert bench.probed["grant"] and bench.probed["write"] and bench.probed["scrub_address"] == address(24)
+    bench.probe = None
+    bench.scrub_interval = 0
+    await bench.idle(RESP_WAIT)
+    assert bench.peek(level, tile, 24) == bench.model.code(level, tile, 24) ^ masks[24], "word 24 not repaired"
+    bench.compare_memory([(level, tile, 30), (level, tile, 9), (level, tile, 5)])
