@@ -52,6 +52,9 @@ class Bench:
         self.slot_policy = None
         self.errors = []
         self.scrub = False
+        self.last_waiting = 0
+        self.probe = None
+        self.probed = None
 
     # ----------------------------------------------------------------- reset and sweep
     async def reset(self, garbage=True, first_commit=None):
@@ -231,6 +234,9 @@ class Bench:
         staged = int(dut.dir_flip_staged.value)
         busy = int(dut.dir_flip_busy.value)
         waiting = int(dut.dir_write_waiting.value)
+        self.last_waiting = waiting
+        if self.probe is not None:
+            self.probed = self.probe()
 
         # write waiting reflects commits queued before this cycle, and scrub accesses when scrubbing
         if self.scrub:
@@ -796,4 +802,257 @@ async def scrubbing(dut):
     dut._log.info("scrub stats %s", dict(stats))
     assert stats["scrub_rec_ce"] > 50 and stats["scrub_disp_ce"] > 20 and stats["scrub_rec_ue"] > 5, stats
     assert stats["stale_rec"] > 5 and stats["stale_disp"] > 5, "too few scrub reads overtaken by a write"
+    bench.finish()
+
+
+# --------------------------------------------------------------------- scrubbing at full load
+DISP_STAGE = 2
+RECORD_STAGE = 5
+
+
+class IntakeGaps:
+    """The key port's bubble rule at 100% offered load, as slots at this unit's stage 1: a bubble
+    decided in cycle c, with a write or scrub access waiting and the run of keys at the limit, leaves
+    stage 1 empty in cycle c + 2."""
+
+    def __init__(self, bubble):
+        self.bubble = bubble
+        self.run = 63
+        self.decided = set()
+
+    def decide(self, cycle, waiting):
+        admitted = cycle - 1 not in self.decided
+        run_next = min(self.run + 1, 63) if admitted else 0
+        if run_next >= self.bubble and waiting:
+            self.decided.add(cycle)
+        self.run = run_next
+
+
+def full_load_policy(keys, gaps):
+    def choose(bench):
+        rng = bench.rng
+        if bench.cycle > 0:
+            gaps.decide(bench.cycle - 1, bench.last_waiting)
+        if bench.cycle - 2 in gaps.decided:
+            return (IDLE, None)
+        return (LOOKUP, rng.choice(keys))
+
+    return choose
+
+
+def scrubber_probe(dut):
+    return {
+        "rec": (int(dut.dir_rscrub_req.value), int(dut.dir_rscrub_grant.value), int(dut.dir_rscrub_write.value),
+                int(dut.dir_rscrub_addr.value)),
+        "disp": (int(dut.dir_dscrub_req.value), int(dut.dir_dscrub_grant.value), int(dut.dir_dscrub_write.value),
+                 int(dut.dir_dscrub_addr.value)),
+        "pass": int(dut.dir_scrub_pass.value),
+        "commit": int(dut.dir_commit_write.value),
+        # the head slot register is not reset, so it is unknown until the first commit
+        "commit_slot": int(slot_value) if (slot_value := dut.u_rec_scrub.scrub_write_addr.value).is_resolvable else None,
+    }
+
+
+@cocotb.test()
+async def scrub_at_full_load(dut):
+    """Keys every cycle and no update: the bubbles forced for the waiting scrubbers give both of them
+    their slots, each access within BUBBLE + 1 + s cycles of its request, each pass within the
+    specified bound, planted single-bit errors in records and both displacement banks repaired, and
+    each pass reported once."""
+    bench = await start(dut, 83)
+    bench.scrub = True
+    rng = bench.rng
+    table = Table(bench, 60, 0)
+    table.load()
+    bubble = 3
+    interval = 2
+    passes = 2
+    used_slots = {table.current_slot(key) for key in table.bins}
+    records = 1 << RECORD_BITS
+    disp_words = 2 << BUCKET_BITS
+
+    # errors only in words that no lookup reads, so that the scrubber alone finds them
+    planted_rec = {}
+    for slot in (rng.randrange(records // 2), records - 1):
+        while slot in used_slots:
+            slot = (slot + 1) % records
+        planted_rec[slot] = 1 << (72 * rng.randrange(3) + rng.randrange(72))
+    planted_disp = {}
+    for address in (rng.randrange(1 << BUCKET_BITS), (1 << BUCKET_BITS) + rng.randrange(1 << BUCKET_BITS),
+                    disp_words - 1):
+        while (address & ((1 << BUCKET_BITS) - 1)) in table.by_bucket:
+            address = (address + 1) % disp_words
+        planted_disp[address] = 1 << rng.randrange(72)
+    for slot, mask in planted_rec.items():
+        bench.load_rec(slot, bench.model.rec[slot] ^ mask)
+    for address, mask in planted_disp.items():
+        bank, bucket = address >> BUCKET_BITS, address & ((1 << BUCKET_BITS) - 1)
+        bench.load_disp(bank, bucket, bench.model.disp[bank][bucket] ^ mask)
+
+    gaps = IntakeGaps(bubble)
+    bench.slot_policy = full_load_policy(table.bins, gaps)
+    bench.probe = lambda: scrubber_probe(dut)
+    dut.dir_scrub_interval.value = interval
+    walkers = {"rec": (RECORD_STAGE, records, planted_rec, 0), "disp": (DISP_STAGE, disp_words, planted_disp, 1)}
+    state = {name: {"pending": None, "read_at": {}, "repaired": set(), "starts": [], "last_read": None,
+                    "pulses": 0, "longest": 0, "refused": 0} for name in walkers}
+    period = {name: interval + bubble + stage + 4 for name, (stage, _, _, _) in walkers.items()}
+    per_pass = {name: period[name] * (count + 3 * len(planted)) for name, (_, count, planted, _) in walkers.items()}
+    limit = passes * max(per_pass.values()) + 200
+    for _ in range(limit):
+        await bench.step()
+        number = bench.cycle - 1
+        seen = bench.probed
+        for name, (stage, count, planted, pass_bit) in walkers.items():
+            request, grant, write, address = seen[name]
+            track = state[name]
+            if request and track["pending"] is None:
+                track["pending"] = number
+            if not request:
+                track["pending"] = None
+            if request and not grant:
+                track["refused"] += 1
+            if grant:
+                wait = number - track["pending"]
+                track["longest"] = max(track["longest"], wait)
+                assert wait <= bubble + 1 + stage, f"{name} scrub access waited {wait} cycles"
+                track["pending"] = None
+                if write:
+                    assert address in planted and address in track["read_at"], f"{name} write-back of {address}"
+                    delay = number - track["read_at"][address]
+                    assert delay <= bubble + stage + 5, f"{name} {address}: write-back {delay} cycles after its read"
+                    track["repaired"].add(address)
+                else:
+                    if address in planted and address not in track["repaired"]:
+                        track["read_at"][address] = number
+                    if address == 0:
+                        track["starts"].append(number)
+                    if address == count - 1:
+                        track["last_read"] = number
+            if (seen["pass"] >> pass_bit) & 1:
+                track["pulses"] += 1
+                assert track["last_read"] == number - 3, f"{name} pass reported without its last read"
+                duration = number - track["starts"].pop(0)
+                assert duration <= per_pass[name], f"{name} pass took {duration} cycles, bound {per_pass[name]}"
+        if min(track["pulses"] for track in state.values()) >= passes:
+            break
+    bench.probe = None
+    for name, track in state.items():
+        assert track["pulses"] >= passes, f"{name}: {track['pulses']} passes reported after {limit} cycles"
+        assert track["refused"] > 0, f"{name}: no scrub access ever found its RAM busy"
+        assert track["repaired"] == set(walkers[name][2]), f"{name}: repaired {track['repaired']}"
+    dut.dir_scrub_interval.value = 0
+    await bench.run(12)
+    for slot in planted_rec:
+        assert int(bench.rec_handle(slot).value) == bench.model.scrubbed(bench.model.rec[slot], 3), slot
+    for address in planted_disp:
+        bank, bucket = address >> BUCKET_BITS, address & ((1 << BUCKET_BITS) - 1)
+        assert int(bench.disp_handle(bank, bucket).value) == bench.model.scrubbed(bench.model.disp[bank][bucket], 1)
+    dut._log.info("bubbles %d, longest waits %s", len(gaps.decided),
+                  {name: track["longest"] for name, track in state.items()})
+    bench.finish()
+
+
+@cocotb.test()
+async def record_commit_and_scrub_meet(dut):
+    """A record commit and a scrub read of a damaged record meet at stage 5: the commit writes and the
+    scrubber reads in the next free slot, then repairs the word. A commit that rewrites the scrubbed
+    record 1, 2, 3 or 5 cycles after the scrub read makes the scrubber drop its write-back."""
+    bench = await start(dut, 89)
+    bench.scrub = True
+    rng = bench.rng
+    table = Table(bench, 40, 0)
+    table.load()
+    used_slots = {table.current_slot(key) for key in table.bins}
+    targets = []
+    slot = 2
+    while len(targets) < 5:
+        if slot not in used_slots:
+            targets.append(slot)
+        slot += 1
+    masks = {slot: 1 << (72 * rng.randrange(3) + rng.randrange(72)) for slot in targets}
+    for slot, mask in masks.items():
+        bench.load_rec(slot, bench.model.rec[slot] ^ mask)
+    plan = {}
+
+    def planned(bench):
+        # every slot a lookup of a clean record unless the plan says otherwise
+        return plan.pop(bench.cycle, None) or (LOOKUP, rng.choice(table.bins))
+
+    bench.slot_policy = planned
+    bench.probe = lambda: scrubber_probe(dut)
+    dut.dir_scrub_interval.value = 1
+    await bench.run(8)
+
+    async def reach(slot):
+        """Give the scrubber one free stage-5 slot at a time until its next read is the given slot."""
+        for _ in range(8 * (slot + 2)):
+            if int(dut.u_rec_scrub.scrub_scan_q.value) >= slot:
+                break
+            plan[bench.cycle] = (IDLE, None)
+            await bench.run(8)
+        assert int(dut.u_rec_scrub.scrub_scan_q.value) == slot
+
+    async def commit(slot):
+        record = table.random_record(rng.choice(table.bins))
+        bench.rec_queue.append((slot, record))
+        while bench.rec_queue:
+            await bench.step()
+        return record_encode(record)
+
+    # the commit's token and the scrub read meet at stage 5, then stage 5 stays free
+    other = rng.choice(sorted(set(range(1 << RECORD_BITS)) - used_slots - set(targets)))
+    committed = await commit(other)
+    await reach(targets[0])
+    first = bench.cycle
+    plan[first] = (RECORD, None)
+    bench.record_tokens += 1
+    for offset in range(1, 9):
+        plan[first + offset] = (IDLE, None)
+    meeting = first + 4
+    log = {}
+    for _ in range(16):
+        await bench.step()
+        log[bench.cycle - 1] = bench.probed
+        if bench.cycle - 1 == meeting + 1:
+            dut.dir_scrub_interval.value = 0
+    seen = log[meeting]
+    assert seen["commit"] and seen["rec"][0] and not seen["rec"][1], seen
+    seen = log[meeting + 1]
+    assert seen["rec"][1] and not seen["rec"][2] and seen["rec"][3] == targets[0], seen
+    assert any(entry["rec"][1] and entry["rec"][2] and entry["rec"][3] == targets[0] for entry in log.values()), \
+        "no write-back after the meeting"
+    assert int(bench.rec_handle(targets[0]).value) == bench.model.scrubbed(bench.model.rec[targets[0]], 3), \
+        "record not repaired after meeting a commit"
+    assert int(bench.rec_handle(other).value) == committed, "commit lost"
+
+    # commits to the scrubbed record behind the scrub read; stage 5 is busy until the token and free after it
+    for slot, delay in zip(targets[1:], (1, 2, 3, 5)):
+        await commit(slot)
+        dut.dir_scrub_interval.value = 1
+        await reach(slot)
+        read_cycle = bench.cycle + 4
+        plan[bench.cycle] = (IDLE, None)
+        plan[read_cycle + delay - 4] = (RECORD, None)
+        bench.record_tokens += 1
+        for offset in range(delay + 1, delay + 7):
+            plan[read_cycle + offset - 4] = (IDLE, None)
+        stale = 0
+        read_seen = False
+        for _ in range(delay + 16):
+            await bench.step()
+            number = bench.cycle - 1
+            seen = bench.probed
+            if number == read_cycle:
+                read_seen = seen["rec"][1] and not seen["rec"][2] and seen["rec"][3] == slot
+                dut.dir_scrub_interval.value = 0
+            if number == read_cycle + delay:
+                assert seen["commit"] and seen["commit_slot"] == slot, (delay, seen)
+            stale += seen["rec"][1] and seen["rec"][2] and seen["rec"][3] == slot
+        assert read_seen, f"no scrub read of slot {slot} in cycle {read_cycle}"
+        assert stale == 0, f"write-back of slot {slot} landed after a commit {delay} cycles behind its read"
+        assert int(bench.rec_handle(slot).value) == bench.model.rec[slot], f"slot {slot} lost its commit"
+    bench.probe = None
+    dut.dir_scrub_interval.value = 0
+    await bench.drain()
     bench.finish()
