@@ -25,7 +25,9 @@ INFO_BITS = OM["OM_ERR_INFO_BITS"]
 SIDE_PORTS = ("init_done", "pipe_empty", "halted", "halt_code", "halt_opcode", "reset_done", "ring_idle",
               "cmd_cons", "cpl_prod")
 PULSE_PORTS = ("doorbell", "ring_reset", "restart")
-COUNT_MASK = (1 << regs.COUNTERS) - 1 & ~(1 << regs.CNT_CORRECTED | 1 << regs.CNT_UNCORRECTABLE)
+# counters that count their own strobe; the others count error events and scrub passes
+COUNT_MASK = (1 << regs.COUNTERS) - 1 & ~(1 << regs.CNT_CORRECTED | 1 << regs.CNT_UNCORRECTABLE
+                                          | 1 << regs.CNT_SCRUB_PASSES)
 
 
 def error_info(event):
@@ -49,6 +51,7 @@ class CsrBench:
         self.next_events = {}
         self.deferred = []
         self.count_source = None
+        self.pass_source = None
         self.slow_responses = True
 
     # one clock cycle
@@ -75,6 +78,8 @@ class CsrBench:
         dut.csr_err_info.value = info
         counts = self.count_source() if self.count_source else 0
         dut.csr_cnt_inc.value = counts
+        passes = self.pass_source() if self.pass_source else 0
+        dut.csr_scrub_pass.value = passes
 
         await ReadOnly()
         sample = {name: int(getattr(dut, "s_axil_" + name).value)
@@ -94,6 +99,8 @@ class CsrBench:
                 self.deferred.append(lambda cause=cause: self.model.raise_cause(cause))
         if counts:
             self.deferred.append(lambda counts=counts: self.add_counts(counts))
+        if passes:
+            self.deferred.append(lambda passes=passes: self.add_passes(passes))
 
         await RisingEdge(dut.clk)
         self.cycle += 1
@@ -101,8 +108,12 @@ class CsrBench:
 
     def add_counts(self, counts):
         for index in range(regs.COUNTERS):
-            if counts >> index & 1:
+            if counts >> index & 1 and index != regs.CNT_SCRUB_PASSES:
                 self.model.counters[index] += 1
+
+    def add_passes(self, passes):
+        # one count per RAM whose scrubber ended a pass in this cycle
+        self.model.counters[regs.CNT_SCRUB_PASSES] += bin(passes).count("1")
 
     async def idle(self, cycles=1):
         for _ in range(cycles):
@@ -567,9 +578,15 @@ async def counters(dut):
     """64-bit counters from their strobes; reading LO captures HI for the next read of HI."""
     bench = await start(dut, 7)
     rng = bench.rng
-    bench.count_source = lambda: rng.getrandbits(regs.COUNTERS) & COUNT_MASK
+    # strobe 12 is driven too, and must not count: scrub passes come from their own port
+    bench.count_source = lambda: rng.getrandbits(regs.COUNTERS) & ~(1 << regs.CNT_CORRECTED
+                                                                    | 1 << regs.CNT_UNCORRECTABLE)
+    bench.pass_source = lambda: rng.getrandbits(regs.RAMS) if rng.random() < 0.3 else 0
     await bench.idle(300)
     bench.count_source = None
+    bench.pass_source = lambda: (1 << regs.RAMS) - 1
+    await bench.idle(3)
+    bench.pass_source = None
     for _ in range(30):
         bench.next_events = {"errors": [error_event(rng, ram, rng.choice((regs.KIND_CORRECTED,
                                                                             regs.KIND_UNCORRECTABLE)))
@@ -579,23 +596,26 @@ async def counters(dut):
     for index in range(regs.COUNTERS):
         await bench.read(regs.COUNTER_BASE + 8 * index)
         await bench.read(regs.COUNTER_BASE + 8 * index + 4)
-    for index in (regs.CNT_CORRECTED, regs.CNT_UNCORRECTABLE):
+    for index in (regs.CNT_CORRECTED, regs.CNT_UNCORRECTABLE, regs.CNT_SCRUB_PASSES):
         assert bench.model.counters[index] > 0
 
     # carry into HI while strobing every cycle; LO and HI of one read pair form one value
     for index in range(regs.COUNTERS):
-        if not COUNT_MASK >> index & 1:
+        if not (COUNT_MASK | 1 << regs.CNT_SCRUB_PASSES) >> index & 1:
             continue
         start_value = (rng.getrandbits(31) << 32) | (0xFFFFFFFF - rng.randint(8, 40))
         bench.dut.cnt_q[index].value = start_value
         bench.model.counters[index] = start_value
         bench.count_source = lambda index=index: 1 << index
+        if index == regs.CNT_SCRUB_PASSES:
+            bench.pass_source = lambda: (1 << regs.RAMS) - 1
         for _ in range(4):
             low, _ = await bench.read(regs.COUNTER_BASE + 8 * index)
             await bench.idle(rng.randint(0, 30))
             high, _ = await bench.read(regs.COUNTER_BASE + 8 * index + 4)
             assert (high << 32 | low) <= bench.model.counters[index]
         bench.count_source = None
+        bench.pass_source = None
         await bench.idle(2)
 
     # HI wraps into zero at the top

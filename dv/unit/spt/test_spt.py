@@ -113,6 +113,9 @@ class SptBench:
         self.errors = []
         self.stats = Counter()
         self.scrub = False
+        self.last_waiting = 0
+        self.probe = None
+        self.probed = None
 
     async def reset(self):
         dut = self.dut
@@ -184,6 +187,9 @@ class SptBench:
         err_info = int(dut.spt_err_info.value)
         ready = int(dut.spt_wr_ready.value)
         waiting = int(dut.spt_write_waiting.value)
+        self.last_waiting = waiting
+        if self.probe is not None:
+            self.probed = self.probe()
         if self.scrub:
             self.check(waiting or not self.model.commits, "write_waiting low with commits queued")
             if int(dut.u_scrub.scrub_hit_now.value) and (int(dut.u_scrub.scrub_inflight_q.value)
@@ -464,4 +470,110 @@ async def vdef_scrubbing(dut):
     assert bad == 0, f"{bad} VRF default words differ after the scrub pass"
     stats = bench.stats
     assert stats["scrub_ce"] > 100 and stats["scrub_ue"] > 10 and stats["stale"] > 5, dict(stats)
+    bench.finish()
+
+
+# --------------------------------------------------------------------- scrubbing at full load
+VDEF_STAGE = 5
+
+
+class IntakeGaps:
+    """The key port's bubble rule at 100% offered load, as slots at this unit's stage 1: a bubble
+    decided in cycle c, with a write or scrub access waiting and the run of keys at the limit, leaves
+    stage 1 empty in cycle c + 2."""
+
+    def __init__(self, bubble):
+        self.bubble = bubble
+        self.run = 63
+        self.decided = set()
+
+    def decide(self, cycle, waiting):
+        admitted = cycle - 1 not in self.decided
+        run_next = min(self.run + 1, 63) if admitted else 0
+        if run_next >= self.bubble and waiting:
+            self.decided.add(cycle)
+        self.run = run_next
+
+
+@cocotb.test()
+async def vdef_scrub_at_full_load(dut):
+    """Keys every cycle and no update: the bubbles forced for the waiting scrubber give it its slots,
+    each access within BUBBLE + 1 + s cycles of its request, the pass within the specified bound,
+    planted single-bit errors repaired and the pass reported once."""
+    bench = await start(dut, 29)
+    bench.scrub = True
+    rng = bench.rng
+    bubble = 1
+    interval = 1
+    traffic = Traffic(bench, vrfs=[5, 6, 4000])
+    looked_up = {(family << 12) | vrf for vrf in traffic.vrfs for family in (0, 1)}
+    planted = {}
+    for index in (rng.randrange(VDEF_ENTRIES // 2), rng.randrange(VDEF_ENTRIES // 2, VDEF_ENTRIES - 1),
+                  VDEF_ENTRIES - 1):
+        if index not in looked_up:
+            planted[index] = 1 << rng.randrange(72)
+    for index, mask in planted.items():
+        bench.load_vdef(index, bench.model.vdef[index] ^ mask)
+
+    gaps = IntakeGaps(bubble)
+
+    def choose(bench):
+        if bench.cycle > 0:
+            gaps.decide(bench.cycle - 1, bench.last_waiting)
+        if bench.cycle - 2 in gaps.decided:
+            return (IDLE, None)
+        return (LOOKUP, traffic.key())
+
+    bench.policy = choose
+    bench.probe = lambda: (int(dut.spt_scrub_req.value), int(dut.spt_scrub_grant.value),
+                           int(dut.spt_scrub_write.value), int(dut.spt_scrub_addr.value), int(dut.spt_scrub_pass.value))
+    dut.spt_scrub_interval.value = interval
+    per_pass = (interval + bubble + VDEF_STAGE + 4) * (VDEF_ENTRIES + 3 * len(planted))
+    pending = None
+    read_at = {}
+    repaired_words = set()
+    first_read = None
+    last_read = None
+    longest = 0
+    refused = 0
+    pulses = 0
+    for _ in range(per_pass + 200):
+        await bench.step()
+        number = bench.cycle - 1
+        request, grant, write, address, pass_bit = bench.probed
+        if request and pending is None:
+            pending = number
+        if not request:
+            pending = None
+        refused += request and not grant
+        if grant:
+            wait = number - pending
+            longest = max(longest, wait)
+            assert wait <= bubble + 1 + VDEF_STAGE, f"scrub access waited {wait} cycles"
+            pending = None
+            if write:
+                assert address in planted and address in read_at, f"write-back of {address}"
+                assert number - read_at[address] <= bubble + VDEF_STAGE + 5, f"{address}: write-back too late"
+                repaired_words.add(address)
+            else:
+                if address in planted:
+                    read_at[address] = number
+                if address == 0 and first_read is None:
+                    first_read = number
+                if address == VDEF_ENTRIES - 1:
+                    last_read = number
+        if pass_bit:
+            pulses += 1
+            assert last_read == number - 3, "pass reported without its last read"
+            assert number - first_read <= per_pass, f"pass took {number - first_read} cycles, bound {per_pass}"
+            break
+    bench.probe = None
+    assert pulses == 1, f"no pass reported after {per_pass + 200} cycles"
+    assert refused > 0, "no scrub access ever found the RAM busy"
+    assert repaired_words == set(planted), repaired_words
+    dut.spt_scrub_interval.value = 0
+    await bench.run(12)
+    for index in planted:
+        assert int(bench.vdef_handle(index).value) == repaired(bench.model.vdef[index]), index
+    dut._log.info("bubbles %d, longest wait %d", len(gaps.decided), longest)
     bench.finish()
