@@ -659,8 +659,12 @@ Requests that meet
      - Free order. Posted writes to free words are not visible.
    * - Reassign against lookups in flight
      - The map changes as the token passes the level. Lookups before it use the old map, lookups after it the new.
-   * - Scrub write-back against an update of the same word
-     - The write-back is dropped.
+   * - A token's commit, the posted-queue head and a scrub access on one tile or RAM in one cycle
+     - The commit writes. The posted write and the scrub access skip that tile or RAM in that cycle and use a later
+       free cycle. A scrub access also leaves a tile free for the posted-queue head that targets it.
+   * - Scrub write-back against a commit, posted write or flip entry written to the same word after the scrub read
+     - The write-back is dropped and the word keeps the written value. A write to another word of the tile or RAM
+       only delays the write-back.
    * - Doorbell during the clearing sweep
      - ``CMD_PROD`` is stored; nothing is fetched until the sweep is done.
    * - Doorbell during a ring reset
@@ -790,11 +794,13 @@ commands before setting it again. Until then a restart is ignored, a doorbell is
 Write slots
 -----------
 
-Lookups always win a RAM. Posted writes and the scrubber use tiles that no lookup reads in that cycle, and commits
-use their own token slots. The key port counts consecutive admitted keys; when the count has reached ``BUBBLE`` (1
-to 63, 63 after reset) and any write or token is waiting, ``s_key_tready`` is low for one cycle. So every tile,
-every directory RAM and the VRF-default RAM sees a cycle without a lookup at least once in every 64 cycles, and a
-token can enter. Below that load the natural gaps serve. A forced bubble is counted as a stall.
+Lookups always win a RAM. Posted writes and scrub accesses use tiles and RAMs that no lookup reads in that cycle,
+and commits use their own token slots. The key port counts consecutive admitted keys. When the count has reached
+``BUBBLE`` (1 to 63, 63 after reset) and a posted write, a commit, a token or a due scrub access (see `Scrubbing`_)
+is waiting, ``s_key_tready`` is low for one cycle. The cycle without a key passes every RAM of the lookup path in
+turn, one stage per cycle, so while anything waits every tile, both directory RAMs and the VRF-default RAM see a
+cycle without a lookup at least once in every ``BUBBLE`` + 1 cycles, and a token can enter. Below that load the
+natural gaps serve. A forced bubble is counted as a stall.
 
 Registers
 ---------
@@ -993,7 +999,7 @@ Counters. Counter *i* is 64 bits; reading LO captures HI for the next read of HI
    * - 11
      - Uncorrectable errors
    * - 12
-     - Scrub passes completed
+     - Scrub passes completed, one for each pass of each of the 11 scrubbers (see `Scrubbing`_)
 
 Error log. Every corrected or uncorrectable error, format error and map fault found by a lookup or the scrubber is
 reported with its RAM (0 to 7 the memory levels, 8 bin records, 9 displacement, 10 VRF defaults), address (pointer,
@@ -1010,6 +1016,47 @@ each RAM is held in UELOG_ADDR until software clears its pending bit, so a full 
 Scrubbing
 ---------
 
-A scrubber per memory level, one for the directory RAMs and one for the VRF-default RAM reads one word every SCRUB
-cycles in idle slots. A correctable word is written back corrected in a later idle slot, unless a write reached that
-word after the scrub read, in which case the write-back is dropped. Uncorrectable words are logged and left alone.
+Every memory level, the record RAM, the displacement RAM and the VRF-default RAM has a scrubber of its own. A
+scrubber reads the words of its RAM in address order and starts again at address 0 after the last one. The
+addresses are the ones of the error log: a memory level is read tile by tile (2^(TILE_BITS + WORD_BITS) words), the
+records by slot (2^RECORD_BITS), the displacement RAM over both banks (2^(BUCKET_BITS + 1) words) and the VRF
+defaults by index (8,192). Every error found is logged with the scrub source. A correctable word is written back
+corrected, and an uncorrectable word is left alone.
+
+A read is due ``SCRUB`` cycles after the scrubber's previous read, but not while a write-back waits. The directory
+and VRF-default scrubbers have one access in flight, so for them a read is also due no earlier than 3 cycles after
+the previous read. A write-back is due 4 cycles after its read in a memory level and 3 cycles after it in the other
+RAMs. It is dropped when a commit, a posted write or a flip entry has written the word since the scrub read. In a
+memory level a posted write to the word that waits at the head of the posted queue drops it too. ``SCRUB`` = 0
+stops the reads, and a write-back that is already due still completes.
+
+A due access is made in the first cycle in which its tile or RAM is free: no lookup reads it, no commit writes it
+and, in a memory level, the posted-queue head does not target that tile. A due access counts as waiting in the
+bubble rule (see `Write slots`_), so the scrubbers also make progress at 100% offered load.
+
+The bounds below hold with a key offered in every cycle and no update waiting. In a memory level they also assume
+that no lookup reports an error at that level meanwhile, because a lookup's error event goes ahead of the
+scrubber's in the level's error report, and the scrubber waits for its own report to go out. Here *s* is the stage
+at which lookups read the RAM.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - *s*
+   * - Displacement
+     - 2
+   * - Records, VRF defaults
+     - 5
+   * - Memory level *l*
+     - 8 + 5\ *l*
+
+* A due access is made within ``BUBBLE`` + 1 + *s* cycles.
+* A correctable word is written back within ``BUBBLE`` + *s* + 5 cycles of its scrub read.
+* A pass over a RAM of *N* words ends within *N* × (``SCRUB`` + ``BUBBLE`` + *s* + 4) cycles of its first read. Each
+  correctable word met in the pass adds at most 4 × (``SCRUB`` + ``BUBBLE`` + *s* + 4) cycles, for its write-back and,
+  in a memory level, for up to three reads that are repeated because the write-back buffer was full.
+
+A pass ends when the scrubber has read and checked the last word of its RAM, and counter 12 then counts one. The
+write-back of that word can follow. With fewer keys offered the accesses are made sooner. Cycles taken by commits
+or posted writes to the same tile or RAM are not counted in these bounds.

@@ -897,7 +897,7 @@ async def scrub_at_full_load(dut):
     state = {name: {"pending": None, "read_at": {}, "repaired": set(), "starts": [], "last_read": None,
                     "pulses": 0, "longest": 0, "refused": 0} for name in walkers}
     period = {name: interval + bubble + stage + 4 for name, (stage, _, _, _) in walkers.items()}
-    per_pass = {name: period[name] * (count + 3 * len(planted)) for name, (_, count, planted, _) in walkers.items()}
+    per_pass = {name: period[name] * (count + 4 * len(planted)) for name, (_, count, planted, _) in walkers.items()}
     limit = passes * max(per_pass.values()) + 200
     for _ in range(limit):
         await bench.step()

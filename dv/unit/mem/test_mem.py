@@ -816,7 +816,7 @@ async def scrub_at_full_load(dut):
     bench.scrub_interval = interval
     bench.probe = lambda: scrub_probe(dut)
     period = [interval + bubble + level_stage(level) + 4 for level in range(LEVELS)]
-    per_pass = [period[level] * (word_count + 3 * 2) for level in range(LEVELS)]
+    per_pass = [period[level] * (word_count + 4 * 2) for level in range(LEVELS)]
     pending = [None] * LEVELS
     read_at = {}
     repaired_at = {}

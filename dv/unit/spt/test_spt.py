@@ -528,7 +528,7 @@ async def vdef_scrub_at_full_load(dut):
     bench.probe = lambda: (int(dut.spt_scrub_req.value), int(dut.spt_scrub_grant.value),
                            int(dut.spt_scrub_write.value), int(dut.spt_scrub_addr.value), int(dut.spt_scrub_pass.value))
     dut.spt_scrub_interval.value = interval
-    per_pass = (interval + bubble + VDEF_STAGE + 4) * (VDEF_ENTRIES + 3 * len(planted))
+    per_pass = (interval + bubble + VDEF_STAGE + 4) * (VDEF_ENTRIES + 4 * len(planted))
     pending = None
     read_at = {}
     repaired_words = set()

@@ -77,9 +77,9 @@ checks. The tools and their versions are listed in `tools/README.rst`.
 Tests that fail on the current RTL are listed in `dv/known_issues.txt` (none at present). Features not yet built,
 targets not yet measured, and weaknesses found:
 
-- The scrub-passes counter (counter 12) is not driven and reads 0.
-- A scrubber write-back does not force a write bubble, so under a lookup stream that reads one tile in every cycle
-  the memory-level scrubber can starve.
+- A scrub access yields to commits and posted writes on its tile, so a steady stream of updates to one tile can
+  hold back that tile's scrubber for as long as it lasts. The scrub bounds in the specification hold with no update
+  waiting.
 - Line and branch coverage, formal proofs and test-plan cover points are not run yet, and `make pnr` (place and
   route, equivalence of the routed netlist, gate-level reset test) does not exist yet.
 - Timing at 400 MHz has little margin (+35 ps before buffering, in the error log's overflow count; om_leaf's
