@@ -561,7 +561,8 @@ module om_csr #(
 
   // fields wider than the registers they feed
   wire csr_unused = &{1'b0, s_axil_awaddr[1:0], s_axil_awprot, s_axil_araddr[1:0], s_axil_arprot,
-                      csr_cnt_inc[OM_CNT_UNCORRECTABLE:OM_CNT_CORRECTED], csr_cnt_inc[OM_CNT_SCRUB_PASSES], shape_new[31:13], shape_new[7:5],
+                      csr_cnt_inc[OM_CNT_UNCORRECTABLE:OM_CNT_CORRECTED], csr_cnt_inc[OM_CNT_SCRUB_PASSES],
+                      shape_new[31:13], shape_new[7:5],
                       cmd_size_new[31:5], cpl_size_new[31:5], cmd_cons_new[31:20], scrub_new[31:16],
                       cmd_prod_new[31:20], cpl_cons_new[31:20], int_enable_new[31:8], coalesce_new[15:8], k[LOG_DEPTH_BITS],
                       cnt_offset[11:7], cnt_offset[1:0], ue_offset[11:6], ue_offset[1:0]};

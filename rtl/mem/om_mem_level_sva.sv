@@ -32,7 +32,9 @@ module om_mem_level_sva #(
     input logic [ (1<<TILE_BITS)-1:0] tile_commit,
     input logic [ (1<<TILE_BITS)-1:0] tile_posted,
     input logic [ (1<<TILE_BITS)-1:0] tile_scrub,
-    input logic                       scrub_req_write
+    input logic                       scrub_req_valid,
+    input logic                       scrub_req_write,
+    input logic                       level_write_waiting
 );
 
   localparam TILES = 1 << TILE_BITS;
@@ -142,6 +144,10 @@ module om_mem_level_sva #(
   a_scrub_after_init :
   assert property ((|tile_scrub) |-> level_init_done);
 
+  // a scrub access that waits for its tile asks for a forced bubble
+  a_scrub_request_waits :
+  assert property (scrub_req_valid |-> level_write_waiting);
+
   c_posted_blocked :
   cover property (!posted_empty && !posted_land);
 
@@ -182,5 +188,7 @@ bind om_mem_level om_mem_level_sva #(
     .tile_commit        (tile_commit),
     .tile_posted        (tile_posted),
     .tile_scrub         (tile_scrub),
-    .scrub_req_write    (scrub_req_write)
+    .scrub_req_valid    (scrub_req_valid),
+    .scrub_req_write    (scrub_req_write),
+    .level_write_waiting(level_write_waiting)
 );

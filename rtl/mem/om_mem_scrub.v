@@ -65,13 +65,13 @@ module om_mem_scrub #(
   wire                           wb_issue = scrub_grant & wb_valid;
 
   assign scrub_req_valid = wb_valid ? ~wb_dirty : (read_due & ~scrub_event_valid);
+  assign scrub_req_write = wb_valid;
+  assign scrub_req_tile = wb_valid ? wb_addr[ADDR_BITS-1:WORD_BITS] : scan_addr[ADDR_BITS-1:WORD_BITS];
+  assign scrub_req_word = wb_valid ? wb_addr[WORD_BITS-1:0] : scan_addr[WORD_BITS-1:0];
 
   // A due read counts as waiting while its event is still staged, so that the forced bubble also
   // gives the staged event a cycle free of lookup errors.
   assign scrub_waiting = wb_valid ? ~wb_dirty : read_due;
-  assign scrub_req_write = wb_valid;
-  assign scrub_req_tile = wb_valid ? wb_addr[ADDR_BITS-1:WORD_BITS] : scan_addr[ADDR_BITS-1:WORD_BITS];
-  assign scrub_req_word = wb_valid ? wb_addr[WORD_BITS-1:0] : scan_addr[WORD_BITS-1:0];
 
   // A write after the scrub read makes its write-back stale. The posted head counts whether it
   // lands or not, since a stale mark only costs a write-back.
