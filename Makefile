@@ -40,7 +40,7 @@ check_build = @$(if $($(1)_TOP),,echo "$(1) is not a build"; exit 1;) \
 TEST_OPTIONS = --manifest $(TEST_MANIFEST) --known-issues $(KNOWN_ISSUES) --out $(BUILD)/test
 TESTS = $(shell $(SIM_TEST) $(TEST_OPTIONS) --list)
 
-.PHONY: lint elab test model model-test fit synth mutants versions clean print-lint-builds
+.PHONY: lint elab test formal model model-test fit synth mutants versions clean print-lint-builds
 
 lint: $(addprefix lint-,$(LINT_BUILDS))
 	$(if $(LINT_BUILDS),,$(error no build to lint))
@@ -92,6 +92,10 @@ synth:
 	@cat $(BUILD)/synth/results.txt
 	@grep "worst slack by the estimate" $(BUILD)/synth/synth.log
 
+# proofs of formal/*.sby; a bounded run is reported as bounded, never as proved
+formal:
+	$(PYTHON) formal/prove.py --out $(BUILD)/formal
+
 # reference model self-tests and the fit check of the acceptance table
 model-test:
 	cd dv/model && $(PYTHON) -m pytest -q -p no:cacheprovider tests
@@ -112,4 +116,4 @@ print-lint-builds:
 	@echo $(LINT_BUILDS)
 
 clean:
-	rm -rf $(BUILD)/test $(BUILD)/synth $(BUILD)/model $(BUILD)/mutants
+	rm -rf $(BUILD)/test $(BUILD)/synth $(BUILD)/model $(BUILD)/mutants $(BUILD)/formal

@@ -1,2 +1,3 @@
 rtl/common/om_fifo_sva.sv
 rtl/common/om_fifo_ram_sva.sv
+rtl/common/om_fifo_order_sva.sv
