@@ -30,7 +30,7 @@ def find_wrappers(dut):
 
     # the memory and directory units hold every RAM of the lookup path; walking only them keeps the simulator
     # from being asked for handles of functions elsewhere
-    units = [getattr(dut, name, None) for name in ("u_mem", "u_dir")]
+    units = [getattr(dut, name, None) for name in ("u_mem", "u_dir", "u_spt")]
     if all(unit is not None for unit in units):
         for unit in units:
             walk(unit, f"{dut._name}.{unit._name}")
@@ -71,13 +71,21 @@ class Backdoor:
         self.log = log
         self.tiles = {}
         self.record_banks = {}
+        self.displacement_banks = {}
+        self.vrf_default_rams = {}
         for name, handle in find_wrappers(dut):
             tile = re.search(r"g_level\[(\d+)\].*g_tile\[(\d+)\]", name)
             bank = re.search(r"u_rec.*g_bank\[(\d+)\]", name)
+            displacement = re.search(r"u_disp.*g_bank\[(\d+)\]", name)
+            vrf_default = re.search(r"g_vdef\[(\d+)\]", name)
             if tile:
                 self.tiles[(int(tile.group(1)), int(tile.group(2)))] = handle.mem
             elif bank:
                 self.record_banks[int(bank.group(1))] = handle.mem
+            elif displacement:
+                self.displacement_banks[int(displacement.group(1))] = handle.mem
+            elif vrf_default:
+                self.vrf_default_rams[int(vrf_default.group(1))] = handle.mem
         self.layout = {}
 
     def _read(self, array, address):
@@ -118,6 +126,13 @@ class Backdoor:
                     return bank, address
         raise AssertionError("record not found in any bank")
 
+    def find_records(self, record):
+        """Every (bank, address) that holds the given record data, in any known layout."""
+        places = [self.layout["record"]] if "record" in self.layout else list(layouts(3).values())
+        wanted = {stored_value(record, 3, place) for place in places}
+        return [(bank, address) for bank, array in sorted(self.record_banks.items())
+                for address in range(len(array)) if self._read(array, address) in wanted]
+
     def flip_record(self, record, bits):
         bank, address = self.find_record(record)
         array = self.record_banks[bank]
@@ -127,3 +142,26 @@ class Backdoor:
             stored ^= 1 << place(codeword, bit)
         self._write(array, address, stored)
         return bank, address
+
+    def word_intact(self, level, tile, word, data):
+        """True when the stored tile word is exactly the codewords of data."""
+        stored = self._read(self.tiles[(level, tile)], word)
+        return stored == stored_value(data, 4, self._place("tile word", 4, data, stored))
+
+    def flip_codeword(self, array, address, data, bits):
+        """Flip bits of the single codeword stored at an address whose data is known."""
+        stored = self._read(array, address)
+        if stored != encode(data):
+            raise AssertionError(f"address {address:#x} holds {stored:#x}, not the codeword of {data:#x}")
+        for bit in bits:
+            stored ^= 1 << bit
+        self._write(array, address, stored)
+
+    def codeword_intact(self, array, address, data):
+        return self._read(array, address) == encode(data)
+
+    def find_codeword(self, arrays, data):
+        """(index of the RAM, address) of every single-codeword entry that holds data."""
+        code = encode(data)
+        return [(index, address) for index, array in sorted(arrays.items())
+                for address in range(len(array)) if self._read(array, address) == code]
