@@ -28,12 +28,17 @@ def find_wrappers(dut):
                 else:
                     walk(child, name)
 
-    # the memory and directory units hold every RAM of the lookup path; walking only them keeps the simulator
-    # from being asked for handles of functions elsewhere
-    units = [getattr(dut, name, None) for name in ("u_mem", "u_dir", "u_spt")]
-    if all(unit is not None for unit in units):
-        for unit in units:
-            walk(unit, f"{dut._name}.{unit._name}")
+    # the memory and directory units and the VRF-default RAMs hold every RAM of the lookup path; walking only
+    # them keeps the simulator from being asked for handles of functions elsewhere
+    units = []
+    for path in (("u_mem",), ("u_dir",), ("u_spt", "g_vdef")):
+        handle = dut
+        for name in path:
+            handle = getattr(handle, name, None) if handle is not None else None
+        units.append((".".join(path), handle))
+    if all(handle is not None for _, handle in units):
+        for path, handle in units:
+            walk(handle, f"{dut._name}.{path}")
     else:
         walk(dut, dut._name)
     return found
@@ -142,6 +147,10 @@ class Backdoor:
             stored ^= 1 << place(codeword, bit)
         self._write(array, address, stored)
         return bank, address
+
+    def record_intact(self, bank, address, record):
+        stored = self._read(self.record_banks[bank], address)
+        return stored == stored_value(record, 3, self.layout["record"])
 
     def word_intact(self, level, tile, word, data):
         """True when the stored tile word is exactly the codewords of data."""
