@@ -8,16 +8,10 @@ from model.omodel import image
 from tb import defs
 from tb.backdoor import Backdoor
 from tb.env import LOOKUP_EN, RING_EN, Top
-from tb.stream import Lookup
-from tb.tables import Fib, KeyStream, generate_table, keys_in
+from tb.tables import IPV4, Fib, KeyStream, Route, generate_table, keys_in
 
 SCRUB = 1
-BUBBLE = 3
 POLL = 1024
-KINDS = ("corrected", "uncorrectable", "format", "map fault")
-RAM_RECORDS = 8
-RAM_DISPLACEMENT = 9
-RAM_VRF_DEFAULTS = 10
 
 
 def pass_bound(geometry, scrub, bubble):
@@ -43,17 +37,14 @@ def routes_of_bin(fib, item):
             and route.key_value() >> (128 - width) == item.bits]
 
 
-@cocotb.test()
-async def scrub_at_full_load(dut):
-    """Single-bit errors planted in a tile word, an active displacement entry, a bin record and a VRF default are
-    written back corrected within a scrub pass while keys arrive in every cycle; counter 12 advances and every
-    result matches the brute force."""
-    top = Top(dut, "scrub_at_full_load", 61)
+async def scrub_case(dut, name, seed_offset, bubble_limit):
+    top = Top(dut, name, seed_offset)
     bench = top.bench
     rng = top.rng
     csr = top.csr
     await top.start()
     routes = generate_table(ipv6=1500, ipv4=600, vrfs=2, seed=top.seed)
+    routes = [item for item in routes if item.ident != (0, IPV4, 0, 0)] + [Route(0, IPV4, 0, 0, 0x5C0DE)]
     fib = Fib(routes, top.geometry, seed=top.seed)
     await top.configure(shape=(fib.shape.width[0], fib.shape.width[1]))
     await top.set_ctrl(LOOKUP_EN | RING_EN)
@@ -64,12 +55,16 @@ async def scrub_at_full_load(dut):
                 "VRF-default RAMs")
 
     # targets, each in a bin, bucket or VRF that the keys below use
-    bins = sorted(fib.bins.values(), key=lambda item: item.slot)
-    rooted = [item for item in bins if any(root is not None and root[2] == 1 for root in item.roots)
-              and routes_of_bin(fib, item)]
-    word_bin, record_bin, bucket_bin = rooted[0], rooted[1], rooted[2]
-    engine = next(number for number, root in enumerate(word_bin.roots) if root is not None and root[2] == 1)
-    root = word_bin.roots[engine]
+    # the targets sit low in their RAMs, so that a scrubber that starts its pass at address 0 meets them early;
+    # the check is against the whole pass time in any case
+    rooted = [item for item in fib.bins.values() if routes_of_bin(fib, item)
+              and any(root is not None and root[2] == 1 for root in item.roots)]
+    record_bin = min(rooted, key=lambda item: item.slot)
+    bucket_bin = min((item for item in rooted if item is not record_bin),
+                     key=lambda item: fib.directory.bucket_of(item.key))
+    word_roots = [(image.pointer_fields(root[4])[1], item, root) for item in rooted
+                  if item not in (record_bin, bucket_bin) for root in item.roots if root is not None and root[2] == 1]
+    _, word_bin, root = min(word_roots, key=lambda entry: entry[0])
     level = root[1]
     tile, word = image.pointer_fields(root[4])
     word_data = fib.words[(level, root[4])]
@@ -108,11 +103,9 @@ async def scrub_at_full_load(dut):
     top.keys.source = stream.lookup
     await bench.cycles(300)
 
-    # a pass at the default BUBBLE of 63 takes longer than a simulation can afford, so bubbles come every fourth
-    # cycle here; the key port is still offered a key in every cycle
-    await csr.write(defs.OM_REG_BUBBLE, BUBBLE)
+    await csr.write(defs.OM_REG_BUBBLE, bubble_limit)
     bubble = await csr.read(defs.OM_REG_BUBBLE)
-    bench.check(bubble == BUBBLE, f"BUBBLE reads {bubble} after a write of {BUBBLE}")
+    bench.check(bubble == bubble_limit, f"BUBBLE reads {bubble} after a write of {bubble_limit}")
     passes_before = await top.counter(defs.OM_CNT_SCRUB_PASSES)
     await csr.write(defs.OM_REG_SCRUB, SCRUB)
     await bench.writable()
@@ -146,10 +139,12 @@ async def scrub_at_full_load(dut):
         for name, check in targets.items():
             if name not in fixed and check():
                 fixed[name] = bench.edge - planted
-        if len(fixed) == len(targets):
+        if len(fixed) == len(targets) or (bench.edge - planted) % (16 * POLL) < POLL:
             passes = await top.counter(defs.OM_CNT_SCRUB_PASSES)
-            if passes > passes_before:
+            if len(fixed) == len(targets) and passes > passes_before:
                 break
+            top.log.info(f"{bench.edge - planted} cycles after planting: {passes - passes_before} scrub passes, "
+                         f"still damaged: {[name for name in targets if name not in fixed]}")
     elapsed = bench.edge - planted
     await top.quiesce()
 
@@ -173,3 +168,19 @@ async def scrub_at_full_load(dut):
                        f"(bubbles); scrub-sourced corrected entries left in the error log {scrubbed}")
     await top.report_errors()
     top.finish()
+
+
+@cocotb.test()
+async def scrub_at_full_load(dut):
+    """Single-bit errors planted in a tile word, an active displacement entry, a bin record and a VRF default are
+    written back corrected within a scrub pass while a key is offered in every cycle, with BUBBLE at 3 so that
+    whole passes fit the run; counter 12 advances and every result matches the brute force."""
+    await scrub_case(dut, "scrub_at_full_load", 61, 3)
+
+
+@cocotb.test()
+async def scrub_at_default_bubble(dut):
+    """The same at the BUBBLE of 63 that reset leaves, the case in which the directory and VRF-default RAMs are
+    read in every cycle but one in 64. A whole pass of the directory takes too long to simulate here, so only the
+    planted errors, which sit early in their RAMs, and one counted pass are waited for."""
+    await scrub_case(dut, "scrub_at_default_bubble", 62, 63)
