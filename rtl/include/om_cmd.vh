@@ -19,6 +19,7 @@ localparam OM_NODE_HDR_RSVD_LSB = 12;
 localparam OM_NODE_TGT_BASE = 24;
 localparam OM_NODE_TGT_BITS = 29;
 localparam OM_NODE_TGT_MAX = 8;
+localparam OM_NODE_COMMIT_MAX = 4;
 localparam OM_TGT_LEVEL_MSB = 3;
 localparam OM_TGT_LEVEL_LSB = 0;
 localparam OM_TGT_TILE_MSB = 7;
@@ -119,14 +120,4 @@ localparam OM_RING_SIZE_MIN = 4;
 localparam OM_RING_SIZE_MAX = 20;
 localparam OM_CPL_SIZE_MIN = 2;
 localparam OM_CPL_SIZE_MAX = 20;
-
-// commit kinds in the sequencer queue
-localparam OM_TOK_KIND_BITS = 3;
-localparam [2:0] OM_TOK_NONE = 3'd0;
-localparam [2:0] OM_TOK_NODE = 3'd1;
-localparam [2:0] OM_TOK_RECORD = 3'd2;
-localparam [2:0] OM_TOK_SPT = 3'd3;
-localparam [2:0] OM_TOK_VDEF = 3'd4;
-localparam [2:0] OM_TOK_FLIP = 3'd5;
-localparam [2:0] OM_TOK_MAP = 3'd6;
-localparam [2:0] OM_TOK_FENCE = 3'd7;
+localparam OM_CPL_PENDING_BITS = 2;

@@ -123,8 +123,7 @@ module om_upd #(
   wire         dec_posted_valid;
   wire [  2:0] dec_posted_level;
   wire         dec_tok_push;
-  wire [  2:0] dec_tok_kind;
-  wire [  2:0] dec_tok_level;
+  wire [  4:0] dec_tok_bit;
   wire         dec_cmd_done;
   wire         dec_error_detect;
   wire         dec_halt;
@@ -134,23 +133,27 @@ module om_upd #(
 
   // sequencing
   wire         seq_room;
-  wire         seq_fence_idle;
+  wire         seq_room_two;
+  wire         seq_idle;
   wire         seq_flip_pending;
-  wire         seq_tok_pending;
   wire         seq_posted_idle;
 
   // completions
   wire         cpl_clear;
-  wire         cpl_start;
+  wire         cpl_retry;
+  wire         cpl_discard;
+  wire         cpl_push;
   wire [ 63:0] cpl_cookie;
   wire [ 19:0] cpl_index;
   wire [  7:0] cpl_code;
   wire [  7:0] cpl_opcode;
-  wire         cpl_space;
-  wire         cpl_busy;
-  wire         cpl_done;
-  wire         cpl_done_error;
-  wire [  1:0] cpl_done_resp;
+  wire         cpl_room;
+  wire         cpl_hold;
+  wire [  7:0] cpl_hold_code;
+  wire [  7:0] cpl_hold_opcode;
+  wire         cpl_error_done;
+  wire         cpl_void_error;
+  wire         cpl_idle;
 
   om_upd_fetch u_fetch (
       .clk             (clk),
@@ -230,21 +233,21 @@ module om_upd #(
       .dec_posted_valid  (dec_posted_valid),
       .dec_posted_level  (dec_posted_level),
       .dec_tok_push      (dec_tok_push),
-      .dec_tok_kind      (dec_tok_kind),
-      .dec_tok_level     (dec_tok_level),
+      .dec_tok_bit       (dec_tok_bit),
       .seq_room          (seq_room),
-      .seq_fence_idle    (seq_fence_idle),
+      .seq_room_two      (seq_room_two),
       .seq_flip_pending  (seq_flip_pending),
-      .cpl_space         (cpl_space),
-      .cpl_busy          (cpl_busy),
-      .cpl_start         (cpl_start),
+      .cpl_room          (cpl_room),
+      .cpl_push          (cpl_push),
       .cpl_cookie        (cpl_cookie),
       .cpl_index         (cpl_index),
       .cpl_code          (cpl_code),
       .cpl_opcode        (cpl_opcode),
-      .cpl_done          (cpl_done),
-      .cpl_done_error    (cpl_done_error),
-      .cpl_done_resp     (cpl_done_resp),
+      .cpl_hold          (cpl_hold),
+      .cpl_hold_code     (cpl_hold_code),
+      .cpl_hold_opcode   (cpl_hold_opcode),
+      .cpl_error_done    (cpl_error_done),
+      .cpl_void_error    (cpl_void_error),
       .dec_cmd_cons      (upd_cmd_cons),
       .dec_cmd_done      (dec_cmd_done),
       .dec_error_detect  (dec_error_detect),
@@ -261,18 +264,16 @@ module om_upd #(
       .seq_posted_level (dec_posted_level),
       .mem_posted_landed(mem_posted_landed),
       .seq_push         (dec_tok_push),
-      .seq_push_kind    (dec_tok_kind),
-      .seq_push_level   (dec_tok_level),
+      .seq_push_bit     (dec_tok_bit),
       .seq_room         (seq_room),
+      .seq_room_two     (seq_room_two),
       .upd_tok_valid    (upd_tok_valid),
       .upd_tok_mask     (upd_tok_mask),
       .upd_tok_ready    (upd_tok_ready),
-      .upd_fence_drained(upd_fence_drained),
       .dir_flip_staged  (dir_flip_staged),
       .dir_flip_busy    (dir_flip_busy),
-      .seq_fence_idle   (seq_fence_idle),
+      .seq_idle         (seq_idle),
       .seq_flip_pending (seq_flip_pending),
-      .seq_tok_pending  (seq_tok_pending),
       .seq_posted_idle  (seq_posted_idle)
   );
 
@@ -298,16 +299,21 @@ module om_upd #(
       .cpl_size          (upd_cpl_size),
       .cpl_cons          (upd_cpl_cons),
       .cpl_clear         (cpl_clear),
-      .cpl_start         (cpl_start),
+      .cpl_push          (cpl_push),
       .cpl_cookie        (cpl_cookie),
       .cpl_index         (cpl_index),
       .cpl_code          (cpl_code),
       .cpl_opcode        (cpl_opcode),
-      .cpl_space         (cpl_space),
-      .cpl_busy          (cpl_busy),
-      .cpl_done          (cpl_done),
-      .cpl_done_error    (cpl_done_error),
-      .cpl_done_resp     (cpl_done_resp),
+      .cpl_room          (cpl_room),
+      .upd_fence_drained (upd_fence_drained),
+      .cpl_retry         (cpl_retry),
+      .cpl_discard       (cpl_discard),
+      .cpl_void_error    (cpl_void_error),
+      .cpl_hold          (cpl_hold),
+      .cpl_hold_code     (cpl_hold_code),
+      .cpl_hold_opcode   (cpl_hold_opcode),
+      .cpl_error_done    (cpl_error_done),
+      .cpl_idle          (cpl_idle),
       .cpl_prod          (upd_cpl_prod),
       .cpl_event         (upd_cpl_event),
       .cpl_wr_error_event(upd_cpl_wr_error_event)
@@ -331,15 +337,17 @@ module om_upd #(
       .fetch_quiet         (fetch_quiet),
       .fetch_empty         (fetch_empty),
       .fetch_pending       (fetch_pending),
-      .seq_fence_idle      (seq_fence_idle),
+      .seq_idle            (seq_idle),
       .seq_posted_idle     (seq_posted_idle),
-      .cpl_busy            (cpl_busy),
+      .cpl_idle            (cpl_idle),
       .ctl_fetch_run       (fetch_run),
       .ctl_fetch_flush     (fetch_flush),
       .ctl_load            (ring_load),
       .ctl_load_index      (ring_load_index),
       .ctl_dec_stop        (dec_stop),
       .ctl_cpl_clear       (cpl_clear),
+      .ctl_cpl_retry       (cpl_retry),
+      .ctl_cpl_discard     (cpl_discard),
       .upd_halted          (upd_halted),
       .upd_halt_code       (upd_halt_code),
       .upd_halt_opcode     (upd_halt_opcode),
@@ -349,7 +357,7 @@ module om_upd #(
       .upd_idle            (upd_idle)
   );
 
-  assign upd_write_waiting = seq_tok_pending || mem_wr_valid || mem_map_wr_valid ||
+  assign upd_write_waiting = !seq_idle || mem_wr_valid || mem_map_wr_valid ||
       dir_rec_wr_valid || spt_wr_valid || dir_flip_wr_valid;
   assign upd_cnt_command = dec_cmd_done;
 

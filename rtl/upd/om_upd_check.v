@@ -27,6 +27,7 @@ module om_upd_check #(
   reg                            node_tile_bad;
   reg                            node_word_bad;
   reg                            node_commit_bad;
+  reg     [                 3:0] node_commits;
 
   reg     [OM_NODE_TGT_BITS-1:0] target;
   reg     [                 3:0] target_level;
@@ -42,6 +43,7 @@ module om_upd_check #(
     node_tile_bad = 1'b0;
     node_word_bad = 1'b0;
     node_commit_bad = 1'b0;
+    node_commits = 4'd0;
     node_used = 8'd0;
     for (k = 0; k < OM_NODE_TGT_MAX; k = k + 1) begin
       target = node_targets[k*OM_NODE_TGT_BITS+:OM_NODE_TGT_BITS];
@@ -57,13 +59,15 @@ module om_upd_check #(
         if ({1'b0, target_tile} >= TILE_LIMIT) node_tile_bad = 1'b1;
         if ({2'b0, target_word} >= WORD_LIMIT || target_end >= WORD_LIMIT) node_word_bad = 1'b1;
         if (target[OM_TGT_COMMIT_BIT] && target_count_m1 != 10'd0) node_commit_bad = 1'b1;
+        if (target[OM_TGT_COMMIT_BIT]) node_commits = node_commits + 4'd1;
       end
     end
   end
 
   wire node_reserved = check_beat[OM_NODE_HDR_RSVD_MSB:OM_NODE_HDR_RSVD_LSB] != 0 ||
       node_unused_set;
-  wire node_count_bad = node_count == 4'd0 || node_count > OM_NODE_TGT_MAX;
+  wire node_count_bad = node_count == 4'd0 || node_count > OM_NODE_TGT_MAX ||
+      node_commits > OM_NODE_COMMIT_MAX;
 
   // bin record
   wire [13:0] record_slot = check_beat[OM_RECW_SLOT_MSB:OM_RECW_SLOT_LSB];

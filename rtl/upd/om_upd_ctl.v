@@ -16,15 +16,17 @@ module om_upd_ctl (
     input  wire        fetch_quiet,
     input  wire        fetch_empty,
     input  wire        fetch_pending,
-    input  wire        seq_fence_idle,
+    input  wire        seq_idle,
     input  wire        seq_posted_idle,
-    input  wire        cpl_busy,
+    input  wire        cpl_idle,
     output wire        ctl_fetch_run,
     output wire        ctl_fetch_flush,
     output wire        ctl_load,
     output wire [19:0] ctl_load_index,
     output wire        ctl_dec_stop,
     output wire        ctl_cpl_clear,
+    output wire        ctl_cpl_retry,
+    output wire        ctl_cpl_discard,
     output wire        upd_halted,
     output wire [ 7:0] upd_halt_code,
     output wire [ 7:0] upd_halt_opcode,
@@ -55,7 +57,7 @@ module om_upd_ctl (
 
   wire reset_start = upd_ring_reset && !reset_active_q;
   wire reset_drained = reset_active_q && !reset_finish_q && !load_q && !dec_halt && dec_idle &&
-      fetch_quiet && seq_fence_idle && !cpl_busy;
+      fetch_quiet && seq_idle && cpl_idle;
   // a restart that meets a CMD_CONS load waits for it, so the restart fetches from the new index
   reg restart_pending_q;
   wire restart_request = (upd_restart || restart_pending_q) && halted_q && !reset_active_q;
@@ -126,8 +128,8 @@ module om_upd_ctl (
         load_value_q   <= upd_cmd_cons_wdata;
       end
 
-      idle_q <= fetch_empty && fetch_quiet && !fetch_pending && dec_idle && seq_fence_idle &&
-          seq_posted_idle && !cpl_busy && !reset_active_q && !load_pending_q && !load_q;
+      idle_q <= fetch_empty && fetch_quiet && !fetch_pending && dec_idle && seq_idle &&
+          seq_posted_idle && cpl_idle && !reset_active_q && !load_pending_q && !load_q;
     end
   end
 
@@ -138,6 +140,8 @@ module om_upd_ctl (
   assign ctl_load_index = load_index_q;
   assign ctl_dec_stop = halted_q || dec_halt || reset_active_q || load_pending_q || load_q;
   assign ctl_cpl_clear = cpl_clear_q;
+  assign ctl_cpl_retry = restart;
+  assign ctl_cpl_discard = reset_active_q;
 
   assign upd_halted = halted_q;
   assign upd_halt_code = halt_code_q;

@@ -45,21 +45,21 @@ module om_upd_dec #(
     output wire         dec_posted_valid,
     output wire [  2:0] dec_posted_level,
     output wire         dec_tok_push,
-    output reg  [  2:0] dec_tok_kind,
-    output reg  [  2:0] dec_tok_level,
+    output reg  [  4:0] dec_tok_bit,
     input  wire         seq_room,
-    input  wire         seq_fence_idle,
+    input  wire         seq_room_two,
     input  wire         seq_flip_pending,
-    input  wire         cpl_space,
-    input  wire         cpl_busy,
-    output wire         cpl_start,
+    input  wire         cpl_room,
+    output wire         cpl_push,
     output wire [ 63:0] cpl_cookie,
     output wire [ 19:0] cpl_index,
     output wire [  7:0] cpl_code,
     output wire [  7:0] cpl_opcode,
-    input  wire         cpl_done,
-    input  wire         cpl_done_error,
-    input  wire [  1:0] cpl_done_resp,
+    input  wire         cpl_hold,
+    input  wire [  7:0] cpl_hold_code,
+    input  wire [  7:0] cpl_hold_opcode,
+    input  wire         cpl_error_done,
+    output wire         cpl_void_error,
     output wire [ 19:0] dec_cmd_cons,
     output reg          dec_cmd_done,
     output reg          dec_error_detect,
@@ -76,16 +76,14 @@ module om_upd_dec #(
   localparam [3:0] ST_CHECK = 4'd1;
   localparam [3:0] ST_ACT = 4'd2;
   localparam [3:0] ST_NODE = 4'd3;
-  localparam [3:0] ST_NODE_WAIT = 4'd4;
+  localparam [3:0] ST_RELEASE = 4'd4;
   localparam [3:0] ST_ONE_WAIT = 4'd5;
   localparam [3:0] ST_FLIP_LOAD = 4'd6;
   localparam [3:0] ST_FLIP_DECIDE = 4'd7;
   localparam [3:0] ST_FLIP_WAIT = 4'd8;
   localparam [3:0] ST_FLIP_PUSH = 4'd9;
-  localparam [3:0] ST_DRAIN_PUSH = 4'd10;
-  localparam [3:0] ST_DRAIN = 4'd11;
-  localparam [3:0] ST_CPL_REQ = 4'd12;
-  localparam [3:0] ST_CPL_WAIT = 4'd13;
+  localparam [3:0] ST_ERR_PUSH = 4'd10;
+  localparam [3:0] ST_ERR_WAIT = 4'd11;
 
   localparam TGT_BITS = OM_NODE_TGT_BITS;
   localparam REST_BITS = (OM_NODE_TGT_MAX - 1) * TGT_BITS;
@@ -95,6 +93,8 @@ module om_upd_dec #(
   localparam [5:0] FLIP_PER_BEAT = OM_FLIP_PER_BEAT;
   localparam [1:0] AXI_RESP_DECERR = 2'b11;
   localparam [12:0] BUCKET_LIMIT = 13'd1 << BUCKET_BITS;
+  localparam STAGE_BITS = 2;
+  localparam STAGE_ADDR_BITS = 3 + 4 + 10;
 
   reg  [                   3:0] state_q;
   reg  [                  19:0] ring_mask_q;
@@ -109,8 +109,7 @@ module om_upd_dec #(
   wire [                   7:0] check_code;
   wire [                   7:0] hdr_opcode = hdr_q[OM_OPCODE_MSB:OM_OPCODE_LSB];
 
-  // error being reported, or a fence when err_mode_q is low
-  reg                           err_mode_q;
+  // error being reported
   reg  [                   7:0] err_code_q;
   reg  [                   7:0] err_opcode_q;
 
@@ -122,6 +121,12 @@ module om_upd_dec #(
   reg                           cur_commit_q;
   reg  [                   3:0] tgt_left_q;
   reg  [         REST_BITS-1:0] tgt_rest_q;
+
+  // commit targets of the node command, held until its last beat has arrived
+  reg  [      OM_BEAT_BITS-1:0] stage_data_q     [0:OM_NODE_COMMIT_MAX-1];
+  reg  [   STAGE_ADDR_BITS-1:0] stage_addr_q     [0:OM_NODE_COMMIT_MAX-1];
+  reg  [        STAGE_BITS:0] stage_count_q;
+  reg  [        STAGE_BITS:0] release_q;
 
   // flip payload
   reg  [     FLIP_BUF_BITS-1:0] flip_buf_q;
@@ -183,9 +188,19 @@ module om_upd_dec #(
   // node target fields
   wire [TGT_BITS-1:0] first_target = hdr_q[OM_NODE_TGT_BASE+:TGT_BITS];
   wire [TGT_BITS-1:0] next_target = tgt_rest_q[TGT_BITS-1:0];
-  wire node_pop = state_q == ST_NODE && !dec_stop && dec_beat_valid && !beat_failed && mem_free &&
-      (!cur_commit_q || seq_room);
+  wire node_beat = state_q == ST_NODE && !dec_stop && dec_beat_valid && !beat_failed;
+  wire node_pop = node_beat && (cur_commit_q || mem_free);
   wire node_last_beat = cur_left_m1_q == 10'd0;
+  wire node_last_target = tgt_left_q == 4'd1;
+  wire [STAGE_BITS:0] stage_count_next = stage_count_q + {{STAGE_BITS{1'b0}}, cur_commit_q};
+
+  // A staged commit is loaded while the one before it may still wait in the channel, and each
+  // pushes its member when the memory takes it, so two places must be free then.
+  wire mem_holds_commit = mem_valid_q && mem_commit_q;
+  wire release_load = state_q == ST_RELEASE && release_q != stage_count_q && mem_free &&
+      (mem_holds_commit ? seq_room_two : seq_room);
+  wire release_done = state_q == ST_RELEASE && release_q == stage_count_q &&
+      (!mem_valid_q || mem_wr_ready);
 
   // flip payload checks of the beat at the head
   reg flip_beat_reserved;
@@ -208,37 +223,43 @@ module om_upd_dec #(
   wire flip_last_beat = flip_rem_q <= FLIP_PER_BEAT;
   wire flip_load_entry = state_q == ST_FLIP_PUSH && flip_free && flip_sent_q != flip_count_q;
 
+  // a completion that failed to write halts the ring before the next command starts
+  wire head_pop = state_q == ST_HEAD && !dec_stop && !cpl_hold && dec_beat_valid;
+  wire hold_halt = !dec_stop && cpl_hold &&
+      (state_q == ST_HEAD || state_q == ST_ACT || state_q == ST_ERR_PUSH || state_q == ST_ERR_WAIT);
+
   // posted writes and commits for the sequencer
-  assign dec_beat_pop = (state_q == ST_HEAD && !dec_stop && dec_beat_valid) || node_pop || flip_pop;
+  assign dec_beat_pop = head_pop || node_pop || flip_pop;
   assign dec_posted_valid = node_pop && !cur_commit_q;
   assign dec_posted_level = cur_level_q;
 
-  wire fence_push = state_q == ST_DRAIN_PUSH && !dec_stop && seq_room;
+  wire act_ok = state_q == ST_ACT && !dec_stop && !cpl_hold && !hdr_failed_q &&
+      check_code_q == OM_ERR_NONE;
+  wire fence_push = act_ok && hdr_opcode == OM_OP_FENCE && seq_room && cpl_room;
+  wire error_push = state_q == ST_ERR_PUSH && !dec_stop && !cpl_hold && seq_room && cpl_room;
   assign dec_tok_push = (mem_fire && mem_commit_q) || one_fire || (flip_fire && flip_last_q) ||
-      fence_push;
+      fence_push || error_push;
   always @(*) begin
-    dec_tok_kind  = OM_TOK_FENCE;
-    dec_tok_level = 3'd0;
+    dec_tok_bit = OM_TOK_FENCE_BIT[4:0];
     if (mem_valid_q && mem_commit_q) begin
-      dec_tok_kind  = OM_TOK_NODE;
-      dec_tok_level = mem_level_q;
+      dec_tok_bit = OM_TOK_NODE_LSB[4:0] + {2'd0, mem_level_q};
     end else if (map_valid_q) begin
-      dec_tok_kind  = OM_TOK_MAP;
-      dec_tok_level = map_level_q;
+      dec_tok_bit = OM_TOK_MAP_LSB[4:0] + {2'd0, map_level_q};
     end else if (rec_valid_q) begin
-      dec_tok_kind = OM_TOK_RECORD;
+      dec_tok_bit = OM_TOK_RECORD_BIT[4:0];
     end else if (spt_valid_q) begin
-      dec_tok_kind = spt_table_q == OM_ENTW_TABLE_VDEF ? OM_TOK_VDEF : OM_TOK_SPT;
+      dec_tok_bit = spt_table_q == OM_ENTW_TABLE_VDEF ? OM_TOK_VDEF_BIT[4:0] : OM_TOK_SPT_BIT[4:0];
     end else if (flip_valid_q) begin
-      dec_tok_kind = OM_TOK_FLIP;
+      dec_tok_bit = OM_TOK_FLIP_BIT[4:0];
     end
   end
 
-  assign cpl_start  = state_q == ST_CPL_REQ && !dec_stop && cpl_space && !cpl_busy;
-  assign cpl_cookie = err_mode_q ? 64'd0 : hdr_q[OM_FENCE_COOKIE_MSB:OM_FENCE_COOKIE_LSB];
+  assign cpl_push   = fence_push || error_push;
+  assign cpl_cookie = error_push ? 64'd0 : hdr_q[OM_FENCE_COOKIE_MSB:OM_FENCE_COOKIE_LSB];
   assign cpl_index  = cons_q;
-  assign cpl_code   = err_mode_q ? err_code_q : OM_ERR_NONE;
-  assign cpl_opcode = err_mode_q ? err_opcode_q : hdr_opcode;
+  assign cpl_code   = error_push ? err_code_q : OM_ERR_NONE;
+  assign cpl_opcode = error_push ? err_opcode_q : hdr_opcode;
+  assign cpl_void_error = hold_halt && state_q == ST_ERR_WAIT;
 
   // command flow
   always @(posedge clk or negedge rst_n) begin
@@ -251,7 +272,6 @@ module om_upd_dec #(
       hdr_failed_q      <= 1'b0;
       hdr_resp_q        <= 2'b00;
       check_code_q      <= OM_ERR_NONE;
-      err_mode_q        <= 1'b0;
       err_code_q        <= OM_ERR_NONE;
       err_opcode_q      <= 8'd0;
       cur_level_q       <= 3'd0;
@@ -261,6 +281,8 @@ module om_upd_dec #(
       cur_commit_q      <= 1'b0;
       tgt_left_q        <= 4'd0;
       tgt_rest_q        <= {REST_BITS{1'b0}};
+      stage_count_q     <= {(STAGE_BITS + 1) {1'b0}};
+      release_q         <= {(STAGE_BITS + 1) {1'b0}};
       flip_beat_q       <= 3'd0;
       flip_rem_q        <= 6'd0;
       flip_count_q      <= 6'd0;
@@ -281,14 +303,22 @@ module om_upd_dec #(
       dec_halt         <= 1'b0;
       if (dec_beat_pop) index_q <= index_next;
 
+      if (hold_halt) begin
+        dec_halt        <= 1'b1;
+        dec_halt_code   <= cpl_hold_code;
+        dec_halt_opcode <= cpl_hold_opcode;
+      end
+
       if (dec_load) begin
         index_q <= dec_load_index;
         cons_q  <= dec_load_index;
         state_q <= ST_HEAD;
+      end else if (hold_halt) begin
+        state_q <= ST_HEAD;
       end else begin
         case (state_q)
           ST_HEAD: begin
-            if (!dec_stop && dec_beat_valid) begin
+            if (head_pop) begin
               hdr_q        <= dec_beat_data;
               hdr_failed_q <= beat_failed;
               hdr_resp_q   <= dec_beat_resp;
@@ -305,11 +335,10 @@ module om_upd_dec #(
             if (dec_stop) begin
               state_q <= ST_HEAD;
             end else if (hdr_failed_q || check_code_q != OM_ERR_NONE) begin
-              err_mode_q       <= 1'b1;
               err_code_q       <= hdr_failed_q ? hdr_fail_code : check_code_q;
               err_opcode_q     <= hdr_failed_q ? 8'd0 : hdr_opcode;
               dec_error_detect <= 1'b1;
-              state_q          <= ST_DRAIN_PUSH;
+              state_q          <= ST_ERR_PUSH;
             end else begin
               case (hdr_opcode)
                 OM_OP_NODE: begin
@@ -320,6 +349,8 @@ module om_upd_dec #(
                   cur_commit_q  <= first_target[OM_TGT_COMMIT_BIT];
                   tgt_left_q    <= hdr_q[OM_NODE_NTGT_MSB:OM_NODE_NTGT_LSB];
                   tgt_rest_q    <= hdr_q[OM_BEAT_BITS-1:OM_NODE_TGT_BASE+TGT_BITS];
+                  stage_count_q <= {(STAGE_BITS + 1) {1'b0}};
+                  release_q     <= {(STAGE_BITS + 1) {1'b0}};
                   state_q       <= ST_NODE;
                 end
                 OM_OP_FLIP: begin
@@ -332,8 +363,11 @@ module om_upd_dec #(
                   state_q           <= ST_FLIP_LOAD;
                 end
                 OM_OP_FENCE: begin
-                  err_mode_q <= 1'b0;
-                  state_q    <= ST_DRAIN_PUSH;
+                  if (fence_push) begin
+                    cons_q       <= index_q;
+                    dec_cmd_done <= 1'b1;
+                    state_q      <= ST_HEAD;
+                  end
                 end
                 default: begin
                   if (seq_room) state_q <= ST_ONE_WAIT;
@@ -346,21 +380,23 @@ module om_upd_dec #(
             if (dec_stop) begin
               state_q <= ST_HEAD;
             end else if (dec_beat_valid && beat_failed) begin
-              err_mode_q       <= 1'b1;
               err_code_q       <= beat_fail_code;
               err_opcode_q     <= OM_OP_NODE;
               dec_error_detect <= 1'b1;
-              state_q          <= ST_DRAIN_PUSH;
+              state_q          <= ST_ERR_PUSH;
             end else if (node_pop) begin
               cur_word_q    <= cur_word_q + 10'd1;
               cur_left_m1_q <= cur_left_m1_q - 10'd1;
-              if (cur_commit_q) begin
-                state_q <= ST_NODE_WAIT;
-              end else if (node_last_beat) begin
-                if (tgt_left_q == 4'd1) begin
-                  cons_q       <= index_next;
-                  dec_cmd_done <= 1'b1;
-                  state_q      <= ST_HEAD;
+              stage_count_q <= stage_count_next;
+              if (node_last_beat) begin
+                if (node_last_target) begin
+                  if (stage_count_next != 0) begin
+                    state_q <= ST_RELEASE;
+                  end else begin
+                    cons_q       <= index_next;
+                    dec_cmd_done <= 1'b1;
+                    state_q      <= ST_HEAD;
+                  end
                 end else begin
                   cur_level_q   <= next_target[OM_TGT_LEVEL_LSB+:OM_LEVEL_BITS];
                   cur_tile_q    <= next_target[OM_TGT_TILE_MSB:OM_TGT_TILE_LSB];
@@ -374,22 +410,14 @@ module om_upd_dec #(
             end
           end
 
-          ST_NODE_WAIT: begin
-            if (mem_fire) begin
-              if (tgt_left_q == 4'd1) begin
-                cons_q       <= index_q;
-                dec_cmd_done <= 1'b1;
-                state_q      <= ST_HEAD;
-              end else begin
-                cur_level_q   <= next_target[OM_TGT_LEVEL_LSB+:OM_LEVEL_BITS];
-                cur_tile_q    <= next_target[OM_TGT_TILE_MSB:OM_TGT_TILE_LSB];
-                cur_word_q    <= next_target[OM_TGT_WORD_MSB:OM_TGT_WORD_LSB];
-                cur_left_m1_q <= next_target[OM_TGT_CNTM1_MSB:OM_TGT_CNTM1_LSB];
-                cur_commit_q  <= next_target[OM_TGT_COMMIT_BIT];
-                tgt_left_q    <= tgt_left_q - 4'd1;
-                tgt_rest_q    <= tgt_rest_q >> TGT_BITS;
-                state_q       <= ST_NODE;
-              end
+          // the command has arrived whole, so its commits are no longer cut by a stop
+          ST_RELEASE: begin
+            if (release_load) begin
+              release_q <= release_q + 1'b1;
+            end else if (release_done) begin
+              cons_q       <= index_q;
+              dec_cmd_done <= 1'b1;
+              state_q      <= ST_HEAD;
             end
           end
 
@@ -419,12 +447,11 @@ module om_upd_dec #(
 
           ST_FLIP_DECIDE: begin
             if (flip_fetch_bad_q || flip_reserved_q || flip_bucket_bad_q) begin
-              err_mode_q <= 1'b1;
               err_code_q       <= flip_fetch_bad_q ? flip_fetch_code_q :
                   flip_reserved_q ? OM_ERR_RESERVED : OM_ERR_BUCKET;
-              err_opcode_q <= OM_OP_FLIP;
+              err_opcode_q     <= OM_OP_FLIP;
               dec_error_detect <= 1'b1;
-              state_q <= ST_DRAIN_PUSH;
+              state_q          <= ST_ERR_PUSH;
             end else begin
               state_q <= ST_FLIP_WAIT;
             end
@@ -446,38 +473,33 @@ module om_upd_dec #(
             end
           end
 
-          ST_DRAIN_PUSH: begin
+          ST_ERR_PUSH: begin
             if (dec_stop) state_q <= ST_HEAD;
-            else if (seq_room) state_q <= ST_DRAIN;
+            else if (error_push) state_q <= ST_ERR_WAIT;
           end
 
-          ST_DRAIN: begin
-            if (seq_fence_idle) state_q <= ST_CPL_REQ;
-          end
-
-          ST_CPL_REQ: begin
-            if (dec_stop) state_q <= ST_HEAD;
-            else if (cpl_start) state_q <= ST_CPL_WAIT;
-          end
-
-          ST_CPL_WAIT: begin
-            if (cpl_done) begin
-              state_q <= ST_HEAD;
-              if (!cpl_done_error && !err_mode_q) begin
-                cons_q       <= index_q;
-                dec_cmd_done <= 1'b1;
-              end else begin
-                dec_halt <= 1'b1;
-                dec_halt_code   <= err_mode_q ? err_code_q :
-                    cpl_done_resp == AXI_RESP_DECERR ? OM_ERR_DECERR : OM_ERR_SLVERR;
-                dec_halt_opcode <= err_mode_q ? err_opcode_q : hdr_opcode;
-              end
+          // The error completion waits behind earlier completions and the drain of its own
+          // token, and the ring halts once it is written.
+          ST_ERR_WAIT: begin
+            if (cpl_error_done) begin
+              dec_halt        <= 1'b1;
+              dec_halt_code   <= err_code_q;
+              dec_halt_opcode <= err_opcode_q;
+              state_q         <= ST_HEAD;
             end
           end
 
           default: state_q <= ST_HEAD;
         endcase
       end
+    end
+  end
+
+  // commit targets staged by beat, released in target order
+  always @(posedge clk) begin
+    if (node_pop && cur_commit_q) begin
+      stage_data_q[stage_count_q[STAGE_BITS-1:0]] <= dec_beat_data;
+      stage_addr_q[stage_count_q[STAGE_BITS-1:0]] <= {cur_level_q, cur_tile_q, cur_word_q};
     end
   end
 
@@ -512,19 +534,23 @@ module om_upd_dec #(
       flip_entry_q <= {OM_FLIP_ENTRY_BITS{1'b0}};
       flip_last_q  <= 1'b0;
     end else begin
-      if (node_pop) begin
+      if (node_pop && !cur_commit_q) begin
         mem_valid_q  <= 1'b1;
         mem_level_q  <= cur_level_q;
         mem_tile_q   <= cur_tile_q;
         mem_word_q   <= cur_word_q;
         mem_data_q   <= dec_beat_data;
-        mem_commit_q <= cur_commit_q;
+        mem_commit_q <= 1'b0;
+      end else if (release_load) begin
+        mem_valid_q <= 1'b1;
+        {mem_level_q, mem_tile_q, mem_word_q} <= stage_addr_q[release_q[STAGE_BITS-1:0]];
+        mem_data_q <= stage_data_q[release_q[STAGE_BITS-1:0]];
+        mem_commit_q <= 1'b1;
       end else if (mem_wr_ready) begin
         mem_valid_q <= 1'b0;
       end
 
-      if (state_q == ST_ACT && !dec_stop && !hdr_failed_q && check_code_q == OM_ERR_NONE &&
-          seq_room) begin
+      if (act_ok && seq_room) begin
         if (hdr_opcode == OM_OP_REASSIGN) begin
           map_valid_q  <= 1'b1;
           map_level_q  <= hdr_q[OM_RASG_LEVEL_LSB+:OM_LEVEL_BITS];

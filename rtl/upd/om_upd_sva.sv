@@ -30,8 +30,7 @@ module om_upd_sva (
     input logic [  1:0] m_axi_bresp,
     input logic         upd_init_done,
     input logic         upd_tok_valid,
-    input logic [  2:0] upd_tok_kind,
-    input logic [  2:0] upd_tok_level,
+    input logic [ 20:0] upd_tok_mask,
     input logic         upd_tok_ready,
     input logic         upd_fence_drained,
     input logic         mem_wr_valid,
@@ -73,7 +72,14 @@ module om_upd_sva (
     input logic         fetch_read_busy,
     input logic         seq_push,
     input logic         seq_pop,
-    input logic [  3:0] seq_count
+    input logic [  3:0] seq_count,
+    input logic         cpl_push,
+    input logic [ 63:0] cpl_cookie,
+    input logic [ 19:0] cpl_index,
+    input logic [  7:0] cpl_code,
+    input logic [  7:0] cpl_opcode,
+    input logic         cpl_pop,
+    input logic         dec_release
 );
 
   `include "om_defs.vh"
@@ -144,12 +150,16 @@ module om_upd_sva (
   assert property (spt_wr_valid && !spt_wr_ready |=> spt_wr_valid && $stable(
       {spt_wr_table, spt_wr_index, spt_wr_data}
   ));
-  a_tok_stable :
-  assert property (upd_tok_valid && !upd_tok_ready |=> upd_tok_valid && $stable(
-      {upd_tok_kind, upd_tok_level}
-  ));
-  a_tok_kind :
-  assert property (upd_tok_valid |-> upd_tok_kind != OM_TOK_NONE);
+  // a group on offer only grows until intake takes it
+  a_tok_grows :
+  assert property (upd_tok_valid && !upd_tok_ready |=> upd_tok_valid &&
+      (($past(upd_tok_mask) & ~upd_tok_mask) == '0));
+  a_tok_mask :
+  assert property (upd_tok_valid == (upd_tok_mask != '0));
+  a_tok_shared :
+  assert property (upd_tok_valid |-> !(upd_tok_mask[OM_TOK_SPT_BIT] && upd_tok_mask[OM_TOK_VDEF_BIT]));
+  a_tok_fence_flip :
+  assert property (upd_tok_valid && upd_tok_mask[OM_TOK_FENCE_BIT] |-> !upd_tok_mask[OM_TOK_FLIP_BIT]);
 
   // command queue and token queue never overflow or underflow
   a_fifo_space :
@@ -205,58 +215,81 @@ module om_upd_sva (
   a_bursts_max :
   assert property (bursts_open <= OM_FETCH_BURSTS_MAX);
 
-  // commit tokens follow their data in order, after earlier posted writes landed
-  logic [31:0] posted_taken                                       [0:OM_LEVELS-1];
-  logic [31:0] posted_landed                                      [0:OM_LEVELS-1];
-  logic [ 2:0] shadow_kind                                        [   0:SHADOW-1];
-  logic [ 2:0] shadow_level                                       [   0:SHADOW-1];
-  logic [31:0] shadow_snap                                        [   0:SHADOW-1] [0:OM_LEVELS-1];
+  // every member of a group, in ring order, after the posted writes before it landed
+  localparam MASK_BITS = OM_TOK_MASK_BITS;
+
+  logic [31:0] posted_taken [0:OM_LEVELS-1];
+  logic [31:0] posted_landed[0:OM_LEVELS-1];
+  logic [ 4:0] shadow_bit   [0:SHADOW-1];
+  logic [31:0] shadow_snap  [0:SHADOW-1][0:OM_LEVELS-1];
   logic [ 6:0] shadow_wr;
   logic [ 6:0] shadow_rd;
-  logic        fence_open;
-  logic        drain_seen;
   logic        flip_open;
 
   wire         mem_fire = mem_wr_valid && mem_wr_ready;
   wire         tok_fire = upd_tok_valid && upd_tok_ready;
   wire         aw_fire = m_axi_awvalid && m_axi_awready;
+  wire         w_fire = m_axi_wvalid && m_axi_wready;
   wire         flip_fire = dir_flip_wr_valid && dir_flip_wr_ready;
 
-  logic        commit_fire;
-  logic [ 2:0] commit_kind;
-  logic [ 2:0] commit_level;
+  logic       commit_fire;
+  logic [4:0] commit_bit;
+  logic [2:0] commit_sources;
   always_comb begin
-    commit_fire  = 1'b0;
-    commit_kind  = OM_TOK_NONE;
-    commit_level = 3'd0;
+    commit_fire    = 1'b0;
+    commit_bit     = 5'(OM_TOK_FENCE_BIT);
+    commit_sources = 3'd0;
     if (mem_fire && mem_wr_commit) begin
-      commit_fire  = 1'b1;
-      commit_kind  = OM_TOK_NODE;
-      commit_level = mem_wr_level;
-    end else if (mem_map_wr_valid && mem_map_wr_ready) begin
-      commit_fire  = 1'b1;
-      commit_kind  = OM_TOK_MAP;
-      commit_level = mem_map_wr_level;
-    end else if (dir_rec_wr_valid && dir_rec_wr_ready) begin
-      commit_fire = 1'b1;
-      commit_kind = OM_TOK_RECORD;
-    end else if (spt_wr_valid && spt_wr_ready) begin
-      commit_fire = 1'b1;
-      commit_kind = spt_wr_table ? OM_TOK_VDEF : OM_TOK_SPT;
-    end else if (flip_fire && dir_flip_wr_last) begin
-      commit_fire = 1'b1;
-      commit_kind = OM_TOK_FLIP;
+      commit_fire    = 1'b1;
+      commit_bit     = 5'(OM_TOK_NODE_LSB) + 5'(mem_wr_level);
+      commit_sources = commit_sources + 3'd1;
+    end
+    if (mem_map_wr_valid && mem_map_wr_ready) begin
+      commit_fire    = 1'b1;
+      commit_bit     = 5'(OM_TOK_MAP_LSB) + 5'(mem_map_wr_level);
+      commit_sources = commit_sources + 3'd1;
+    end
+    if (dir_rec_wr_valid && dir_rec_wr_ready) begin
+      commit_fire    = 1'b1;
+      commit_bit     = 5'(OM_TOK_RECORD_BIT);
+      commit_sources = commit_sources + 3'd1;
+    end
+    if (spt_wr_valid && spt_wr_ready) begin
+      commit_fire    = 1'b1;
+      commit_bit     = spt_wr_table ? 5'(OM_TOK_VDEF_BIT) : 5'(OM_TOK_SPT_BIT);
+      commit_sources = commit_sources + 3'd1;
+    end
+    if (flip_fire && dir_flip_wr_last) begin
+      commit_fire    = 1'b1;
+      commit_bit     = 5'(OM_TOK_FLIP_BIT);
+      commit_sources = commit_sources + 3'd1;
+    end
+    if (cpl_push) begin
+      commit_fire    = 1'b1;
+      commit_bit     = 5'(OM_TOK_FENCE_BIT);
+      commit_sources = commit_sources + 3'd1;
     end
   end
 
-  logic head_landed;
-  logic posted_all_landed;
+  // the group on the port against the oldest members not yet sent
+  logic [5:0] tok_members;
+  logic [MASK_BITS-1:0] tok_expected;
+  logic tok_landed;
+  logic tok_fence_last;
   always_comb begin
-    head_landed = 1'b1;
-    posted_all_landed = 1'b1;
-    for (int level = 0; level < OM_LEVELS; level++) begin
-      if (posted_landed[level] < shadow_snap[shadow_rd[5:0]][level]) head_landed = 1'b0;
-      if (posted_landed[level] != posted_taken[level]) posted_all_landed = 1'b0;
+    tok_members = '0;
+    for (int b = 0; b < MASK_BITS; b++) tok_members = tok_members + 6'(upd_tok_mask[b]);
+    tok_expected = '0;
+    tok_landed = 1'b1;
+    tok_fence_last = 1'b1;
+    for (int k = 0; k < MASK_BITS; k++) begin
+      if (k < tok_members) begin
+        tok_expected = tok_expected | (MASK_BITS'(1) << shadow_bit[6'(shadow_rd + 7'(k))]);
+        for (int level = 0; level < OM_LEVELS; level++)
+          if (posted_landed[level] < shadow_snap[6'(shadow_rd + 7'(k))][level]) tok_landed = 1'b0;
+        if (shadow_bit[6'(shadow_rd + 7'(k))] == 5'(OM_TOK_FENCE_BIT) && k + 1 != 32'(tok_members))
+          tok_fence_last = 1'b0;
+      end
     end
   end
 
@@ -266,11 +299,9 @@ module om_upd_sva (
         posted_taken[level]  <= '0;
         posted_landed[level] <= '0;
       end
-      shadow_wr  <= '0;
-      shadow_rd  <= '0;
-      fence_open <= 1'b0;
-      drain_seen <= 1'b0;
-      flip_open  <= 1'b0;
+      shadow_wr <= '0;
+      shadow_rd <= '0;
+      flip_open <= 1'b0;
     end else begin
       for (int level = 0; level < OM_LEVELS; level++) begin
         if (mem_fire && !mem_wr_commit && mem_wr_level == 3'(level))
@@ -278,44 +309,95 @@ module om_upd_sva (
         if (mem_posted_landed[level]) posted_landed[level] <= posted_landed[level] + 1;
       end
       if (commit_fire) begin
-        shadow_kind[shadow_wr[5:0]]  <= commit_kind;
-        shadow_level[shadow_wr[5:0]] <= commit_level;
+        shadow_bit[shadow_wr[5:0]] <= commit_bit;
         for (int level = 0; level < OM_LEVELS; level++) begin
           shadow_snap[shadow_wr[5:0]][level] <= posted_taken[level] +
               ((mem_wr_valid && !mem_wr_commit && mem_wr_level == 3'(level)) ? 1 : 0);
         end
         shadow_wr <= shadow_wr + 7'd1;
       end
-      if (tok_fire && upd_tok_kind != OM_TOK_FENCE) shadow_rd <= shadow_rd + 7'd1;
-      if (tok_fire && upd_tok_kind == OM_TOK_FENCE) fence_open <= 1'b1;
-      else if (upd_fence_drained) fence_open <= 1'b0;
-      if (upd_fence_drained) drain_seen <= 1'b1;
-      else if (aw_fire || (tok_fire && upd_tok_kind == OM_TOK_FENCE)) drain_seen <= 1'b0;
+      if (tok_fire) shadow_rd <= shadow_rd + 7'(tok_members);
       if (flip_fire && dir_flip_wr_last) flip_open <= 1'b0;
       else if (dir_flip_wr_valid) flip_open <= 1'b1;
     end
   end
 
+  a_commit_one_source :
+  assert property (commit_sources <= 3'd1);
+  a_tok_members :
+  assert property (tok_fire |-> 7'(tok_members) <= shadow_wr - shadow_rd);
   a_tok_order :
-  assert property (tok_fire && upd_tok_kind != OM_TOK_FENCE |-> shadow_wr != shadow_rd &&
-      upd_tok_kind == shadow_kind[shadow_rd[5:0]] &&
-      (upd_tok_kind != OM_TOK_NODE && upd_tok_kind != OM_TOK_MAP ||
-       upd_tok_level == shadow_level[shadow_rd[5:0]]));
+  assert property (tok_fire |-> tok_expected == upd_tok_mask);
   a_tok_after_posted :
-  assert property (tok_fire && upd_tok_kind != OM_TOK_FENCE |-> head_landed);
-  a_fence_after_all :
-  assert property (tok_fire && upd_tok_kind == OM_TOK_FENCE |-> shadow_wr == shadow_rd &&
-      posted_all_landed && !(mem_wr_valid && !mem_wr_commit) && !dir_flip_busy);
+  assert property (tok_fire |-> tok_landed);
+  a_tok_fence_last :
+  assert property (tok_fire |-> tok_fence_last);
   a_flip_staged :
-  assert property (tok_fire && upd_tok_kind == OM_TOK_FLIP |-> dir_flip_staged);
+  assert property (tok_fire && upd_tok_mask[OM_TOK_FLIP_BIT] |-> dir_flip_staged);
   a_flip_start :
   assert property (dir_flip_wr_valid && !flip_open |-> !dir_flip_busy);
-  a_drain_expected :
-  assert property (upd_fence_drained |-> fence_open);
-  a_cpl_after_drain :
-  assert property (aw_fire |-> drain_seen && !fence_open);
   a_shadow_room :
   assert property (shadow_wr - shadow_rd <= 7'd32);
+
+  // node commits leave only in the release of a whole command
+  a_commit_released :
+  assert property (mem_wr_valid && mem_wr_commit &&
+      !$past(mem_wr_valid && mem_wr_commit && !mem_wr_ready) |-> $past(dec_release));
+
+  // pending completions: each waits for its own drain and they are written in ring order
+  logic [63:0] pend_cookie[0:7];
+  logic [19:0] pend_index [0:7];
+  logic [ 7:0] pend_code  [0:7];
+  logic [ 7:0] pend_opcode[0:7];
+  logic [ 3:0] pend_wr;
+  logic [ 3:0] pend_rd;
+  logic [31:0] fence_tokens;
+  logic [31:0] drains;
+  logic [31:0] pushed;
+  logic [31:0] resolved;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_wr      <= '0;
+      pend_rd      <= '0;
+      fence_tokens <= '0;
+      drains       <= '0;
+      pushed       <= '0;
+      resolved     <= '0;
+    end else begin
+      if (cpl_push) begin
+        pend_cookie[pend_wr[2:0]] <= cpl_cookie;
+        pend_index[pend_wr[2:0]]  <= cpl_index;
+        pend_code[pend_wr[2:0]]   <= cpl_code;
+        pend_opcode[pend_wr[2:0]] <= cpl_opcode;
+        pend_wr <= pend_wr + 4'd1;
+        pushed  <= pushed + 1;
+      end
+      if (cpl_pop) begin
+        pend_rd  <= pend_rd + 4'd1;
+        resolved <= resolved + 1;
+      end
+      if (tok_fire && upd_tok_mask[OM_TOK_FENCE_BIT]) fence_tokens <= fence_tokens + 1;
+      if (upd_fence_drained) drains <= drains + 1;
+    end
+  end
+
+  a_pend_room :
+  assert property (pend_wr - pend_rd <= 4'd4);
+  a_fence_token_owner :
+  assert property (tok_fire && upd_tok_mask[OM_TOK_FENCE_BIT] |-> fence_tokens < pushed);
+  a_drain_expected :
+  assert property (upd_fence_drained |-> drains < fence_tokens);
+  a_cpl_after_drain :
+  assert property (aw_fire |-> drains > resolved && pend_wr != pend_rd);
+  a_cpl_popped_drained :
+  assert property (cpl_pop |-> drains > resolved);
+  a_cpl_in_order :
+  assert property (w_fire |-> pend_wr != pend_rd &&
+      m_axi_wdata[OM_CPL_COOKIE_MSB:OM_CPL_COOKIE_LSB] == pend_cookie[pend_rd[2:0]] &&
+      m_axi_wdata[OM_CPL_INDEX_MSB:OM_CPL_INDEX_LSB] == {12'd0, pend_index[pend_rd[2:0]]} &&
+      m_axi_wdata[OM_CPL_CODE_MSB:OM_CPL_CODE_LSB] == pend_code[pend_rd[2:0]] &&
+      m_axi_wdata[OM_CPL_OPCODE_MSB:OM_CPL_OPCODE_LSB] == pend_opcode[pend_rd[2:0]]);
 
 endmodule
 
@@ -330,7 +412,12 @@ bind om_upd om_upd_sva u_om_upd_sva (
     .seq_push       (u_seq.seq_push),
     .seq_pop        (u_seq.queue_pop),
     .seq_count      (u_seq.queue_count_q),
-    .upd_tok_kind   (u_seq.tok_kind_q),
-    .upd_tok_level  (u_seq.tok_level_q),
+    .cpl_push       (u_dec.cpl_push),
+    .cpl_cookie     (u_dec.cpl_cookie),
+    .cpl_index      (u_dec.cpl_index),
+    .cpl_code       (u_dec.cpl_code),
+    .cpl_opcode     (u_dec.cpl_opcode),
+    .cpl_pop        (u_cpl.pop),
+    .dec_release    (u_dec.release_load),
     .*
 );

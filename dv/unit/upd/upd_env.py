@@ -114,8 +114,8 @@ class UpdEnv:
         self.flip_staged_at = None
         self.flip_unstage_at = None
         self.drains = deque()
-        self.fence_open = False
-        self.fence_drained = False
+        self.flip_copying = False
+        self.resetting = False
         self.tok_hold = 0
 
         # expectations
@@ -130,7 +130,8 @@ class UpdEnv:
         self.trace = []
         self.log = []
         self.counts = dict(command=0, cpl_event=0, halt_event=0, cpl_error=0, reset_event=0,
-                           b_okay=0, b_error=0, tokens=0, posted=0, ar=0)
+                           b_okay=0, b_error=0, tokens=0, members=0, posted=0, ar=0)
+        self.groups = []
         self.reads_before_init = 0
         self.halted = 0
         self.halt_code = 0
@@ -159,7 +160,28 @@ class UpdEnv:
             if condition():
                 return
             await FallingEdge(self.dut.clk)
+        self.dump_state()
         raise CheckError(f"timed out after {limit} cycles waiting for {what}")
+
+    def dump_state(self):
+        """Log the unit's internal state and the recent trace, for a hang."""
+        for line in self.trace[-40:]:
+            self.dut._log.info("trace %s", line)
+        probes = ("u_dec.state_q", "u_dec.cons_q", "u_dec.stage_count_q", "u_dec.release_q",
+                  "u_seq.queue_count_q", "u_seq.head_valid_q", "u_seq.head_bit_q", "u_seq.group_q",
+                  "u_seq.closed_q", "u_cpl.pending_count_q", "u_cpl.drained_q", "u_cpl.hold_q",
+                  "u_cpl.busy_q", "u_ctl.halted_q", "u_ctl.reset_active_q")
+        for probe in probes:
+            handle = self.dut
+            try:
+                for part in probe.split("."):
+                    handle = getattr(handle, part)
+                self.dut._log.info("state %s = %s", probe, handle.value)
+            except AttributeError:
+                self.dut._log.info("state %s is not visible", probe)
+        self.dut._log.info("expect %s", {name: len(queue) for name, queue in self.expect.items()})
+        self.dut._log.info("drains %d, flip busy %s staged %s", len(self.drains), self.flip_busy,
+                           self.flip_staged)
 
     def pulse(self, name):
         self.pulses.add(name)
@@ -190,6 +212,7 @@ class UpdEnv:
             if token is not None:
                 self.expect["tok"].append((token, event))
             if event.kind in ("fence", "error"):
+                event.drained = False
                 self.expect["cpl"].append(event)
 
     def new_model(self, origin_index=0, ring_size_bits=None):
@@ -309,6 +332,10 @@ class UpdEnv:
         dut.upd_cmd_cons_wdata.value = self.cons_wdata
         for name in sorted(self.pulses):
             self.note(f"pulse {name}")
+        if "upd_ring_reset" in self.pulses:
+            self.resetting = True
+        elif self.resetting and self.reset_done and out["upd_reset_done_event"]:
+            self.resetting = False
         for name in ("upd_ring_reset", "upd_restart", "upd_doorbell", "upd_cmd_cons_wr"):
             getattr(dut, name).value = 1 if name in self.pulses else 0
         self.pulses.clear()
@@ -373,17 +400,14 @@ class UpdEnv:
         dut.m_axi_wready.value = wready
         if out["m_axi_awvalid"] and awready:
             self.write_addresses.append(int(dut.m_axi_awaddr.value))
-            if not self.fence_drained:
-                raise CheckError(f"cycle {now}: completion written before its fence drained")
-            self.fence_drained = False
         if out["m_axi_wvalid"] and wready:
             self.write_data.append(int(dut.m_axi_wdata.value))
         while self.write_addresses and self.write_data:
             address = self.write_addresses.popleft()
             data = self.write_data.popleft()
             self.host.write(address, data)
-            self._completion_written(address, data)
             resp = self.b_errors.popleft() if self.b_errors else model.RESP_OKAY
+            self._completion_written(address, data, resp)
             self.write_responses.append((now + self.rng.randint(*knobs.write_latency), resp))
 
         if self.b_beat is None and self.write_responses and self.write_responses[0][0] <= now:
@@ -403,7 +427,7 @@ class UpdEnv:
         else:
             dut.m_axi_bvalid.value = 0
 
-    def _completion_written(self, address, data):
+    def _completion_written(self, address, data, resp):
         self.completion_writes += 1
         slot, rest = divmod(address - self.cpl_base, BEAT_BYTES)
         if rest or not 0 <= slot < (1 << self.cpl_size):
@@ -414,14 +438,27 @@ class UpdEnv:
             raise CheckError("completion written into a full completion ring")
         if not self.expect["cpl"]:
             raise CheckError(f"unexpected completion {data:#x}")
-        event = self.expect["cpl"].popleft()
-        cookie, index, code, opcode = model.completion_of(event)
         seen = (model.field(data, 0, 64), model.field(data, 64, 32), model.field(data, 96, 8),
                 model.field(data, 104, 8), model.field(data, 128, 1))
+        # a ring reset may drop pending completions that cannot be written
+        while self.resetting and len(self.expect["cpl"]) > 1:
+            cookie, index, code, opcode = model.completion_of(self.expect["cpl"][0])
+            if seen == (cookie, index, code, opcode, self.cpl_phase):
+                break
+            self.note(f"completion {self.expect['cpl'][0]} dropped by the ring reset")
+            self.expect["cpl"].popleft()
+        event = self.expect["cpl"].popleft()
+        cookie, index, code, opcode = model.completion_of(event)
         expected = (cookie, index, code, opcode, self.cpl_phase)
         if seen != expected or data >> 129 or model.field(data, 112, 16):
             raise CheckError(f"completion {seen} (raw {data:#x}), expected {expected} for {event}")
+        if not event.drained:
+            raise CheckError(f"cycle {self.cycle}: completion of {event} written before its drain")
+        self.note(f"completion {event} resp {resp}")
         self.log.append(("cpl", event.seq, self.cycle))
+        if resp != model.RESP_OKAY and event.kind == "fence":
+            # the block keeps it and writes it again to the same slot after a restart
+            self.expect["cpl"].appendleft(event)
 
     # ------------------------------------------------------------ unit models
     def _units(self, out, now):
@@ -432,13 +469,11 @@ class UpdEnv:
         tok_ready = 1 if (self.tok_hold <= now and self._rand(knobs.tok_ready)) else 0
         dut.upd_tok_ready.value = tok_ready
         if out["upd_tok_valid"] and tok_ready:
-            self._token(*model.token_kind_level(out["upd_tok_mask"]), now)
+            self._token(out["upd_tok_mask"], now)
 
-        drained = 1 if self.drains and self.drains[0] <= now else 0
+        drained = 1 if self.drains and self.drains[0][0] <= now else 0
         if drained:
-            self.drains.popleft()
-            self.fence_open = False
-            self.fence_drained = True
+            self.drains.popleft()[1].drained = True
         dut.upd_fence_drained.value = drained
 
         # om_mem writes and landing
@@ -500,6 +535,7 @@ class UpdEnv:
         if self.flip_busy_until is not None and self.flip_busy_until <= now:
             self.flip_busy = False
             self.flip_busy_until = None
+            self.flip_copying = False
         dut.dir_flip_staged.value = 1 if self.flip_staged else 0
         dut.dir_flip_busy.value = 1 if self.flip_busy else 0
         flip_ready = 1 if self._rand(knobs.flip_ready) else 0
@@ -532,15 +568,25 @@ class UpdEnv:
         self.note(f"{channel} {event}")
         return event
 
-    def _token(self, kind, level, now):
+    def _token(self, mask, now):
+        members = model.token_members(mask)
         self.counts["tokens"] += 1
-        self.note(f"token {kind} {level}")
-        if not self.expect["tok"]:
-            raise CheckError(f"cycle {now}: unexpected token kind {kind} level {level}")
-        (expected_kind, expected_level), event = self.expect["tok"].popleft()
-        if (kind, level) != (expected_kind, expected_level):
-            raise CheckError(f"cycle {now}: token ({kind}, {level}), expected "
-                             f"({expected_kind}, {expected_level}) for {event}")
+        self.counts["members"] += len(members)
+        self.note(f"token {mask:#x}")
+        if len(self.expect["tok"]) < len(members):
+            raise CheckError(f"cycle {now}: token {mask:#x} with more members than commits expected")
+        group = [self.expect["tok"].popleft() for _ in members]
+        if sorted(bit for bit, _ in group) != members:
+            raise CheckError(f"cycle {now}: token {mask:#x}, expected the group "
+                             f"{[(bit, str(event)) for bit, event in group]}")
+        rams = [model.token_ram(bit) for bit, _ in group]
+        if len(set(rams)) != len(rams):
+            raise CheckError(f"cycle {now}: token {mask:#x} retires one commit queue twice")
+        self.groups.append([event.seq for _, event in group])
+        for position, (bit, event) in enumerate(group):
+            self._member(bit, event, now, last=position == len(group) - 1)
+
+    def _member(self, bit, event, now, last):
         pending = [seq for seq in self.unlanded if seq < event.seq]
         if pending:
             raise CheckError(f"cycle {now}: token for {event} before posted writes {sorted(pending)[:4]} landed")
@@ -548,35 +594,34 @@ class UpdEnv:
         self.log.append(("tok", event.seq, now))
 
         # the unit applies the head of its queue: the data must be there already
-        if kind == model.TOK_NODE:
-            queue = self.node_commits[level]
-        elif kind == model.TOK_MAP:
+        if bit < model.TOK_MAP_LSB:
+            queue = self.node_commits[bit - model.TOK_NODE_LSB]
+        elif bit < model.TOK_RECORD:
             queue = self.map_queue
-        elif kind == model.TOK_RECORD:
+        elif bit == model.TOK_RECORD:
             queue = self.rec_queue
-        elif kind in (model.TOK_SPT, model.TOK_VDEF):
+        elif bit in (model.TOK_SPT, model.TOK_VDEF):
             queue = self.spt_queue
-        elif kind == model.TOK_FLIP:
+        elif bit == model.TOK_FLIP:
             queue = self.flip_queue
             if not self.flip_staged:
                 raise CheckError(f"cycle {now}: FLIP token before the flip was staged")
         else:
             queue = None
-            if self.flip_busy:
-                raise CheckError(f"cycle {now}: FENCE token while a flip copy is busy")
-            if self.fence_open:
-                raise CheckError(f"cycle {now}: FENCE token before the previous one drained")
-            self.fence_open = True
-            self.fence_drained = False
-            self.drains.append(now + FENCE_DRAIN_DELAY)
+            if not last:
+                raise CheckError(f"cycle {now}: a fence is not the last member of its group")
+            if self.flip_copying:
+                raise CheckError(f"cycle {now}: FENCE token while an earlier flip is still copied")
+            self.drains.append((now + FENCE_DRAIN_DELAY, event))
         if queue is not None:
             if not queue or queue[0] is not event:
                 raise CheckError(f"cycle {now}: token for {event} but its unit holds "
                                  f"{queue[0] if queue else 'nothing'}")
             queue.popleft()
-        if kind == model.TOK_FLIP:
+        if bit == model.TOK_FLIP:
             self.flip_unstage_at = now + 2
             self.flip_busy_until = now + 2 + len(event.entries) + self.rng.randint(*self.knobs.copy_delay)
+            self.flip_copying = True
 
     def clear_models(self):
         """Forget everything in flight, as after a power-up reset of the whole block."""
@@ -596,8 +641,8 @@ class UpdEnv:
         self.flip_staged = False
         self.flip_staged_at = None
         self.flip_unstage_at = None
-        self.fence_open = False
-        self.fence_drained = False
+        self.flip_copying = False
+        self.resetting = False
         for queue in self.expect.values():
             queue.clear()
         self.unlanded.clear()

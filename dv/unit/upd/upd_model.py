@@ -30,32 +30,30 @@ RESP_OKAY = 0
 RESP_SLVERR = 2
 RESP_DECERR = 3
 
-TOK_NODE = 1
-TOK_RECORD = 2
-TOK_SPT = 3
-TOK_VDEF = 4
-TOK_FLIP = 5
-TOK_MAP = 6
-TOK_FENCE = 7
+# token mask: one bit per RAM that a commit group writes
+TOK_NODE_LSB = 0
+TOK_MAP_LSB = 8
+TOK_RECORD = 16
+TOK_SPT = 17
+TOK_VDEF = 18
+TOK_FLIP = 19
+TOK_FENCE = 20
+TOK_MASK_BITS = 21
 
 
-def token_kind_level(mask):
-    """The one commit of a single-commit token group, as (kind, level)."""
-    if mask >> 20 & 1:
-        return TOK_FENCE, 0
-    for bit, kind in ((16, TOK_RECORD), (17, TOK_SPT), (18, TOK_VDEF), (19, TOK_FLIP)):
-        if mask >> bit & 1:
-            return kind, 0
-    for level in range(LEVELS):
-        if mask >> level & 1:
-            return TOK_NODE, level
-        if mask >> (8 + level) & 1:
-            return TOK_MAP, level
-    return 0, 0
+def token_members(mask):
+    """RAM bits set in a token mask, lowest first."""
+    return [bit for bit in range(TOK_MASK_BITS) if mask >> bit & 1]
+
+
+def token_ram(bit):
+    """Commit queue a member retires: short-prefix and VRF-default entries share one."""
+    return TOK_SPT if bit in (TOK_SPT, TOK_VDEF) else bit
 
 LEVELS = 8
 ENGINES = 4
 NODE_TARGETS = 8
+NODE_COMMITS = 4
 TARGET_BASE = 24
 TARGET_BITS = 29
 FLIP_MAX = 32
@@ -114,9 +112,9 @@ def check_header(header, geometry):
         unused = targets[count:] if count <= NODE_TARGETS else []
         if field(header, 12, 12) or any(t.raw for t in unused):
             return ERR_RESERVED
-        if count == 0 or count > NODE_TARGETS:
-            return ERR_COUNT
         used = targets[:count]
+        if count == 0 or count > NODE_TARGETS or sum(t.commit for t in used) > NODE_COMMITS:
+            return ERR_COUNT
         if any(t.level >= LEVELS for t in used):
             return ERR_LEVEL
         if any(t.tile >= geometry.tiles for t in used):
@@ -253,17 +251,24 @@ class RingModel:
 
         payload = stream[start + 1:start + length]
         if opcode == OP_NODE:
+            # posted targets stream as they arrive; commits wait for the whole command
             beat = 0
+            commits = []
             for target in node_targets(header)[:field(header, 8, 4)]:
                 for offset in range(target.count):
                     data, beat_resp = payload[beat]
                     if beat_resp != RESP_OKAY:
                         self._halt(fetch_code(beat_resp), index, OP_NODE)
                         return False
-                    self._emit(Event("mem", level=target.level, tile=target.tile,
-                                     word=target.word + offset, data=data,
-                                     commit=target.commit))
+                    write = Event("mem", level=target.level, tile=target.tile,
+                                  word=target.word + offset, data=data, commit=target.commit)
+                    if target.commit:
+                        commits.append(write)
+                    else:
+                        self._emit(write)
                     beat += 1
+            for write in commits:
+                self._emit(write)
         elif opcode == OP_RECORD:
             self._emit(Event("rec", slot=field(header, 8, 14), data=header >> 64))
         elif opcode == OP_ENTRY:
@@ -329,18 +334,18 @@ class RingModel:
 
 
 def token_of(event):
-    """Token (kind, level) an event sends to intake, or None for a posted write."""
+    """Token mask bit of an event's commit, or None for a posted write."""
     if event.kind == "mem":
-        return (TOK_NODE, event.level) if event.commit else None
+        return TOK_NODE_LSB + event.level if event.commit else None
     if event.kind == "map":
-        return (TOK_MAP, event.level)
+        return TOK_MAP_LSB + event.level
     if event.kind == "rec":
-        return (TOK_RECORD, 0)
+        return TOK_RECORD
     if event.kind == "spt":
-        return (TOK_VDEF if event.table else TOK_SPT, 0)
+        return TOK_VDEF if event.table else TOK_SPT
     if event.kind == "flip":
-        return (TOK_FLIP, 0)
-    return (TOK_FENCE, 0)
+        return TOK_FLIP
+    return TOK_FENCE
 
 
 def completion_of(event):
