@@ -141,6 +141,10 @@ def malformed_cases(geometry):
         ("node word past the tile and a bad commit", [node([(0, 0, geometry.words - 1, 2, 1)]), 1, 2],
          model.ERR_WORD, 1),
         ("node commit of two words", [node([node_ok, (2, 1, 4, 2, 1)]), 1, 2, 3], model.ERR_COUNT, 1),
+        ("node of five commits", [node([(k, 0, k, 1, 1) for k in range(5)])] + [0] * 5,
+         model.ERR_COUNT, 1),
+        ("node of five commits and a level", [node([(k, 0, k, 1, 1) for k in range(4)] + [(8, 0, 0, 1, 1)])] +
+         [0] * 5, model.ERR_COUNT, 1),
         ("record header reserved", [model.record_command(1, 1 << 40)[0] | (1 << 22)],
          model.ERR_RESERVED, 2),
         ("record data bit 0", [model.record_command(1, 1)[0]], model.ERR_RESERVED, 2),
@@ -178,6 +182,8 @@ def malformed_cases(geometry):
         ("spt invalid with length 0", model.entry_command(0, 5, model.spt_entry(0, 0, 0, 0, 0, 0))),
         ("vdef index 8191", model.entry_command(1, 8191, model.vdef_entry(1, 7))),
         ("flip of 32", model.flip_command([(geometry.buckets - 1, 1, 2)] * 32)),
+        ("node of 4 commits", model.node_command([(k, 0, k, 1, 1) for k in range(4)] + [(7, 1, 0, 4, 0)],
+                                                 list(range(8)))),
         ("node of 8 targets", model.node_command([(7, geometry.tiles - 1, k, 1, 0) for k in range(8)],
                                                  list(range(8)))),
     ]
@@ -314,40 +320,69 @@ async def test_fetch_errors(dut):
 
 @cocotb.test()
 async def test_completion_ring_full(dut):
-    """A full completion ring holds the fence, then an error completion, until software consumes."""
+    """A full completion ring holds fences as pending, then execution, then an error completion."""
     env = await start_env(dut, 4, cmd_size=6, cpl_size=2)
     env.auto_consume = False
     rng = random.Random(SEED + 4)
     sw = Software(env)
     fences = []
-    for number in range(5):
+    for number in range(8):
         await sw.post(random_command(rng, GEOMETRY, weights=(1, 1, 1, 1, 1, 0)))
         fences.append(await sw.post(model.fence_command(0xF000 + number)))
     await env.wait_for(lambda: env.dut_cpl_prod == 3, 20000, "three completions")
     await env.cycles(1500)
     check(env.completion_writes == 3, f"{env.completion_writes} completions in a ring of four")
-    check(env.cmd_cons == sw.index_of(fences[3]), f"CMD_CONS {env.cmd_cons} passed the held fence")
+    # three written and four pending: the eighth fence waits for room
+    check(env.cmd_cons == sw.index_of(fences[7]),
+          f"CMD_CONS {env.cmd_cons}, expected the eighth fence at {sw.index_of(fences[7])}")
+    check(not env.idle, "RING_IDLE with completions pending")
 
-    env.cpl_cons = 3
+    env.auto_consume = True
     await env.settle()
-    check(env.dut_cpl_prod == 1 and env.cpl_phase == 0, "the completion ring did not wrap")
+    check(env.completion_writes == 8 and env.dut_cpl_prod == 0 and env.cpl_phase == 1,
+          "the completion ring did not wrap twice")
 
     # fill the ring again, then an error completion must wait too
+    env.auto_consume = False
     env.cpl_cons = env.dut_cpl_prod
     for number in range(3):
         await sw.post(model.fence_command(0xE000 + number))
     await env.wait_for(lambda: env.dut_cpl_prod == (env.cpl_cons + 3) % 4, 20000, "a full ring")
     first = await sw.post(model.entry_command(0, 999, 0))
     await env.cycles(1500)
-    check(not env.halted and env.completion_writes == 8, "the error completion was written into a full ring")
+    check(not env.halted and env.completion_writes == 11,
+          "the error completion was written into a full ring")
     env.auto_consume = True
     await expect_halt(env, model.ERR_ENTRY, model.OP_ENTRY, sw.index_of(first))
     check_counters(env)
 
 
+def boundary_position(sw, index, after):
+    """Position of the command boundary at ring index, past position after."""
+    for position in sw.model.command_positions + [len(sw.stream)]:
+        if position > after and sw.index_of(position) == index:
+            return position
+    raise CheckError(f"CMD_CONS {index} is not a command boundary after position {after}")
+
+
+def halt_before(env, sw, position):
+    """The ring halted with the command at position not started: drop what follows.
+
+    Only the token of an error found there may have gone, since its completion was voided.
+    """
+    done = [event.seq for event in sw.model.events if event.position < position]
+    stop = max(done) if done else env.seq_base - 1
+    errors = {event.seq for event in sw.model.events if event.kind == "error"}
+    late = [(channel, seq) for channel, seq, _ in env.log
+            if seq > stop and not (channel == "tok" and seq in errors)]
+    check(not late, f"{late[:4]} done past the command the ring halted at")
+    env.cut_after(stop, strict=False)
+    sw.model.rewind_to_command(position)
+
+
 @cocotb.test()
 async def test_completion_write_error(dut):
-    """A failed completion write halts the ring; a restart posts the fence again in the same slot."""
+    """A failed fence completion halts the ring at a command boundary and is written again."""
     env = await start_env(dut, 5, cmd_size=6, cpl_size=3)
     rng = random.Random(SEED + 5)
     sw = Software(env)
@@ -361,13 +396,15 @@ async def test_completion_write_error(dut):
           f"halt code {env.halt_code} opcode {env.halt_opcode}")
     check(env.dut_cpl_prod == 1, f"CPL_PROD {env.dut_cpl_prod} after one good completion")
     failed = [e for e in sw.model.events if e.kind == "fence"][1]
-    check(env.cmd_cons == sw.index_of(failed.position), "CMD_CONS left the failed fence")
-    env.cut_after(failed.seq + env.seq_base, strict=True)
-    sw.model.rewind_to_command(failed.position)
+    position = boundary_position(sw, env.cmd_cons, failed.position)
+    halt_before(env, sw, position)
     await env.wait_for(lambda: env.units_empty(), 5000, "the units to drain")
+    check(not env.idle, "RING_IDLE with a held completion")
     await restart(env, sw)
     await env.settle()
     check(env.dut_cpl_prod == 3 and not env.halted, "the fence was not posted again")
+    check(env.host.read(env.cpl_base + 32)[0] & ((1 << 64) - 1) == 0xA001,
+          "slot 1 does not hold the fence written again")
 
     # a failed write of an error completion keeps the error's code
     env.b_errors.append(model.RESP_DECERR)
@@ -376,6 +413,206 @@ async def test_completion_write_error(dut):
     check(env.halt_code == model.ERR_ENGINE and env.counts["cpl_error"] == 2,
           f"halt code {env.halt_code} after a failed error completion")
     check(env.cmd_cons == sw.index_of(first), "CMD_CONS left the failing command")
+    check_counters(env)
+
+
+@cocotb.test()
+async def test_completion_retry(dut):
+    """A failed fence completion with a later fence and an error completion pending behind it."""
+    env = await start_env(dut, 12, cmd_size=6, cpl_size=3)
+    rng = random.Random(SEED + 12)
+    sw = Software(env)
+    env.knobs.write_latency = (400, 400)
+    env.b_errors.append(model.RESP_SLVERR)
+    await sw.post(model.fence_command(0xB000))
+    await sw.post(model.record_command(5, 1 << 100))
+    await sw.post(model.fence_command(0xB001))
+    await sw.post(model.node_command([(2, 3, 4, 1, 1), (4, 1, 9, 6, 0)], [random_beat(rng) for _ in range(7)]))
+    first = await sw.post(model.reassign_command(2, 0, 7))
+    await env.wait_for(lambda: env.halted, 20000, "the halt after the failed write")
+    check(env.halt_code == model.ERR_SLVERR and env.halt_opcode == model.OP_FENCE,
+          f"halt code {env.halt_code} opcode {env.halt_opcode}, expected the completion error")
+    check(env.cmd_cons == sw.index_of(first), f"CMD_CONS {env.cmd_cons} at the halt")
+    check(env.completion_writes == 1 and env.counts["cpl_error"] == 1,
+          "a completion was written behind the failed one")
+    # the error of the reassign is reported again when it executes again
+    halt_before(env, sw, first)
+    env.knobs.write_latency = (1, 40)
+    await env.wait_for(lambda: env.units_empty(), 5000, "the units to drain")
+    await restart(env, sw)
+    await expect_halt(env, model.ERR_ENGINE, model.OP_REASSIGN, sw.index_of(first))
+    check(env.dut_cpl_prod == 3, f"CPL_PROD {env.dut_cpl_prod}, expected three completions")
+    check(env.host.read(env.cpl_base)[0] & ((1 << 64) - 1) == 0xB000, "slot 0 lost the first fence")
+    check_counters(env)
+
+
+@cocotb.test()
+async def test_whole_command(dut):
+    """A node command cut by a fetch error on its last beat commits nothing; repaired, it commits whole."""
+    env = await start_env(dut, 13, cmd_size=8, cpl_size=3)
+    rng = random.Random(SEED + 13)
+    for commits in ([(3, 4, 10)], [(3, 4, 10), (6, 2, 7)]):
+        sw = Software(env, origin_index=env.cmd_cons)
+        await sw.post(model.fence_command(0xC000))
+        await env.settle()
+        targets = [(*commits[0], 1, 1), (5, 6, 20, 40, 0)] + [(*target, 1, 1) for target in commits[1:]]
+        beats = model.node_command(targets, [random_beat(rng) for _ in range(40 + len(commits))])
+        first = await sw.post(beats, {len(beats) - 1: model.RESP_SLVERR})
+        await sw.post(model.fence_command(0xC001))
+        await expect_halt(env, model.ERR_SLVERR, model.OP_NODE, sw.index_of(first))
+        mine = {event.seq: event for event in sw.model.events if event.position == first}
+        written = [(channel, seq) for channel, seq, _ in env.log
+                   if seq in mine and mine[seq].kind != "error"]
+        check(all(channel == "mem" for channel, _ in written) and len(written) == 40 - 2 + len(commits),
+              f"the cut command wrote {written[-3:]} ({len(written)} in all), expected only its posted words")
+        check(not any(event.commit for event in sw.model.events
+                      if event.position == first and event.kind == "mem"),
+              "the model expects a commit of the cut command")
+
+        # software repairs the beat, rewrites CMD_CONS and restarts; the commits land in one group
+        sw.rewrite(first + len(beats) - 1, beats[-1])
+        await write_cons(env, sw.index_of(first))
+        env.knobs.land_slow = 0.0
+        env.tok_hold = env.cycle + 1500
+        await restart(env, sw)
+        await env.settle()
+        env.knobs.land_slow = 0.05
+        mine = [event.seq for event in sw.model.events
+                if event.position == first and event.kind == "mem" and event.commit]
+        check(len(mine) == len(commits), "the repaired command did not commit every target")
+        check(any(set(mine) <= set(group) for group in env.groups),
+              f"the commits {mine} did not go into force in one group: {env.groups[-4:]}")
+        check(not env.halted, "halted after the repair")
+    check_counters(env)
+
+
+@cocotb.test()
+async def test_commit_count(dut):
+    """Four commit targets are legal; five is a COUNT error checked before any write."""
+    env = await start_env(dut, 14, cmd_size=6, cpl_size=3)
+    rng = random.Random(SEED + 14)
+    sw = Software(env)
+    four = [(level, 1, level, 1, 1) for level in range(4)] + [(7, 0, 0, 3, 0)]
+    await sw.post(model.node_command(four, [random_beat(rng) for _ in range(7)]))
+    await sw.post(model.fence_command(0xD000))
+    await env.settle()
+    writes = len(env.log)
+    five = [(level, 1, level, 1, 1) for level in range(5)]
+    first = await sw.post(model.node_command(five, [random_beat(rng) for _ in range(5)]))
+    await sw.post(model.fence_command(0xD001))
+    await expect_halt(env, model.ERR_COUNT, model.OP_NODE, sw.index_of(first))
+    errors = {event.seq for event in sw.model.events if event.kind == "error"}
+    check(all(seq in errors for _, seq, _ in env.log[writes:]), "a write of the COUNT case")
+    await write_cons(env, sw.index_of(first + 6))
+    await restart(env, sw)
+
+    # the commit limit is checked with the header, ahead of a level error
+    five_bad = five[:4] + [(9, 1, 4, 1, 1)]
+    first = await sw.post(model.node_command(five_bad, [random_beat(rng) for _ in range(5)]))
+    await expect_halt(env, model.ERR_COUNT, model.OP_NODE, sw.index_of(first))
+    check_counters(env)
+
+
+def group_kinds(env, sw, group):
+    events = {event.seq: event for event in sw.model.events}
+    kinds = []
+    for seq in group:
+        event = events[seq]
+        kinds.append(f"{event.kind}{event.level}" if event.kind == "mem" else
+                     f"{event.kind}{'v' if event.table else 's'}" if event.kind == "spt" else event.kind)
+    return kinds
+
+
+async def take_one(env, wait):
+    """Intake takes the group on offer in exactly one cycle, wait cycles from now."""
+    env.knobs.tok_ready = 1.0
+    env.tok_hold = env.cycle + wait
+    env.tok_until = env.tok_hold + 1
+    await env.cycles(wait + 2)
+
+
+@cocotb.test()
+async def test_group_close(dut):
+    """Groups close before a second commit to one RAM and before a commit behind unlanded writes."""
+    env = await start_env(dut, 15, cmd_size=7, cpl_size=3)
+    rng = random.Random(SEED + 15)
+    sw = Software(env)
+    env.knobs.read_latency = (1, 20)
+    env.knobs.land_slow = 0.0
+    await sw.post(model.fence_command(0x1))
+    await env.settle()
+
+    # a repeated RAM: the record, and the short-prefix and VRF-default entries that share a queue
+    first_group = len(env.groups)
+    env.tok_until = 0
+    await sw.post(model.record_command(1, 1 << 64))
+    await sw.post(model.entry_command(0, 3, model.spt_entry(1, 2, 0, 8, 5, 9)))
+    await sw.post(model.entry_command(1, 77, model.vdef_entry(1, 5)))
+    await sw.post(model.node_command([(2, 1, 1, 1, 1)], [random_beat(rng)]))
+    await sw.post(model.record_command(2, 1 << 65))
+    await sw.post(model.node_command([(3, 1, 1, 1, 1)], [random_beat(rng)]))
+    await sw.post(model.reassign_command(4, 2, 1))
+    await sw.post(model.record_command(3, 1 << 66))
+    await env.wait_for(lambda: env.cmd_cons == sw.prod, 5000, "the commands")
+    for _ in range(3):
+        await take_one(env, 200)
+    env.tok_until = None
+    await env.settle()
+    seen = [group_kinds(env, sw, group) for group in env.groups[first_group:]]
+    dut._log.info("groups: %s", seen)
+    check(seen == [["rec", "spts"], ["sptv", "mem2", "rec", "mem3", "map"], ["rec"]],
+          f"groups {seen}, expected a close at the VRF default and at the third record")
+
+    # a commit behind a posted write that has not landed closes the group
+    first_group = len(env.groups)
+    env.knobs.land_delay = (250, 250)
+    env.tok_until = 0
+    await sw.post(model.node_command([(1, 2, 3, 1, 1)], [random_beat(rng)]))
+    await sw.post(model.node_command([(4, 2, 30, 2, 0)], [random_beat(rng), random_beat(rng)]))
+    await sw.post(model.node_command([(2, 2, 3, 1, 1)], [random_beat(rng)]))
+    await sw.post(model.record_command(3, 1 << 66))
+    await sw.post(model.fence_command(0x2))
+    await sw.post(model.record_command(4, 1 << 67))
+    await env.wait_for(lambda: env.cmd_cons == sw.prod, 5000, "the commands")
+    for _ in range(3):
+        await take_one(env, 400)
+    env.tok_until = None
+    env.knobs.land_delay = (1, 40)
+    await env.settle()
+    seen = [group_kinds(env, sw, group) for group in env.groups[first_group:]]
+    dut._log.info("groups: %s", seen)
+    check(seen == [["mem1"], ["mem2", "rec", "fence"], ["rec"]],
+          f"groups {seen}, expected a close at the unlanded write and after the fence")
+    check_counters(env)
+
+
+@cocotb.test()
+async def test_fence_no_barrier(dut):
+    """Commands after a fence execute before its completion, which still waits for its drain."""
+    env = await start_env(dut, 16, cmd_size=7, cpl_size=3)
+    rng = random.Random(SEED + 16)
+    sw = Software(env)
+    env.knobs.write_latency = (1, 10)
+    env.knobs.read_latency = (1, 50)
+    await sw.post(model.fence_command(0x10))
+    await env.settle()
+    env.tok_hold = env.cycle + 1000
+    fence = await sw.post(model.fence_command(0x11))
+    await sw.post(model.record_command(7, 1 << 70))
+    await sw.post(model.node_command([(6, 3, 40, 5, 0)], [random_beat(rng) for _ in range(5)]))
+    second = await sw.post(model.fence_command(0x12))
+    last = await sw.post(model.entry_command(0, 9, model.spt_entry(0, 0, 0, 0, 0, 0)))
+    await env.wait_for(lambda: env.cmd_cons == sw.prod, 900, "the commands after the fence")
+    check(env.tok_hold > env.cycle, "the token hold ended before the check")
+    fence_seq = [event.seq for event in sw.model.events if event.position == fence][0]
+    done_after = [channel for channel, seq, _ in env.log if seq > fence_seq]
+    check("rec" in done_after and "spt" in done_after and done_after.count("mem") == 5,
+          f"the commands after the fence did not execute: {done_after}")
+    check(not any(channel == "cpl" and seq >= fence_seq for channel, seq, _ in env.log),
+          "a completion was written before its token drained")
+    await env.settle()
+    cpl_order = [seq for channel, seq, _ in env.log if channel == "cpl"]
+    check(cpl_order[-2:] == sorted(cpl_order[-2:]), "completions out of ring order")
     check_counters(env)
 
 

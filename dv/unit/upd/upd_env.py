@@ -117,6 +117,7 @@ class UpdEnv:
         self.flip_copying = False
         self.resetting = False
         self.tok_hold = 0
+        self.tok_until = None
 
         # expectations
         self.expect = {name: deque() for name in ("mem", "map", "rec", "spt", "flip", "tok", "cpl")}
@@ -466,7 +467,8 @@ class UpdEnv:
         knobs = self.knobs
 
         # intake takes tokens in its gaps
-        tok_ready = 1 if (self.tok_hold <= now and self._rand(knobs.tok_ready)) else 0
+        window = self.tok_hold <= now and (self.tok_until is None or now < self.tok_until)
+        tok_ready = 1 if (window and self._rand(knobs.tok_ready)) else 0
         dut.upd_tok_ready.value = tok_ready
         if out["upd_tok_valid"] and tok_ready:
             self._token(out["upd_tok_mask"], now)
