@@ -571,7 +571,7 @@ Write node words (0x01). Bits 11:8 hold the target count *n* (1 to 8) and bits 2
 (0 to 7) occupies the 29 bits starting at bit 24 + 29\ *k*: level in bits 3:0, tile in bits 7:4, first word in bits
 17:8, count minus one in bits 27:18 and the commit flag in bit 28. Targets *n* to 7 are reserved. The payload follows,
 one beat per word in target order, each beat the 256 data bits of the word (beat bit *i* is word bit *i*). A target
-with the commit flag must have a count of 1.
+with the commit flag must have a count of 1, and at most 4 targets of a command may carry the flag.
 
 Write bin record (0x02). Bits 21:8 hold the slot and bits 63:22 are reserved. Bits 255:64 hold the record (beat bit
 64 + *i* is record bit *i*). Record bits 32:0 are reserved.
@@ -599,26 +599,44 @@ Writes fall into two kinds.
 * A *commit* is a node-word target with the commit flag (an in-place rewrite of one word), a bin record, a
   short-prefix or VRF-default entry, a tile reassign, or the bank toggle of a flip.
 
-Each commit is carried by a token that enters the lookup pipeline at the key port's position, in a cycle in which
-no key is admitted, and performs its write in the stage at which lookups read that RAM. Tokens enter in command order,
-and a commit's token enters only after every posted write that precedes it in the ring has landed.
+Commits go into force in groups. A group is a run of commits that are consecutive in ring order, carried by one
+token. The token enters the lookup pipeline at the key port's position, in a cycle in which no key is admitted, and
+each commit of the group writes its RAM in the stage at which lookups read that RAM. A group holds at most one commit
+per RAM, where the RAMs are the tiles of each level, the tile map of each level, the bin records, the short-prefix
+and VRF-default entries (which share one commit queue and count as one RAM), and the displacement bank toggle.
 
-A lookup therefore sees exactly the commits whose tokens entered before it, and answers from exactly one version:
-the table after some prefix of the commits in ring order. A later key never sees an older version than an earlier
-key. The version a lookup sees includes every commit that preceded a fence whose completion was written before the
-key transferred, and no commit whose command had not been fully fetched when the key transferred.
+A commit joins a group only when every posted write before it in the ring has landed. The commit targets of a node
+command join only after the command's last beat has arrived with OKAY and the command has passed every check. The
+block holds their words until then, which is why a node command may carry at most 4 of them. Commits join the group
+on offer one per cycle, and the group closes, so that the next commit starts a new group:
 
-A fence waits until every earlier posted write has landed and every earlier commit's token has entered, then sends
-its own token. When that token has passed the last memory read of the pipeline, every lookup admitted before it has
-finished reading memory, and the completion is written. A fence token passes the last memory read 44 cycles
-after it entered. A fence is a barrier: the commands after it start only once its completion has been
-written.
+* before a commit to a RAM that is already in the group;
+* before a commit that cannot join yet (one that waits for earlier posted writes to land, a flip toggle whose
+  entries are not yet in the inactive bank, or a fence that waits for the copy-back of an earlier flip);
+* after a fence.
+
+The token is offered to the key port while its group holds at least one commit, and it takes the next cycle in which
+no key is admitted. A commit that joins in the cycle the token is taken starts the next group.
+
+A lookup therefore sees exactly the groups whose tokens entered before it, and answers from exactly one version:
+the table after some prefix of the commits in ring order, where a group goes into force whole. A later key never sees
+an older version than an earlier key. The version a lookup sees includes every commit that preceded a fence whose
+completion was written before the key transferred, and no commit of a command that had not been fully fetched and
+checked when the key transferred.
+
+A fence writes nothing. It is the last member of its group, which it joins once every earlier posted write has landed
+and the copy-back of every earlier flip is done. When the fence's token has passed the last memory read of the
+pipeline, 44 cycles after it entered, every lookup admitted before it has finished reading memory, and the fence's
+completion may be written (see Completions_). Commands after the fence keep executing in the meantime. Their posted
+writes may land, and their commits go into force in later groups, before the fence's completion is written.
 
 Software rules. Software must follow these rules; the block does not check them.
 
 * A posted write goes only to a free word.
 * A word that a commit makes unreachable may be reused, by posted writes or commits, only after the completion of a
-  fence that follows the commit. The same holds for a record slot that a commit or a flip vacates.
+  later fence, and only if the word is unreachable in the version that includes every commit up to that fence. A
+  word unlinked and then linked again before the fence is not free. The same holds for a record slot that a commit
+  or a flip vacates.
 * A continuation word is never rewritten in place.
 * The new slots of a flip are free in the version in which the flip's toggle lands. Software writes the records of
   those slots (commits, not yet reachable) before the flip.
@@ -676,6 +694,19 @@ The completion ring holds 2^CPL_SIZE records of 32 bytes at ``CPL_BASE``. The bl
 ``CPL_PROD`` + 1 equals ``CPL_CONS`` modulo the size, and the block then waits before writing. The phase bit is 1 in
 records written in the first pass through the ring and is inverted in each later pass.
 
+Completions are written in ring order. The completion of a fence, and an error completion, wait in a queue of 4
+pending completions. The head of the queue is written once the token of its own command has passed the last memory
+read and the completion ring has room, and a record is written only after the write response of the one before it.
+A fence that finds the queue full waits, and so do the commands behind it, so a full completion ring holds command
+execution once 4 completions are pending.
+
+A write response of SLVERR or DECERR to a fence's completion sets the CPL_WRITE_ERROR cause. ``CPL_PROD`` does not
+advance, the completion stays at the head of the queue, and nothing behind it is written. The ring halts at the next
+command boundary: a command already under execution finishes, ``CMD_CONS`` points at the first command not started,
+the halt code is 11 or 12 after the response and the opcode is 6. A restart writes the held completion again, to the
+same slot, before any later completion. Writing ``CMD_CONS`` while halted does not discard it. EXOKAY counts as
+OKAY.
+
 .. list-table::
    :header-rows: 1
 
@@ -715,7 +746,7 @@ A command is checked before any of its writes is made. The first failing check, 
      - A reserved field of the command is not zero
    * - 6
      - COUNT
-     - Node targets: *n* = 0 or *n* > 8. Flip: *n* = 0 or *n* > 32.
+     - Node targets: *n* = 0, *n* > 8, or more than 4 targets with the commit flag. Flip: *n* = 0 or *n* > 32.
    * - 3
      - LEVEL
      - A level of 8 or more (node target or reassign)
@@ -754,23 +785,27 @@ over the checks of its payload. A fetch error on a beat is acted on when executi
 belongs to; if that beat is the command's first, the completion and HALT_INFO carry opcode 0. If the command's opcode
 is unknown its length is too, and the command is the one that halts.
 
-A node command is checked from its header, and its payload beats stream to memory as they arrive, because a command
-can be longer than the command buffer. If a payload beat fails to fetch, or a ring reset or a write of CMD_CONS cuts
-the command, the targets already written stay written and the rest are not. Since posted writes go only to free
-words, this changes no version unless one of the written targets carried the commit flag.
+A node command is checked from its header. Its posted targets stream to memory as their beats arrive, because a
+command can be longer than the command buffer, while its commit targets are held in the block until the last beat
+has arrived. If a payload beat fails to fetch, or a ring reset or a write of CMD_CONS cuts the command, the posted
+targets already written stay written and the held commit targets are dropped. Since posted writes go only to free
+words, a cut command changes no version.
 
-On an error the block completes the earlier commands and waits for their drain as a fence does, stops fetching,
-waits for every outstanding read burst, discards every fetched beat, writes an error completion, sets
-``STATUS.RING_HALTED`` and ``HALT_INFO``, and raises the RING_HALT interrupt cause. Lookups continue. ``CMD_CONS``
-points at the failing command. While the ring is halted, or ``CTRL.RING_EN`` is 0, software may write ``CMD_CONS``.
-Writing 1 to ``CTRL.RING_RESTART`` clears the halt; fetching resumes at ``CMD_CONS``. A restart while not halted is
-ignored.
+On an error the block stops fetching, waits for every outstanding read burst and discards every fetched beat. The
+error completion then takes the place of a fence: it joins a group behind every earlier commit, and it is written
+after every earlier completion and after its own token has drained, so every earlier command is finished and in
+force when it is seen. Once its write response has arrived the block sets ``STATUS.RING_HALTED`` and ``HALT_INFO`` and
+raises the RING_HALT interrupt cause. Lookups continue. ``CMD_CONS`` points at the failing command. While the ring is
+halted, or ``CTRL.RING_EN`` is 0, software may write ``CMD_CONS``. Writing 1 to ``CTRL.RING_RESTART`` clears the halt;
+fetching resumes at ``CMD_CONS``. A restart while not halted is ignored.
 
-A write response of SLVERR or DECERR on a completion sets the CPL_WRITE_ERROR cause and halts the ring. For a fence
-the halt code is 11 or 12 after the response, ``CMD_CONS`` stays at the fence and a restart posts its completion
-again in the same slot. For an error completion the halt keeps the command's own code. EXOKAY counts as OKAY. The
-halt of an error completion is set once its write response has arrived, so the completion can be seen in host memory
-before ``STATUS.RING_HALTED`` is 1; software waits for RING_HALTED, or the RING_HALT cause, before it writes
+An error completion whose write is answered with SLVERR or DECERR sets the CPL_WRITE_ERROR cause but is not kept, and
+the halt keeps the command's own code. A restart executes the failing command again, which posts a new error
+completion. For the same reason, when a failed fence completion halts the ring while an error completion waits
+behind it, that error completion is dropped and the ring halts with code 11 or 12 at the failing command.
+
+The halt of an error completion is set once its write response has arrived, so the completion can be seen in host
+memory before ``STATUS.RING_HALTED`` is 1; software waits for RING_HALTED, or the RING_HALT cause, before it writes
 ``CMD_CONS`` or restarts, because a restart written before the halt is ignored. Clearing ``RING_EN`` stops fetching, but
 beats already fetched are still executed.
 
@@ -781,8 +816,11 @@ Writing 1 to ``CTRL.RING_RESET`` clears ``STATUS.RING_RESET_DONE``. The block is
 every outstanding read burst up to its last beat and for every outstanding write response, discards them and every
 fetched beat, and lets commands already under execution finish, except that a node command whose payload is still
 being fetched is cut as described under `Errors on the ring`_. Every other command is performed whole or not started.
-A fence already under execution still writes its completion. The block then sets ``CMD_CONS`` and ``CPL_PROD`` to 0
-and the phase to 1, clears the halt, and sets ``RING_RESET_DONE`` and the RING_RESET_DONE interrupt cause.
+Completions already pending, those of fences and of an error already found, are still written in ring order as
+their tokens drain. A pending completion that finds the completion ring full, or that is held after a failed write
+or comes after one, is dropped instead. An error completion written during the ring reset halts the ring as
+usual. The block waits until no completion is pending, then sets ``CMD_CONS`` and ``CPL_PROD`` to 0 and the phase to
+1, clears the halt, and sets ``RING_RESET_DONE`` and the RING_RESET_DONE interrupt cause.
 ``CMD_PROD`` is not changed, so software clears ``RING_EN`` before a ring reset and writes ``CMD_PROD`` for the new
 commands before setting it again. Until then a restart is ignored, a doorbell is stored but not acted on, and
 ``CMD_CONS`` cannot be written. ``RING_RESET_DONE`` is 1 after reset.
@@ -954,7 +992,9 @@ a width outside 8 to 24, is refused: nothing changes, the response is SLVERR and
 BUBBLE refuses 0 and CMD_SIZE and CPL_SIZE refuse values outside their ranges the same way, without an interrupt
 cause.
 
-STATUS. RING_IDLE is 1 when nothing is fetched, in flight or executing. PIPE_EMPTY is 1 when no lookup or token is
+STATUS. RING_IDLE is 1 when nothing is fetched, in flight or executing, no commit waits for its token, no posted
+write waits to land and no completion is pending. A completion held after a failed write is pending, so RING_IDLE is
+0 while the ring is halted for it. PIPE_EMPTY is 1 when no lookup or token is
 in the pipeline and the result FIFO is empty.
 
 Interrupt. ``irq`` is high while any bit of INT_STATUS & INT_ENABLE is set. COMPLETION is set when INT_COALESCE.COUNT
