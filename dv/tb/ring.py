@@ -2,8 +2,10 @@
 
 Commands are written into host memory and announced through CMD_PROD. Every commit that a posted command carries
 gets a place in one list, in ring order, with the route-set versions that the table may answer with once that
-many commits have landed. A lookup's window in that list runs from the commits before the last fence whose
-completion was written before the key transferred, to the commits whose commands had been fully fetched by then.
+many commits are in force. A lookup's window in that list runs from the commits before the last fence whose
+completion was written before the key transferred, to the commits of the commands that had been fetched whole by
+then. A fence does not hold back the commands after it, so a fence whose completion is outstanding does not bound
+the window; a command that fails is never executed, and neither are those after it until a restart.
 """
 
 from collections import deque
@@ -160,30 +162,25 @@ class Ring:
         return self.cmd_beats - 1 - ((self.prod - self.cons) % self.cmd_beats)
 
     def _states_for(self, commands, opaque, replay=False):
-        """Versions allowed after each commit of commands posted together."""
-        last = {}
-        position = 0
+        """Versions allowed after each commit of commands posted together. A command may give each of its
+        commits a version of its own (versions); otherwise they share the command's version."""
+        versions = []
         for command in commands:
-            for _ in range(self._commit_count(command)):
-                last[command.version] = position
-                position += 1
+            count = self._commit_count(command)
+            own = getattr(command, "versions", None)
+            versions.append(list(own) if own and len(own) == count else [command.version] * count)
+        flat = [version for group in versions for version in group]
+        last = {version: position for position, version in enumerate(flat)}
         states = []
-        position = 0
-        total = sum(self._commit_count(command) for command in commands)
-        for command in commands:
-            version = command.version
-            for _ in range(self._commit_count(command)):
-                if opaque:
-                    state = (version, version) if position == total - 1 else None
-                elif (version in self.seen_versions and not replay) or last[version] == position:
-                    state = (version, version)
-                else:
-                    state = (version - 1, version)
-                states.append(state)
-                position += 1
-        for command in commands:
-            if self._commit_count(command):
-                self.seen_versions.add(command.version)
+        for position, version in enumerate(flat):
+            if opaque:
+                state = (version, version) if position == len(flat) - 1 else None
+            elif (version in self.seen_versions and not replay) or last[version] == position:
+                state = (version, version)
+            else:
+                state = (version - 1, version)
+            states.append(state)
+        self.seen_versions.update(flat)
         return states
 
     @staticmethod
@@ -254,10 +251,11 @@ class Ring:
 
     @property
     def high(self):
-        """Commits that a key transferring now may see: those of commands fully fetched, and none after a fence
-        or failing command whose completion is not yet written, since later commands start only after it."""
-        if self.waiting:
-            return min(self.jhi, self.waiting[0].first_commit)
+        """Commits that a key transferring now may see: those of commands fetched whole, and none from a failing
+        command on, since the ring halts there."""
+        for entry in self.waiting:
+            if entry.expect:
+                return min(self.jhi, entry.first_commit)
         return self.jhi
 
     async def run_batches(self, batches, limit=200_000, opaque=False):
@@ -267,10 +265,33 @@ class Ring:
             await self.wait_done(entries[-1], limit)
 
     async def run_together(self, batches, limit=200_000):
-        """Post every batch at once: a fence is a barrier, so a batch that reuses what the one before freed starts
-        only after that batch's fence completion."""
+        """Post every batch at once. The batches must not reuse what an earlier one of them frees, since the
+        commands after a fence run while its token drains."""
         entries = await self.post([command for batch in batches for command in batch.commands])
         await self.wait_done(entries[-1], limit)
+
+    async def run_pipelined(self, batches, lag, limit=200_000):
+        """Post each batch once the fence lag + 1 batches before it has completed, for a planner whose frees
+        become usable lag batches after their fence."""
+        fences = []
+        for number, batch in enumerate(batches):
+            if number > lag:
+                await self.wait_done(fences[number - lag - 1], limit)
+            entries = await self.post(batch.commands)
+            fences.append(entries[-1])
+        if fences:
+            await self.wait_done(fences[-1], limit)
+
+    async def rewrite(self, entry, command):
+        """Software writes a command again over a halted one at the same ring index, for a restart at it."""
+        if self.prod != (entry.index + entry.beats) % self.cmd_beats or self.unrung:
+            self.bench.fail(f"{entry.describe()} is not the last command posted")
+        if len(command.beats) != entry.beats:
+            self.bench.fail(f"a rewrite of {entry.describe()} must keep its {entry.beats} beats")
+        self.prod = entry.index
+        self.cons = entry.index
+        entries = await self.post([command], replay=True)
+        return entries[0]
 
     async def wait_done(self, entry, limit=200_000):
         await self.bench.until(lambda: entry.done, limit, f"the completion of {entry.describe()}")

@@ -63,7 +63,8 @@ def bucket_bins(fib, bucket):
 @cocotb.test()
 async def hitless_update_stream(dut):
     """Route adds and removes with in-place commits, new records, fences and frees, under random lookups. Every
-    other round posts its fenced batches at once and relies on each fence holding back the commands after it."""
+    other round posts its fenced batches at once, with the frees of the round held until its last completion,
+    so commands run while the fences before them drain."""
     top = Top(dut, "hitless_update_stream", 21, cmd_size=8, cpl_size=2)
     bench = top.bench
     routes = generate_table(ipv6=5000, ipv4=1500, vrfs=3, seed=top.seed)
@@ -79,11 +80,14 @@ async def hitless_update_stream(dut):
     for round_number in range(12):
         updates = random_updates(top.versions.lpm, top.rng, 20, routes)
         changes += len(updates)
+        planner.lag = 100 if round_number % 2 else 0
         batches = plan_fenced(planner, top.versions, updates, top.rng.randint(1, 6))
         stream.add_focus([item for _, item in updates], per_route=4)
         stream.set_routes(top.versions.lpm.routes_at(top.versions.latest))
         if round_number % 2:
             await top.ring.run_together(batches)
+            planner.lag = 0
+            planner.settle()
         else:
             await top.ring.run_batches(batches)
     await bench.cycles(300)

@@ -2,13 +2,16 @@
 
 Every route change becomes one route-set version. Its new words are written posted into free words, and one commit
 links them in: the bin record, or an in-place rewrite of a packed root word whose other slots stay as they are.
-Each batch ends in a fence. Words, packed slots and record slots that a batch makes unreachable are reused only in
-later batches, so a batch must be posted after the completion of the fence before it; record slots vacated by a
-flip are written invalid at the start of the next batch before they are reused.
+Each batch ends in a fence. A word that a batch unlinks is freed at the batch's fence only if no record reaches it
+in the image at that fence; one that a later commit of the batch linked again stays in use. What a fence frees is
+reused only in the batches after it, and with a lag of n only from the (n + 1)-th batch after it, so that batch is
+posted after the completion of that fence. Record slots vacated by a flip are written invalid at the start of that
+batch, before they are reused.
 """
 
 from . import commands as cmd
 from . import image
+from .reach import Reach
 from .fib import Bin, FitError, PackedWord
 from .hashing import hash_key
 from .routes import KEY_BITS
@@ -78,8 +81,14 @@ def _signature(tree, cache):
 
 
 class Planner:
-    def __init__(self, fib, beats_max=64, cookie=2):
+    def __init__(self, fib, beats_max=64, cookie=2, lag=0):
         self.fib = fib
+        self.lag = lag
+        self.reach = Reach(fib.words, fib.records())
+        self.held = set()  # unlinked words still reachable at the last fence
+        self.kept = []  # (fence number, words) held back by the reuse rule
+        self.released = []  # words freed at each fence
+        self.pending = []
         self.beats_max = beats_max
         self.cookie = cookie
         self.batches = []
@@ -98,6 +107,7 @@ class Planner:
     # stream
 
     def emit(self, command):
+        self.reach.apply(command)
         command.version = self.version
         self.batch.last_version = self.version
         self.batch.commands.append(command)
@@ -115,27 +125,51 @@ class Planner:
         self.close()
         return self.batches
 
+    def unlink(self, level, target, size=1):
+        """Words that a hand-made commit of the current batch unlinks."""
+        self.freed_words.append((level, target, size))
+
     def close(self):
-        """End the batch with a fence; what it freed becomes usable in the next batch."""
+        """End the batch with a fence; what it freed becomes usable lag batches later."""
         if not self.batch.commands:
             return
         self.emit(cmd.fence(self.cookie, note="batch end"))
         self.batches.append(self.batch)
         self.cookie += 1
         self.batch = cmd.Batch(cookie=self.cookie, base_version=self.version, last_version=self.version)
-        fib = self.fib
+
+        # reuse rule
+        candidates = set(self.held)
         for level, target, size in self.freed_words:
-            fib.memory.free(level, target, size)
             tile, word = image.pointer_fields(target)
-            for index in range(size):
-                fib.words.pop((level, image.pointer(tile, word + index)), None)
+            candidates.update((level, image.pointer(tile, word + index)) for index in range(size))
         self.freed_words = []
-        for word, slot in self.freed_packed:
-            word.held[slot] = False
+        reachable = self.reach.reachable()
+        self.held = candidates & reachable
+        free = sorted(candidates - reachable)
+        if self.held:
+            self.kept.append((len(self.batches) - 1, sorted(self.held)))
+        self.released.append(free)
+        self.pending.append((free, self.freed_packed, self.freed_slots, self.vacated_slots))
         self.freed_packed = []
-        fib.directory.release(self.freed_slots)
         self.freed_slots = []
-        vacated, self.vacated_slots = self.vacated_slots, []
+        self.vacated_slots = []
+        while len(self.pending) > self.lag:
+            self._release(*self.pending.pop(0))
+
+    def settle(self):
+        """Free what every closed batch freed, once the last fence has completed."""
+        while self.pending:
+            self._release(*self.pending.pop(0))
+
+    def _release(self, words, packed, slots, vacated):
+        fib = self.fib
+        for level, target in words:
+            fib.memory.free(level, target, 1)
+            fib.words.pop((level, target), None)
+        for word, slot in packed:
+            word.held[slot] = False
+        fib.directory.release(slots)
         for slot in vacated:
             self.emit(cmd.record_write(slot, 0, note="vacated slot"))
         fib.directory.release(vacated)
