@@ -183,5 +183,5 @@ class Scoreboard:
                 f"{self.unchecked} unchecked (window inside a table load), statuses "
                 f"hit {self.statuses[1]} miss {self.statuses[0]} poison {self.statuses[2]}, "
                 f"widest window {self.widest} versions, {self.barred} keys held below fetched commits by a "
-                f"fence not yet complete, {self.mismatches} mismatches")
+                f"failing command, {self.mismatches} mismatches")
 

@@ -1,0 +1,559 @@
+"""Whole commands, commit groups, fences that do not hold back later commands, the reuse rule, and the update
+rate at 75% load with the builder's streams."""
+
+import cocotb
+
+from model.omodel import commands as cmd
+from model.omodel import image
+from model.omodel.commands import Command
+from model.omodel.streams import (_single_commit, incremental_stream, leaf_commit_stream, leaf_sites,
+                                  relink_stream)
+from model.omodel.trie import Node
+
+from tb import defs
+from tb.env import LOOKUP_EN, RING_EN, Top
+from tb.hostmem import BEAT_BYTES, SLVERR
+from tb.stream import Lookup
+from tb.tables import IPV6, Fib, KeyStream, Planner, generate_table, keys_in, plan, random_updates, route
+
+FETCH_SLVERR = 11
+LONG_TARGET = 40
+
+
+async def bring_up(top, routes, bubble=None, **fib_options):
+    await top.start()
+    fib = Fib(routes, top.geometry, seed=top.seed, **fib_options)
+    await top.configure(shape=(fib.shape.width[0], fib.shape.width[1]), bubble=bubble,
+                        int_enable=1 << defs.OM_INT_RING_HALT)
+    await top.set_ctrl(LOOKUP_EN | RING_EN)
+    await top.load(fib, routes)
+    return fib
+
+
+def bin_keys(fib, item, rng, count):
+    width = 32 if item.family == 0 else 128
+    host = width - fib.shape.width[item.family]
+    return [(item.vrf, item.family, (item.bits << host) | rng.getrandbits(host)) for _ in range(count)]
+
+
+def free_run(fib, length, avoid_level=None):
+    """(level, tile, first word) of length words in a tile that no engine holds."""
+    memory = fib.memory
+    for level in range(8):
+        if level == avoid_level:
+            continue
+        for tile in range(fib.geometry.tiles):
+            if not memory.claimed[level][tile]:
+                return level, tile, 0
+    raise RuntimeError(f"no unclaimed tile for {length} words")
+
+
+def route_of(fib, item, entry):
+    width = 32 if item.family == 0 else 128
+    value, length, result = entry
+    return fib.routes[(item.vrf, item.family, length, value >> (128 - width))]
+
+
+def in_place_changes(fib, rng, count):
+    """Result changes of routes in distinct single-word leaves at distinct levels."""
+    sites = leaf_sites(fib)
+    rng.shuffle(sites)
+    chosen = {}
+    for level, engine, item, leaf in sites:
+        if level in chosen or not leaf.entries:
+            continue
+        route_found = route_of(fib, item, leaf.entries[rng.randrange(len(leaf.entries))])
+        chosen[level] = route_found._replace(result=rng.randrange(1 << 20))
+        if len(chosen) == count:
+            break
+    return [(True, chosen[level]) for level in sorted(chosen)]
+
+
+def commit_targets(batches):
+    targets = []
+    for batch in batches:
+        for command in batch.commands:
+            if command.opcode == cmd.OP_FENCE:
+                continue
+            target = _single_commit(command)
+            if target is None:
+                raise RuntimeError(f"a planned change gave {command.note!r}, not one in-place commit")
+            targets.append((command, target))
+    return targets
+
+
+class AnswerWatch:
+    """Earliest transfer edge of a key whose result shows each watched answer."""
+
+    def __init__(self, top):
+        self.first = {}
+        self.watched = {}
+        self.inner = top.sink.on_result
+        top.sink.on_result = self.result
+
+    def watch(self, name, key, answer):
+        self.watched.setdefault(key, []).append((name, answer))
+
+    def result(self, lookup, data, edge):
+        got = ((data >> 28) & 3, (data >> 20) & 0xFF, data & 0xFFFFF)
+        for name, answer in self.watched.get((lookup.vrf, lookup.family, lookup.address), ()):
+            if got == answer and name not in self.first:
+                self.first[name] = lookup.edge
+        self.inner(lookup, data, edge)
+
+
+@cocotb.test()
+async def cut_node_command(dut):
+    """A node command with in-place commits first and a long posted target, SLVERR on its last beat: none of its
+    commits is seen, the ring halts at it with code 11, and after software writes it again a restart applies it
+    whole. Once with one commit target, once with two at different levels."""
+    top = Top(dut, "cut_node_command", 51)
+    bench = top.bench
+    rng = top.rng
+    ring = top.ring
+    routes = generate_table(ipv6=3000, ipv4=1000, vrfs=2, seed=top.seed)
+    fib = await bring_up(top, routes, bubble=4)
+    planner = Planner(fib)
+    top.keys.rate = 1.0
+
+    for commits in (1, 2, 1, 2):
+        updates = in_place_changes(fib, rng, commits)
+        bench.check(len(updates) == commits, f"only {len(updates)} leaves at distinct levels for {commits} commits")
+        first = top.versions.latest + 1
+        targets = commit_targets(plan(planner, top.versions, updates))
+        level, tile, word = free_run(fib, LONG_TARGET)
+        filler = [rng.getrandbits(256) for _ in range(LONG_TARGET)]
+        fields = [(target[0], target[1], target[2], [target[3]], True) for _, target in targets]
+        fields.append((level, tile, word, filler, False))
+        bad = cmd.node_write(fields, version=top.versions.latest, note=f"{commits} commits then a long target")
+        bad.versions = list(range(first, first + commits))
+        bad.expect = FETCH_SLVERR
+        good = Command(bad.opcode, list(bad.beats), True, bad.version, bad.note)
+        good.versions = bad.versions
+
+        keys = []
+        watch_keys = []
+        for _, item in updates:
+            inside = keys_in(item, rng, 30)
+            keys += inside
+            watch_keys += inside
+        top.keys.source = lambda keys=keys: Lookup(*keys[rng.randrange(len(keys))])
+        watch = AnswerWatch(top)
+        for number, key in enumerate(watch_keys):
+            new = top.versions.answer(*key, first + commits - 1)
+            old = top.versions.answer(*key, first - 1)
+            if new != old:
+                watch.watch("new", key, new)
+        await bench.cycles(100)
+
+        index = ring.prod
+        last = ring.cmd_base + BEAT_BYTES * ((index + len(bad.beats) - 1) % ring.cmd_beats)
+        top.host.read_errors[last] = SLVERR
+        posted = await ring.post([bad])
+        await top.expect_halt(posted[0], FETCH_SLVERR, f"cut command with {commits} commits")
+        bench.check(posted[0].record.code == FETCH_SLVERR,
+                    f"cut command: completion code {posted[0].record.code}, expected {FETCH_SLVERR}")
+        await bench.cycles(300)
+        seen_cut = watch.first.get("new")
+        bench.check(seen_cut is None, f"a key sent at edge {seen_cut} saw a commit of the cut command")
+
+        # software writes the command again and restarts at it
+        top.host.read_errors.pop(last)
+        rewritten = await ring.rewrite(posted[0], good)
+        await top.restart(posted[0].index, f"restart at the cut command with {commits} commits")
+        fence = await ring.post([cmd.fence(rng.getrandbits(64), version=top.versions.latest)])
+        await ring.wait_done(fence[0])
+        await bench.cycles(150)
+        bench.check(rewritten.fetched_edge is not None, "the rewritten command was never fetched")
+        if watch.watched:
+            bench.check("new" in watch.first, "no key saw the rewritten command's commits after its fence")
+        top.sink.on_result = watch.inner
+    await top.quiesce()
+    await top.report_errors()
+    top.finish()
+
+
+@cocotb.test()
+async def relink_before_fence(dut):
+    """The bin's root node X links block L; Y, a copy of X, is posted; X is committed in place as a leaf; the
+    record moves to Y, which links L again; fence. The builder frees X but not L, and the words it frees are
+    written at once, with the bin's keys looked up in every cycle."""
+    top = Top(dut, "relink_before_fence", 52)
+    bench = top.bench
+    rng = top.rng
+    ring = top.ring
+    routes = generate_table(ipv6=3000, ipv4=1000, vrfs=2, seed=top.seed)
+    fib = await bring_up(top, routes, bubble=3)
+    planner = Planner(fib)
+    top.keys.rate = 1.0
+
+    rounds = 0
+    for item in sorted(fib.bins.values(), key=lambda value: -sum(len(entries) for entries in value.entries)):
+        if rounds == 4:
+            break
+        engine = next((engine for engine in range(4) if item.roots[engine] is not None
+                       and item.roots[engine][0] == image.ROOT_NODE and isinstance(item.trees[engine], Node)
+                       and item.trees[engine].packing == 1 and len(item.entries[engine]) >= 3), None)
+        if engine is None:
+            continue
+        keys = bin_keys(fib, item, rng, 60)
+        top.keys.source = lambda keys=keys: Lookup(*keys[rng.randrange(len(keys))])
+        await bench.cycles(80)
+        first = top.versions.latest + 1
+        try:
+            batch, block, x_word, y_word, (removal, restore) = relink_stream(planner, top.versions.lpm, item,
+                                                                              engine)
+        except ValueError:
+            continue
+        top.versions.changed[first] = [route_item for _, route_item in removal]
+        top.versions.changed[first + 1] = [route_item for _, route_item in restore]
+        freed = set(planner.released[-1])
+        bench.check(x_word in freed, f"the builder did not free X at {x_word}")
+        bench.check(not freed & set(block), f"the builder freed words of the relinked block {sorted(block)}")
+        await ring.run_batches([batch])
+
+        # posted writes to every word the fence freed, and to free words elsewhere
+        words = {}
+        for level, target in freed:
+            tile, word = image.pointer_fields(target)
+            words[(level, tile, word)] = rng.getrandbits(256)
+        level, tile, word = free_run(fib, 16)
+        for step in range(16):
+            words[(level, tile, word + step)] = rng.getrandbits(256)
+        reuse = cmd.Batch(commands=[cmd.node_write(targets, version=top.versions.latest, note="reuse")
+                                    for targets in cmd.node_targets(words)])
+        reuse.commands.append(cmd.fence(rng.getrandbits(64), version=top.versions.latest))
+        await ring.run_batches([reuse])
+        await bench.cycles(200)
+        rounds += 1
+    bench.check(rounds >= 2, f"only {rounds} bins could take the relink stream")
+    bench.notes.append(f"relink stream in {rounds} bins, {sum(len(words) for _, words in planner.kept)} "
+                       "relinked words held")
+    await top.quiesce()
+    await top.report_errors()
+    top.finish()
+
+
+@cocotb.test()
+async def fences_do_not_hold(dut):
+    """Fences and in-place commits alternate in one posting: each commit after a fence is seen before that fence's
+    completion is written, and the completions come back in ring order with their cookies."""
+    top = Top(dut, "fences_do_not_hold", 53)
+    bench = top.bench
+    rng = top.rng
+    ring = top.ring
+    routes = generate_table(ipv6=3000, ipv4=1000, vrfs=2, seed=top.seed)
+    fib = await bring_up(top, routes, bubble=2)
+    planner = Planner(fib)
+    top.keys.rate = 1.0
+    ring.cpl_lag = (0, 4)
+
+    for round_number in range(4):
+        updates = in_place_changes(fib, rng, 6)
+        first = top.versions.latest + 1
+        targets = commit_targets(plan(planner, top.versions, updates))
+        watch = AnswerWatch(top)
+        keys = []
+        commands = []
+        cookies = []
+        for number, ((command, _), (_, changed)) in enumerate(zip(targets, updates)):
+            cookie = rng.getrandbits(64)
+            cookies.append(cookie)
+            commands.append(cmd.fence(cookie, version=first + number - 1, note=f"fence {number}"))
+            commands.append(command)
+            for key in keys_in(changed, rng, 20):
+                new = top.versions.answer(*key, first + number)
+                if new != top.versions.answer(*key, first + number - 1):
+                    watch.watch(number, key, new)
+                    keys.append(key)
+        last_cookie = rng.getrandbits(64)
+        cookies.append(last_cookie)
+        commands.append(cmd.fence(last_cookie, version=top.versions.latest, note="last fence"))
+        top.keys.source = lambda keys=keys: Lookup(*keys[rng.randrange(len(keys))])
+        await bench.cycles(100)
+        done = len(ring.completions)
+        entries = await ring.post(commands)
+        await ring.wait_done(entries[-1])
+        await bench.cycles(100)
+        fences = [entry for entry in entries if entry.command.opcode == cmd.OP_FENCE]
+        got = [record.cookie for record in ring.completions[done:]]
+        bench.check(got == cookies, f"completion cookies {[hex(value) for value in got]}, expected "
+                                    f"{[hex(value) for value in cookies]}")
+        bench.check(all(fences[number].done_edge < fences[number + 1].done_edge for number in range(len(fences) - 1)),
+                    "completions out of ring order")
+        for number in range(len(targets)):
+            seen = watch.first.get(number)
+            if seen is None:
+                bench.error(f"round {round_number}: no key saw the commit after fence {number}")
+                continue
+            written = fences[number].done_edge
+            bench.check(seen < written, f"round {round_number}: the commit after fence {number} was first seen by "
+                                        f"a key sent at edge {seen}, its fence's completion was written at edge "
+                                        f"{written}")
+        bench.notes.append(f"round {round_number}: commit after each fence seen "
+                           f"{[fences[number].done_edge - watch.first.get(number, 0) for number in range(len(targets))]}"
+                           " cycles before that fence's completion")
+        top.sink.on_result = watch.inner
+    await top.quiesce()
+    await top.report_errors()
+    top.finish()
+
+
+def level_padding(fib, level, count, rng):
+    """Words of unclaimed tiles of one level, free before and after every planned change."""
+    words = {}
+    for tile in range(fib.geometry.tiles):
+        if fib.memory.claimed[level][tile]:
+            continue
+        for word in range(fib.geometry.tile_words):
+            words[(level, tile, word)] = rng.getrandbits(256)
+            if len(words) == count:
+                return words
+    return words
+
+
+@cocotb.test()
+async def posted_words_land_before_commit(dut):
+    """A commit that links words posted just before it, behind a long queue of posted writes at the same level:
+    the linked words are first filled with other data, and the keys of the change are looked up in every cycle,
+    so a lookup that read a linked word before it landed would answer wrongly."""
+    top = Top(dut, "posted_words_land_before_commit", 54)
+    bench = top.bench
+    rng = top.rng
+    ring = top.ring
+    routes = generate_table(ipv6=3000, ipv4=1000, vrfs=2, seed=top.seed)
+    fib = await bring_up(top, routes, bubble=3)
+    planner = Planner(fib)
+    top.keys.rate = 1.0
+    top.host.read_latency = (1, 8)
+
+    cases = 0
+    attempts = 0
+    while cases < 6 and attempts < 400:
+        attempts += 1
+        updates = [change for change in random_updates(top.versions.lpm, rng, 1, routes) if change[0]]
+        if not updates:
+            continue
+        batches = plan(planner, top.versions, updates)
+        commands = [command for batch in batches for command in batch.commands]
+        notes = [command.note for command in commands]
+        if "changed part" not in notes or "commit in place" not in notes or "bin record" in notes:
+            await ring.run_batches(batches)
+            continue
+        cases += 1
+        keys = keys_in(updates[0][1], rng, 40)
+        top.keys.source = lambda keys=keys: Lookup(*keys[rng.randrange(len(keys))])
+        await bench.cycles(60)
+
+        # stale data in the words about to be linked
+        posted = [command for command in commands if command.note == "changed part"]
+        stale = {}
+        levels = set()
+        for command in posted:
+            header = command.beats[0]
+            for index in range((header >> 8) & 0xF):
+                field = (header >> (24 + 29 * index)) & ((1 << 29) - 1)
+                level, tile, word = field & 0xF, (field >> 4) & 0xF, (field >> 8) & 0x3FF
+                levels.add(level)
+                for step in range(((field >> 18) & 0x3FF) + 1):
+                    stale[(level, tile, word + step)] = rng.getrandbits(256)
+        prefill = cmd.Batch(commands=[cmd.node_write(targets, version=top.versions.latest - 1, note="stale data")
+                                      for targets in cmd.node_targets(stale)])
+        prefill.commands.append(cmd.fence(rng.getrandbits(64), version=top.versions.latest - 1))
+        for command in prefill.commands:
+            command.version = batches[0].base_version
+        await ring.run_batches([prefill])
+
+        # a long posted queue at the same levels ahead of the linked words
+        queue = {}
+        for level in levels:
+            queue.update(level_padding(fib, level, 150, rng))
+        ahead = [cmd.node_write(targets, version=batches[0].base_version, note="queue")
+                 for targets in cmd.node_targets(queue)]
+        first = commands.index(posted[0])
+        batches[0].commands[first:first] = ahead
+        await ring.run_batches(batches)
+        await bench.cycles(150)
+    bench.check(cases >= 3, f"only {cases} changes linked posted words through an in-place commit")
+    bench.notes.append(f"{cases} commits linking words posted behind a queue of 150 words per level")
+    await top.quiesce()
+    await top.report_errors()
+    top.finish()
+
+
+@cocotb.test()
+async def completion_after_last_read(dut):
+    """A level-7 leaf is copied to a free word and the record moved to the copy; as soon as the fence's
+    completion is written, software writes other data into the old word. Lookups of the leaf run in every
+    cycle, so a completion written before the last lookup admitted ahead of the fence had read level 7 would
+    let that lookup read the new data."""
+    top = Top(dut, "completion_after_last_read", 55)
+    bench = top.bench
+    rng = top.rng
+    ring = top.ring
+    base = generate_table(ipv6=300, ipv4=100, vrfs=1, seed=top.seed, defaults=False)
+    leaf = [route(0, IPV6, f"2a00:1234:{0x5600 + number:x}::/48", 0x4800 + number) for number in range(4)]
+    routes = base + leaf
+    fib = await bring_up(top, routes, bubble=2, placement="deep")
+    width = fib.shape.width[IPV6]
+    from model.omodel.hashing import hash_key
+    item = fib.bins[hash_key(0, IPV6, leaf[0].prefix >> (128 - width))]
+    engine = next(number for number in range(4) if item.roots[number] is not None)
+    root = item.roots[engine]
+    bench.check(root[0] == image.ROOT_LEAF and root[1] == 7 and root[2] == 1,
+                f"the /48 leaf has root {root}, the test needs one full-word leaf at level 7")
+    top.keys.rate = 1.0
+    top.host.read_latency = (1, 3)
+    top.host.arready_chance = 1.0
+    ring.cpl_lag = (0, 0)
+    keys = []
+    for item_route in leaf:
+        keys += keys_in(item_route, rng, 20)
+    top.keys.source = lambda: Lookup(*keys[rng.randrange(len(keys))])
+    await bench.cycles(200)
+
+    reaction = []
+    for round_number in range(10):
+        kind, level, packing, slot, old = item.roots[engine]
+        new = fib.memory.alloc(level, engine, 1)
+        bench.check(new is not None, "no free word at level 7")
+        data = fib.words[(level, old)]
+        new_tile, new_word = image.pointer_fields(new)
+        item.roots[engine] = (kind, level, packing, slot, new)
+        fib.words[(level, new)] = data
+        version = top.versions.latest
+        move = [cmd.node_write([(level, new_tile, new_word, [data], False)], version=version, note="copy of leaf"),
+                cmd.record_write(item.slot, fib.record_image(item), version=version, note="record to copy"),
+                cmd.fence(rng.getrandbits(64), version=version, note="leaf moved")]
+        entries = await ring.post(move)
+        await ring.wait_done(entries[-1])
+        old_tile, old_word = image.pointer_fields(old)
+        fib.memory.free(level, old, 1)
+        fib.words.pop((level, old), None)
+        reuse = await ring.post([cmd.node_write([(level, old_tile, old_word, [rng.getrandbits(256)], False)],
+                                                version=version, note="old leaf reused"),
+                                 cmd.fence(rng.getrandbits(64), version=version)])
+        await ring.wait_done(reuse[-1])
+        reaction.append(reuse[0].fetched_edge - entries[-1].done_edge)
+        await bench.cycles(rng.randint(20, 120))
+    bench.notes.append(f"old leaf's new data fetched {min(reaction)} to {max(reaction)} cycles after the completion "
+                       "was written")
+    await top.quiesce()
+    await top.report_errors()
+    top.finish()
+
+
+async def rate_run(top, make_batches, lag, min_cycles=20_000):
+    """Post the stream batch by batch under 75% offered load until min_cycles have passed, and measure."""
+    bench = top.bench
+    ring = top.ring
+    await bench.cycles(300)
+    counters = (defs.OM_CNT_STALL_CREDIT, defs.OM_CNT_STALL_BUBBLE, defs.OM_CNT_STALL_DISABLED)
+    stalls_before = [await top.counter(index) for index in counters]
+    words_before = await top.counter(defs.OM_CNT_NODE_WORDS)
+    ready_low_before = top.keys.ready_low_with_valid
+    sent_before = top.keys.sent
+    start = bench.edge
+    fences = []
+    offered = 0
+    queue = []
+    while bench.edge - start < min_cycles:
+        if not queue:
+            queue = make_batches()
+        batch = queue.pop(0)
+        if len(fences) > lag:
+            await ring.wait_done(fences[-lag - 1])
+        entries = await ring.post(batch.commands)
+        fences.append(entries[-1])
+        offered += sum(len(command.beats) - 1 for command in batch.commands if command.opcode == cmd.OP_NODE)
+    await ring.wait_done(fences[-1])
+    cycles = bench.edge - start
+    words = await top.counter(defs.OM_CNT_NODE_WORDS) - words_before
+    stalls = [await top.counter(index) - before for index, before in zip(counters, stalls_before)]
+    ready_low = top.keys.ready_low_with_valid - ready_low_before
+    load = (top.keys.sent - sent_before) / cycles
+    return cycles, words, offered, stalls, ready_low, load
+
+
+def report_rate(top, name, result):
+    bench = top.bench
+    cycles, words, offered, stalls, ready_low, load = result
+    rate = words / cycles
+    line = (f"{name}: node words per cycle {rate:.3f} ({words} words in {cycles} cycles, one every "
+            f"{cycles / max(1, words):.2f} cycles, {offered} offered), key load {load:.3f}")
+    stall_line = (f"{name}: intake stalls credit {stalls[0]} bubble {stalls[1]} disabled {stalls[2]}, "
+                  f"tready low with a key waiting {ready_low} cycles")
+    bench.notes.append(line)
+    bench.notes.append(stall_line)
+    bench.check(cycles >= 20_000, f"{name}: measured over {cycles} cycles, fewer than 20,000")
+    bench.check(words >= offered, f"{name}: counter 9 moved by {words}, {offered} words were written")
+    bench.check(not any(stalls) and ready_low == 0, f"{name}: intake stalled at 75% load")
+    bench.check(rate >= 0.25, f"{name}: {rate:.3f} node words per cycle, the target is at least 0.25")
+
+
+async def rate_table(top):
+    routes = generate_table(ipv6=48_000, ipv4=10_000, vrfs=4, seed=top.seed)
+    fib = await bring_up(top, routes)
+    stream = KeyStream(top.rng, routes, focus_share=0.3)
+    top.host.read_latency = (20, 120)
+    top.host.arready_chance = 1.0
+    top.host.rvalid_chance = 1.0
+    top.keys.rate = 0.75
+    top.keys.source = stream.lookup
+    return routes, fib, stream
+
+
+@cocotb.test()
+async def rate_incremental_stream(dut):
+    """75% offered load on a 58k table with the builder's incremental stream of inserts and withdrawals (a fence
+    every 16 changes): no intake stall and at least one node word written every 4 cycles."""
+    top = Top(dut, "rate_incremental_stream", 56, cmd_size=13)
+    rng = top.rng
+    routes, fib, stream = await rate_table(top)
+    lag = 2
+    planner = Planner(fib, lag=lag)
+
+    def make_batches():
+        first = top.versions.latest + 1
+        batches, updates = incremental_stream(planner, top.versions.lpm, rng, 256, routes, fence_every=16)
+        top.versions.planned(updates, first)
+        stream.add_focus([item for _, item in updates], per_route=1)
+        return batches
+
+    result = await rate_run(top, make_batches, lag)
+    await top.quiesce()
+    report_rate(top, "incremental stream", result)
+    await top.report_errors()
+    top.finish()
+
+
+@cocotb.test()
+async def rate_leaf_commits(dut):
+    """75% offered load on a 58k table with in-place leaf commits alone, spread over levels and engines and up to
+    four to a node command: no intake stall and at least one node word written every 4 cycles."""
+    top = Top(dut, "rate_leaf_commits", 57, cmd_size=13)
+    rng = top.rng
+    routes, fib, stream = await rate_table(top)
+    planner = Planner(fib)
+    levels = set()
+
+    def make_batches():
+        batches, updates, merged, first = leaf_commit_stream(planner, top.versions.lpm, rng, 512, fence_every=64)
+        top.versions.planned(updates, first)
+        for batch in batches:
+            for command in batch.commands:
+                header = command.beats[0]
+                if command.opcode == cmd.OP_NODE:
+                    for index in range((header >> 8) & 0xF):
+                        levels.add((header >> (24 + 29 * index)) & 0xF)
+                        if not (header >> (24 + 29 * index + 28)) & 1:
+                            top.bench.error(f"a posted target in the leaf-commit stream ({command.note})")
+        stream.add_focus([item for _, item in updates], per_route=1)
+        return batches
+
+    result = await rate_run(top, make_batches, 3)
+    await top.quiesce()
+    top.bench.notes.append(f"leaf commits at levels {sorted(levels)}")
+    report_rate(top, "leaf commits", result)
+    await top.report_errors()
+    top.finish()
