@@ -98,6 +98,7 @@ class Ring:
         self.cons = 0
         self.waiting = deque()
         self.completions = []
+        self.failed_writes = []
         self.cpl_index = 0
         self.cpl_phase = 1
         self.cpl_cons = 0
@@ -376,6 +377,10 @@ class Ring:
         slot = (address - self.cpl_base) // RECORD_BYTES
         bench = self.bench
         record = Completion(value, edge, slot)
+        if self.host.write_errors.get(address):
+            # an error response keeps the completion pending, and a restart writes it again to the same slot
+            self.failed_writes.append(record)
+            return
         if slot != self.cpl_index:
             bench.fail(f"completion written to slot {slot}, expected slot {self.cpl_index}")
         if record.phase != self.cpl_phase:

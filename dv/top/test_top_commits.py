@@ -132,18 +132,17 @@ async def cut_node_command(dut):
         good.versions = bad.versions
 
         keys = []
-        watch_keys = []
-        for _, item in updates:
+        watch = AnswerWatch(top)
+        for number, (_, item) in enumerate(updates):
             inside = keys_in(item, rng, 30)
             keys += inside
-            watch_keys += inside
+            for key in inside:
+                new = top.versions.answer(*key, first + number)
+                if new != top.versions.answer(*key, first - 1):
+                    watch.watch(number, key, new)
         top.keys.source = lambda keys=keys: Lookup(*keys[rng.randrange(len(keys))])
-        watch = AnswerWatch(top)
-        for number, key in enumerate(watch_keys):
-            new = top.versions.answer(*key, first + commits - 1)
-            old = top.versions.answer(*key, first - 1)
-            if new != old:
-                watch.watch("new", key, new)
+        changed = sorted({name for entries in watch.watched.values() for name, _ in entries})
+        bench.check(len(changed) == commits, f"keys show only commits {changed} of {commits}")
         await bench.cycles(100)
 
         index = ring.prod
@@ -154,8 +153,7 @@ async def cut_node_command(dut):
         bench.check(posted[0].record.code == FETCH_SLVERR,
                     f"cut command: completion code {posted[0].record.code}, expected {FETCH_SLVERR}")
         await bench.cycles(300)
-        seen_cut = watch.first.get("new")
-        bench.check(seen_cut is None, f"a key sent at edge {seen_cut} saw a commit of the cut command")
+        bench.check(not watch.first, f"keys saw commits of the cut command: {watch.first}")
 
         # software writes the command again and restarts at it
         top.host.read_errors.pop(last)
@@ -165,8 +163,8 @@ async def cut_node_command(dut):
         await ring.wait_done(fence[0])
         await bench.cycles(150)
         bench.check(rewritten.fetched_edge is not None, "the rewritten command was never fetched")
-        if watch.watched:
-            bench.check("new" in watch.first, "no key saw the rewritten command's commits after its fence")
+        missing = [name for name in changed if name not in watch.first]
+        bench.check(not missing, f"no key saw commits {missing} of the rewritten command after its fence")
         top.sink.on_result = watch.inner
     await top.quiesce()
     await top.report_errors()
