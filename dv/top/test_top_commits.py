@@ -6,8 +6,8 @@ import cocotb
 from model.omodel import commands as cmd
 from model.omodel import image
 from model.omodel.commands import Command
-from model.omodel.streams import (_single_commit, incremental_stream, leaf_commit_stream, leaf_sites,
-                                  relink_stream)
+from model.omodel.hashing import hash_key
+from model.omodel.streams import incremental_stream, leaf_commit_stream, leaf_sites, relink_stream, single_commit
 from model.omodel.trie import Node
 
 from tb import defs
@@ -36,12 +36,12 @@ def bin_keys(fib, item, rng, count):
     return [(item.vrf, item.family, (item.bits << host) | rng.getrandbits(host)) for _ in range(count)]
 
 
-def free_run(fib, length, avoid_level=None):
+def free_run(fib, length):
     """(level, tile, first word) of length words in a tile that no engine holds."""
     memory = fib.memory
+    if length > fib.geometry.tile_words:
+        raise RuntimeError(f"a run of {length} words does not fit a tile")
     for level in range(8):
-        if level == avoid_level:
-            continue
         for tile in range(fib.geometry.tiles):
             if not memory.claimed[level][tile]:
                 return level, tile, 0
@@ -51,7 +51,7 @@ def free_run(fib, length, avoid_level=None):
 def route_of(fib, item, entry):
     width = 32 if item.family == 0 else 128
     value, length, result = entry
-    return fib.routes[(item.vrf, item.family, length, value >> (128 - width))]
+    return fib.routes.get((item.vrf, item.family, length, value >> (128 - width)))
 
 
 def in_place_changes(fib, rng, count):
@@ -63,6 +63,8 @@ def in_place_changes(fib, rng, count):
         if level in chosen or not leaf.entries:
             continue
         route_found = route_of(fib, item, leaf.entries[rng.randrange(len(leaf.entries))])
+        if route_found is None:
+            continue
         chosen[level] = route_found._replace(result=rng.randrange(1 << 20))
         if len(chosen) == count:
             break
@@ -75,7 +77,7 @@ def commit_targets(batches):
         for command in batch.commands:
             if command.opcode == cmd.OP_FENCE:
                 continue
-            target = _single_commit(command)
+            target = single_commit(command)
             if target is None:
                 raise RuntimeError(f"a planned change gave {command.note!r}, not one in-place commit")
             targets.append((command, target))
@@ -394,7 +396,6 @@ async def completion_after_last_read(dut):
     routes = base + leaf
     fib = await bring_up(top, routes, bubble=2, placement="deep")
     width = fib.shape.width[IPV6]
-    from model.omodel.hashing import hash_key
     item = fib.bins[hash_key(0, IPV6, leaf[0].prefix >> (128 - width))]
     engine = next(number for number in range(4) if item.roots[number] is not None)
     root = item.roots[engine]

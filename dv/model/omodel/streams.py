@@ -110,7 +110,7 @@ def leaf_commit_stream(planner, lpm, rng, count, fence_every=64):
     return batches, order, merged, first_version
 
 
-def _single_commit(command):
+def single_commit(command):
     if command.opcode != cmd.OP_NODE or len(command.beats) != 2:
         return None
     header = command.beats[0]
@@ -139,7 +139,7 @@ def _merge_commits(batch):
 
     folded = 0
     for command in batch.commands:
-        target = _single_commit(command)
+        target = single_commit(command)
         if target is None:
             flush()
             out.append(command)
