@@ -109,8 +109,8 @@ module om_eng #(
   genvar level;
   generate
     for (level = 0; level < OM_LEVELS; level = level + 1) begin : step
-      // Inside a level, suffix _rN marks stage 8 + 5 level + N: the request at _r0, the response at _r3,
-      // the next walk state at _r5.
+      // Inside a level, suffix _rN marks stage 8 + 5 level + N: the request at _r0, the response at _r2,
+      // the decoder outputs at _r4 and the next walk state at _r5.
       // bit s is set when a walk that starts at level s has reached this level
       localparam [OM_LEVELS-1:0] REACHED = (2 << level) - 1;
 
@@ -135,63 +135,63 @@ module om_eng #(
         walk_len[OM_LEN_BITS*level+:OM_LEN_BITS],
         walk_result[OM_RESULT_BITS*level+:OM_RESULT_BITS]
       };
-      wire [CTRL_BITS-1:0] ctrl_r3;
-      wire [DATA_BITS-1:0] data_r3;
+      wire [CTRL_BITS-1:0] ctrl_r2;
+      wire [DATA_BITS-1:0] data_r2;
 
       om_delay #(
           .WIDTH(CTRL_BITS),
           .DEPTH(OM_MEM_RESP_DELAY),
           .RESET(1)
-      ) u_ctrl_r3 (
+      ) u_ctrl_r2 (
           .clk      (clk),
           .rst_n    (rst_n),
           .delay_in (ctrl_r0),
-          .delay_out(ctrl_r3)
+          .delay_out(ctrl_r2)
       );
 
       om_delay #(
           .WIDTH(DATA_BITS),
           .DEPTH(OM_MEM_RESP_DELAY),
           .RESET(0)
-      ) u_data_r3 (
+      ) u_data_r2 (
           .clk      (clk),
           .rst_n    (rst_n),
           .delay_in (data_r0),
-          .delay_out(data_r3)
+          .delay_out(data_r2)
       );
 
-      wire go_r3;
-      wire [KIND_BITS-1:0] kind_r3;
-      wire cont_r3;
-      wire packed_r3;
-      wire [1:0] pack_r3;
-      wire [1:0] slot_r3;
-      wire [WIDTH_BITS-1:0] width_r3;
-      wire [OM_POS_BITS-1:0] offset_r3;
-      wire hit_r3;
-      wire [OM_LEN_BITS-1:0] len_r3;
-      wire [OM_RESULT_BITS-1:0] result_r3;
+      wire go_r2;
+      wire [KIND_BITS-1:0] kind_r2;
+      wire cont_r2;
+      wire packed_r2;
+      wire [1:0] pack_r2;
+      wire [1:0] slot_r2;
+      wire [WIDTH_BITS-1:0] width_r2;
+      wire [OM_POS_BITS-1:0] offset_r2;
+      wire hit_r2;
+      wire [OM_LEN_BITS-1:0] len_r2;
+      wire [OM_RESULT_BITS-1:0] result_r2;
 
-      wire valid_r3;
-      wire poison_r3;
+      wire valid_r2;
+      wire poison_r2;
 
       // the walk's start level and pointer are needed again only after the decode
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [OM_LEVEL_BITS-1:0] start_r3;
-      wire [OM_PTR_BITS-1:0] ptr_r3;
+      wire [OM_LEVEL_BITS-1:0] start_r2;
+      wire [OM_PTR_BITS-1:0] ptr_r2;
       /* verilator lint_on UNUSEDSIGNAL */
 
-      assign {valid_r3, go_r3, poison_r3, kind_r3, cont_r3, packed_r3} = ctrl_r3;
-      assign {start_r3, ptr_r3, pack_r3, slot_r3, width_r3, offset_r3, hit_r3, len_r3, result_r3} = data_r3;
+      assign {valid_r2, go_r2, poison_r2, kind_r2, cont_r2, packed_r2} = ctrl_r2;
+      assign {start_r2, ptr_r2, pack_r2, slot_r2, width_r2, offset_r2, hit_r2, len_r2, result_r2} = data_r2;
 
       // response
-      wire [OM_WORD_BITS-1:0] word_r3 = eng_resp_data[OM_WORD_BITS*level+:OM_WORD_BITS];
-      wire [1:0] type_r3 = word_r3[OM_NODE_TYPE_MSB:OM_NODE_TYPE_LSB];
-      wire node_r3 = go_r3 && (kind_r3 == WALK_WORD) && (type_r3 == OM_TYPE_NODE);
-      wire leaf_r3 = go_r3 && (packed_r3 || cont_r3 || ((kind_r3 == WALK_WORD) && (type_r3 == OM_TYPE_LEAF)));
-      wire type_err_r3 = go_r3 && (kind_r3 == WALK_WORD) &&
-                         (type_r3 != OM_TYPE_NODE) && (type_r3 != OM_TYPE_LEAF);
-      wire read_bad_r3 = go_r3 && (eng_resp_ue[level] || eng_resp_fault[level]);
+      wire [OM_WORD_BITS-1:0] word_r2 = eng_resp_data[OM_WORD_BITS*level+:OM_WORD_BITS];
+      wire [1:0] type_r2 = word_r2[OM_NODE_TYPE_MSB:OM_NODE_TYPE_LSB];
+      wire node_r2 = go_r2 && (kind_r2 == WALK_WORD) && (type_r2 == OM_TYPE_NODE);
+      wire leaf_r2 = go_r2 && (packed_r2 || cont_r2 || ((kind_r2 == WALK_WORD) && (type_r2 == OM_TYPE_LEAF)));
+      wire type_err_r2 = go_r2 && (kind_r2 == WALK_WORD) &&
+                         (type_r2 != OM_TYPE_NODE) && (type_r2 != OM_TYPE_LEAF);
+      wire read_bad_r2 = go_r2 && (eng_resp_ue[level] || eng_resp_fault[level]);
 
       // child and continuation fields are not used at the last level
       /* verilator lint_off UNUSEDSIGNAL */
@@ -207,8 +207,8 @@ module om_eng #(
       ) u_tnode (
           .clk             (clk),
           .rst_n           (rst_n),
-          .tnode_valid     (node_r3),
-          .tnode_word      (word_r3),
+          .tnode_valid     (node_r2),
+          .tnode_word      (word_r2),
           .tnode_key       (eng_key[OM_KEY_BITS*level+:OM_KEY_BITS]),
           .tnode_last_level(level == LAST_LEVEL),
           .tnode_out_valid (tnode_out_valid),
@@ -235,19 +235,19 @@ module om_eng #(
       ) u_leaf (
           .clk              (clk),
           .rst_n            (rst_n),
-          .leaf_valid       (leaf_r3),
-          .leaf_word        (word_r3),
+          .leaf_valid       (leaf_r2),
+          .leaf_word        (word_r2),
           .leaf_key         (eng_key[OM_KEY_BITS*level+:OM_KEY_BITS]),
-          .leaf_continuation(cont_r3),
-          .leaf_packed      (packed_r3),
-          .leaf_pack        (pack_r3),
-          .leaf_slot        (slot_r3),
-          .leaf_width_in    (width_r3),
-          .leaf_offset_in   (offset_r3),
+          .leaf_continuation(cont_r2),
+          .leaf_packed      (packed_r2),
+          .leaf_pack        (pack_r2),
+          .leaf_slot        (slot_r2),
+          .leaf_width_in    (width_r2),
+          .leaf_offset_in   (offset_r2),
           .leaf_last_level  (level == LAST_LEVEL),
-          .leaf_prior_hit   (hit_r3),
-          .leaf_prior_len   (len_r3),
-          .leaf_prior_result(result_r3),
+          .leaf_prior_hit   (hit_r2),
+          .leaf_prior_len   (len_r2),
+          .leaf_prior_result(result_r2),
           .leaf_out_valid   (leaf_out_valid),
           .leaf_hit         (leaf_hit),
           .leaf_len         (leaf_len),
@@ -270,7 +270,7 @@ module om_eng #(
       ) u_ctrl_r4 (
           .clk      (clk),
           .rst_n    (rst_n),
-          .delay_in ({valid_r3, go_r3, poison_r3, kind_r3, type_err_r3, read_bad_r3}),
+          .delay_in ({valid_r2, go_r2, poison_r2, kind_r2, type_err_r2, read_bad_r2}),
           .delay_out(ctrl_r4)
       );
 
@@ -281,7 +281,7 @@ module om_eng #(
       ) u_data_r4 (
           .clk      (clk),
           .rst_n    (rst_n),
-          .delay_in (data_r3),
+          .delay_in (data_r2),
           .delay_out(data_r4)
       );
 

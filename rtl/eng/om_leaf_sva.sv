@@ -15,8 +15,11 @@ module om_leaf_sva (
 
   wire in_reset = !rst_n;
 
-  default disable iff (in_reset); valid_follows_input :
-  assert property (1'b1 |=> leaf_out_valid == $past(leaf_valid))
+  default disable iff (in_reset);
+
+  // two registers between the word and the answer
+  valid_follows_input :
+  assert property (1'b1 |=> ##1 leaf_out_valid == $past(leaf_valid, 2))
   else $error("decode valid does not follow the leaf valid");
 
   error_only_when_valid :
@@ -25,7 +28,7 @@ module om_leaf_sva (
 
   // the answer never gets shorter than the earlier words' answer
   prior_kept :
-  assert property (leaf_valid && leaf_prior_hit |=> leaf_hit && leaf_len >= $past(leaf_prior_len))
+  assert property (leaf_valid && leaf_prior_hit |=> ##1 leaf_hit && leaf_len >= $past(leaf_prior_len, 2))
   else $error("leaf answer shorter than the prior answer");
 
   controls_known :

@@ -17,9 +17,8 @@ module om_tnode #(
 
   `include "om_defs.vh"
 
-  // Suffixes _d0 and _d1 name the two decode cycles. One register stage lies between them, and the
-  // outputs are combinational in the second.
-  localparam TNODE_STAGES = 1;
+  // Suffixes _d0, _d1 and _d2 name the three decode cycles. The outputs come straight from the
+  // registers of the third.
 
   localparam INDEX_BITS = 12;
   localparam STRIDE_BITS = OM_NODE_STRIDE_MSB - OM_NODE_STRIDE_LSB + 1;
@@ -103,7 +102,7 @@ module om_tnode #(
                       (high_count_d0 > OM_SNM_MAX) || (pack_d0 == OM_PACK_RSVD) || tnode_last_level;
 
   // decode register
-  wire valid_d1;
+  wire valid_d2;
   reg [OM_STRIDE_MAX-1:0] stride_value_d1;
   reg [COUNT_BITS-1:0] low_hits_d1;
   reg [COUNT_BITS-1:0] high_hits_d1;
@@ -117,13 +116,13 @@ module om_tnode #(
 
   om_delay #(
       .WIDTH(1),
-      .DEPTH(TNODE_STAGES),
+      .DEPTH(2),
       .RESET(1)
   ) u_valid (
       .clk      (clk),
       .rst_n    (rst_n),
       .delay_in (tnode_valid),
-      .delay_out(valid_d1)
+      .delay_out(valid_d2)
   );
 
   always @(posedge clk) begin
@@ -175,11 +174,26 @@ module om_tnode #(
   wire word_err_d1 = child_word_d1 >= WORD_LIMIT;
   wire tile_err_d1 = ({1'b0, base_tile_d1} >> TILE_BITS) != 0;
 
+  wire child_err_d1 = field_err_d1 || negative_d1 || word_err_d1 || tile_err_d1;
+
+  // output register
+  reg [OM_PTR_BITS-1:0] child_ptr_d2;
+  reg [1:0] pack_d2;
+  reg [1:0] slot_d2;
+  reg child_err_d2;
+
+  always @(posedge clk) begin
+    child_ptr_d2 <= {base_tile_d1, child_word_d1[OM_PTR_WORD_BITS-1:0]};
+    pack_d2 <= pack_d1;
+    slot_d2 <= slot_d1;
+    child_err_d2 <= child_err_d1;
+  end
+
   // outputs
-  assign tnode_out_valid = valid_d1;
-  assign tnode_child_ptr = {base_tile_d1, child_word_d1[OM_PTR_WORD_BITS-1:0]};
-  assign tnode_child_pack = pack_d1;
-  assign tnode_child_slot = slot_d1;
-  assign tnode_fmt_err = valid_d1 && (field_err_d1 || negative_d1 || word_err_d1 || tile_err_d1);
+  assign tnode_out_valid = valid_d2;
+  assign tnode_child_ptr = child_ptr_d2;
+  assign tnode_child_pack = pack_d2;
+  assign tnode_child_slot = slot_d2;
+  assign tnode_fmt_err = valid_d2 && child_err_d2;
 
 endmodule

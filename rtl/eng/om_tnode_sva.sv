@@ -13,9 +13,9 @@ module om_tnode_sva (
 
   default disable iff (in_reset);
 
-  // one register between the word and the child address
+  // two registers between the word and the child address
   valid_follows_input :
-  assert property (1'b1 |=> tnode_out_valid == $past(tnode_valid))
+  assert property (1'b1 |=> ##1 tnode_out_valid == $past(tnode_valid, 2))
   else $error("decode valid does not follow the node valid");
 
   error_only_when_valid :

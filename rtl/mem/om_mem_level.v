@@ -245,24 +245,6 @@ module om_mem_level #(
     end
   end
 
-  reg [                    OM_ENGINES-1:0] fault_xbar;
-  reg [        OM_ENGINES*OM_PTR_BITS-1:0] ptr_xbar;
-  reg [OM_ENGINES*OM_STORED_WORD_BITS-1:0] code_xbar;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fault_xbar <= {OM_ENGINES{1'b0}};
-      code_xbar  <= {(OM_ENGINES * OM_STORED_WORD_BITS) {1'b0}};
-    end else begin
-      fault_xbar <= fault_ram;
-      code_xbar  <= xbar_code;
-    end
-  end
-
-  always @(posedge clk) begin
-    ptr_xbar <= ptr_ram;
-  end
-
   // correction and response
   wire [OM_ENGINES*OM_WORD_BITS-1:0] dec_data;
   wire [             OM_ENGINES-1:0] dec_corrected;
@@ -276,7 +258,7 @@ module om_mem_level #(
         engine_index = 0; engine_index < OM_ENGINES; engine_index = engine_index + 1
     ) begin : g_engine
       om_mem_ecc u_ecc (
-          .ecc_code     (code_xbar[OM_STORED_WORD_BITS*engine_index+:OM_STORED_WORD_BITS]),
+          .ecc_code     (xbar_code[OM_STORED_WORD_BITS*engine_index+:OM_STORED_WORD_BITS]),
           .ecc_data     (dec_data[OM_WORD_BITS*engine_index+:OM_WORD_BITS]),
           .ecc_corrected(dec_corrected[engine_index]),
           .ecc_ue       (dec_ue[engine_index]),
@@ -298,7 +280,7 @@ module om_mem_level #(
       corrected_resp   <= {OM_ENGINES{1'b0}};
     end else begin
       level_resp_ue    <= dec_ue;
-      level_resp_fault <= fault_xbar;
+      level_resp_fault <= fault_ram;
       corrected_resp   <= dec_corrected;
     end
   end
@@ -308,7 +290,7 @@ module om_mem_level #(
     level_resp_data <= dec_data;
     syndrome_resp <= dec_syndrome;
     codeword_resp <= dec_codeword;
-    ptr_resp <= ptr_xbar;
+    ptr_resp <= ptr_ram;
   end
 
   // one error event per cycle, the lowest engine first, the scrubber when no lookup has one

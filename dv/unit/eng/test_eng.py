@@ -4,7 +4,7 @@ Trie and leaf words are made up the first time the model's walk reads them, so e
 goes through real node decodes, packed slots and continuation chains at whatever start level
 its root names. The model runs when a lookup enters at s8 and fixes its reads, its format
 errors and its answer; the bench then checks every request at s(8+5l), serves the word at
-s(11+5l), checks the format-error pulses at s(13+5l) and the result at s48.
+s(10+5l), checks the format-error pulses at s(13+5l) and the result at s48.
 """
 
 import math
@@ -16,12 +16,13 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
 from eng_model import (LEVELS, ROOT_EMPTY, ROOT_LEAF, ROOT_NODE, ROOT_RESERVED, make_root, walk)
+from tb.defs import OM
 from unit.leaf import leaf_model
 from unit.tnode import tnode_model
 
 CLOCK_NS = 2.5
-LEVEL_CYCLES = 5
-RESPONSE_DELAY = 3
+LEVEL_CYCLES = OM["OM_LEVEL_CYCLES"]
+RESPONSE_DELAY = OM["OM_MEM_RESP_DELAY"]
 RESULT_DELAY = LEVELS * LEVEL_CYCLES
 KEY_BITS = 128
 WORD_BITS = 256

@@ -1,12 +1,12 @@
 """Unit tests of om_leaf against leaf_model.py.
 
 Every cycle a new leaf word (first word, continuation word or packed slot), key and prior
-answer enter; the answer appears one cycle later. Bits that no field covers are random, so
+answer enter; the answer appears two cycles later. Bits that no field covers are random, so
 entries past the count and the other slots of a packed word hold junk.
 """
 
 import random
-from collections import Counter
+from collections import Counter, deque
 
 import cocotb
 from cocotb.clock import Clock
@@ -16,6 +16,7 @@ from leaf_model import (CONT, CONT_SPACE, FIRST, FIRST_SPACE, FIXED_BITS, KEY_BI
                         TYPE_LEAF, Entry, answer, cont_word, first_word, key_bit, slot_word)
 
 CLOCK_NS = 2.5
+DECODE_CYCLES = 2
 OFFSET_MAX = 127
 
 
@@ -150,7 +151,8 @@ class Bench:
         self.dut = dut
         self.tile_bits = int(dut.TILE_BITS.value)
         self.word_bits = int(dut.WORD_BITS.value)
-        self.pending = None
+        self.pending = deque()
+        self.cycle = 0
         self.outcomes = Counter()
 
     async def start(self):
@@ -167,10 +169,11 @@ class Bench:
         dut.rst_n.value = 1
 
     def check(self):
-        if self.pending is None:
-            return
-        valid, case, expected, note = self.pending
-        self.pending = None
+        """Check every answer due at the outputs now."""
+        while self.pending and self.pending[0][0] == self.cycle:
+            self.check_one(*self.pending.popleft()[1:])
+
+    def check_one(self, valid, case, expected, note):
         dut = self.dut
         assert int(dut.leaf_out_valid.value) == valid, f"{note}: out valid wrong"
         if not valid:
@@ -227,8 +230,18 @@ class Bench:
         dut.leaf_prior_result.value = case.prior[2]
         expected = answer(case.word, case.key, case.mode, case.per_word, case.slot, case.width_in, case.offset_in,
                           case.last_level, case.prior, self.tile_bits, self.word_bits)
-        self.pending = (int(valid), case, expected, note)
+        self.pending.append((self.cycle + DECODE_CYCLES, int(valid), case, expected, note))
         await FallingEdge(dut.clk)
+        self.cycle += 1
+
+    async def flush(self):
+        """Check every pending answer."""
+        self.dut.leaf_valid.value = 0
+        self.check()
+        while self.pending:
+            await FallingEdge(self.dut.clk)
+            self.cycle += 1
+            self.check()
 
 
 @cocotb.test()
@@ -240,7 +253,7 @@ async def random_leaves(dut):
     for cycle in range(12000):
         case = make_case(rng, bench.tile_bits, bench.word_bits)
         await bench.apply(case, valid=rng.random() < 0.95, note=f"cycle {cycle}")
-    bench.check()
+    await bench.flush()
     dut._log.info(f"outcomes {dict(sorted(bench.outcomes.items()))}")
     for name in ("entry hit", "prior kept", "miss", "tie with prior", FIRST, CONT, SLOT, "full", "w0", "w3"):
         assert bench.outcomes[name] > 100, f"only {bench.outcomes[name]} cases of '{name}'"
@@ -268,7 +281,7 @@ async def every_width_and_length(dut):
                     word = cont_word(entries, width, fill=rng.getrandbits(256))
                     case = Case(word, key, mode, width_in=width, offset_in=offset)
                 await bench.apply(case, note=f"width {width} {mode}")
-                expected = bench.pending[2]
+                expected = bench.pending[-1][3]
                 if expected.hit:
                     seen_lengths.add(expected.length)
     for length in range(KEY_BITS + 1):
@@ -282,7 +295,7 @@ async def every_width_and_length(dut):
         word = first_word([entry], width, offset, fill=rng.getrandbits(256))
         await bench.apply(Case(word, key, FIRST), note=f"length {length}")
         seen_lengths.add(length)
-    bench.check()
+    await bench.flush()
     assert seen_lengths == set(range(KEY_BITS + 1))
     dut._log.info(f"outcomes {dict(sorted(bench.outcomes.items()))}")
 
@@ -300,7 +313,7 @@ async def format_errors(dut):
         kind = rng.choice(kinds)
         case = make_case(rng, bench.tile_bits, bench.word_bits, kind)
         await bench.apply(case, note=f"{kind} cycle {cycle}")
-    bench.check()
+    await bench.flush()
     dut._log.info(f"outcomes {dict(sorted(bench.outcomes.items()))}")
     for reason in kinds[1:]:
         assert bench.outcomes[reason] > 100, f"format check '{reason}' seen {bench.outcomes[reason]} times"
@@ -325,6 +338,6 @@ async def packed_slots(dut):
             word = slot_word(word, per_word, slot, entries, width, offset)
         slot = rng.randrange(per_word)
         await bench.apply(Case(word, key, SLOT, per_word, slot), note=f"packed {per_word} slot {slot}")
-    bench.check()
+    await bench.flush()
     dut._log.info(f"outcomes {dict(sorted(bench.outcomes.items()))}")
     assert bench.outcomes["entry hit"] > 300

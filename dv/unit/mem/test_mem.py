@@ -5,8 +5,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
-from mem_model import (CODE_BITS, ENGINES, ERR_INFO_BITS, ERRK_CORRECTED, ERRK_UNCORRECTABLE, LEVELS, PTR_WORD_BITS,
-                       MemModel, decode_word, encode_word, make_ptr, slot, split_info)
+from mem_model import (CODE_BITS, ENGINES, ERR_INFO_BITS, ERRK_CORRECTED, ERRK_UNCORRECTABLE, EVENT_DELAY, LEVELS,
+                       PTR_WORD_BITS, MemModel, decode_word, encode_word, make_ptr, slot, split_info)
 
 TILE_BITS = int(os.environ.get("MEM_TILE_BITS", "4"))
 WORD_BITS = int(os.environ.get("MEM_WORD_BITS", "8"))
@@ -433,7 +433,7 @@ async def ecc_errors(dut):
     mask = (1 << 3) | (1 << (72 * 1 + 2)) | (1 << (72 * 1 + 12)) | (1 << (72 * 2 + 40)) | (1 << (72 * 2 + 41))
     await bench.cycle({"inject": [(level, 0, 3, mask)]})
     await bench.cycle(bench.read_stim([(level, owner[0], make_ptr(0, 3))]))
-    await bench.idle(3)
+    await bench.idle(EVENT_DELAY - 1)
     obs, _, _ = await bench.cycle()
     info = split_info((obs["err_info"] >> (ERR_INFO_BITS * level)) & ((1 << ERR_INFO_BITS) - 1))
     assert info["kind"] == ERRK_UNCORRECTABLE and info["codeword"] == 1, info
@@ -446,7 +446,7 @@ async def ecc_errors(dut):
         await bench.cycle({"inject": injects})
         reads = [(level, owner[tile], make_ptr(tile, 4)) for tile in range(ENGINES)]
         await bench.cycle(bench.read_stim(reads))
-        await bench.idle(3)
+        await bench.idle(EVENT_DELAY - 1)
         obs, _, _ = await bench.cycle()
         info = split_info((obs["err_info"] >> (ERR_INFO_BITS * level)) & ((1 << ERR_INFO_BITS) - 1))
         assert (obs["err_valid"] >> level) & 1
@@ -454,7 +454,7 @@ async def ecc_errors(dut):
         # a fault on engine 0 beside an uncorrectable read on engine 3
         reads = [(level, 0, make_ptr(1, 4)), (level, owner[3], make_ptr(3, 4))]
         await bench.cycle(bench.read_stim(reads))
-        await bench.idle(3)
+        await bench.idle(EVENT_DELAY - 1)
         obs, _, _ = await bench.cycle()
         info = split_info((obs["err_info"] >> (ERR_INFO_BITS * level)) & ((1 << ERR_INFO_BITS) - 1))
         assert info["kind"] == 3 and info["addr"] == make_ptr(1, 4), info

@@ -1,11 +1,11 @@
 """Unit tests of om_tnode against tnode_model.py.
 
-A new node and key enter every cycle; the decode appears one cycle later. Expected values come
+A new node and key enter every cycle; the decode appears two cycles later. Expected values come
 from the model, and the worked example is also checked against the table of the specification.
 """
 
 import random
-from collections import Counter
+from collections import Counter, deque
 
 import cocotb
 from cocotb.clock import Clock
@@ -14,6 +14,7 @@ from cocotb.triggers import FallingEdge, Timer
 from tnode_model import KEY_BITS, MERGE_MAX, STRIDE_MAX, Node, child_index, decode, key_bits
 
 CLOCK_NS = 2.5
+DECODE_CYCLES = 2
 EXAMPLE_LOW = (1, 2, 3)
 EXAMPLE_HIGH = (9, 10, 12)
 EXAMPLE_INDEX = (0, 0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 9, 10, 10, 10, 10)
@@ -36,7 +37,8 @@ class Bench:
         self.dut = dut
         self.tile_bits = int(dut.TILE_BITS.value)
         self.word_bits = int(dut.WORD_BITS.value)
-        self.pending = None
+        self.pending = deque()
+        self.cycle = 0
         self.checked = 0
         self.reasons = Counter()
 
@@ -54,9 +56,11 @@ class Bench:
         dut.rst_n.value = 1
 
     def check(self):
-        if self.pending is None:
-            return
-        valid, node, key, last, expected, note = self.pending
+        """Check every decode due at the outputs now."""
+        while self.pending and self.pending[0][0] == self.cycle:
+            self.check_one(*self.pending.popleft()[1:])
+
+    def check_one(self, valid, node, key, last, expected, note):
         dut = self.dut
         got_valid = int(dut.tnode_out_valid.value)
         assert got_valid == valid, f"{note}: out valid {got_valid}, expected {valid}"
@@ -76,8 +80,12 @@ class Bench:
         self.reasons[expected.reason or "ok"] += 1
         self.checked += 1
 
+    async def step(self):
+        await FallingEdge(self.dut.clk)
+        self.cycle += 1
+
     async def apply(self, node, key, last=False, valid=True, note=""):
-        """Drive one cycle and check the previous cycle's decode."""
+        """Drive one cycle and check the decode that is due."""
         dut = self.dut
         self.check()
         dut.tnode_valid.value = int(valid)
@@ -85,12 +93,16 @@ class Bench:
         dut.tnode_key.value = key
         dut.tnode_last_level.value = int(last)
         expected = decode(node, key, last, self.tile_bits, self.word_bits)
-        self.pending = (int(valid), node, key, last, expected, note)
-        await FallingEdge(self.dut.clk)
+        self.pending.append((self.cycle + DECODE_CYCLES, int(valid), node, key, last, expected, note))
+        await self.step()
 
     async def flush(self):
+        """Check every pending decode; the last one stays at the outputs."""
+        self.dut.tnode_valid.value = 0
         self.check()
-        self.pending = None
+        while self.pending:
+            await self.step()
+            self.check()
 
 
 @cocotb.test()
@@ -113,8 +125,7 @@ async def worked_example(dut):
                 key = key_with(rng, offset, 4, c)
                 index = EXAMPLE_INDEX[c]
                 await bench.apply(node, key, note=f"example c={c} packing {per_word}")
-                bench.check()
-                bench.pending = None
+                await bench.flush()
                 ptr = int(dut.tnode_child_ptr.value)
                 slot = int(dut.tnode_child_slot.value)
                 assert int(dut.tnode_fmt_err.value) == 0, f"example c={c}: format error"
@@ -270,7 +281,6 @@ async def zero_counts(dut):
             key = key_with(rng, offset, stride, c)
             assert key_bits(key, offset, stride) == c
             await bench.apply(node, key, note=f"plain stride {stride}")
-            bench.check()
-            bench.pending = None
+            await bench.flush()
             assert int(dut.tnode_fmt_err.value) == 0
             assert int(dut.tnode_child_ptr.value) == node.base + c, f"plain stride {stride}: child not c"
