@@ -349,10 +349,15 @@ module om_eng #(
         end
       end
 
+      // The last level hands over its answer already cleared for a poisoned or missing walk, which
+      // keeps those gates out of the resolution stage's cycle.
+      wire hit_next_r4 = leaf_out_valid ? leaf_hit : hit_r4;
+      wire answer_kept_r4 = (level < LAST_LEVEL) || (valid_r4 && !poison_next_r4 && hit_next_r4);
+
       always @(posedge clk) begin
-        hit_r5 <= leaf_out_valid ? leaf_hit : hit_r4;
-        len_r5 <= leaf_out_valid ? leaf_len : len_r4;
-        result_r5 <= leaf_out_valid ? leaf_result : result_r4;
+        hit_r5 <= answer_kept_r4 && hit_next_r4;
+        len_r5 <= !answer_kept_r4 ? {OM_LEN_BITS{1'b0}} : leaf_out_valid ? leaf_len : len_r4;
+        result_r5 <= !answer_kept_r4 ? {OM_RESULT_BITS{1'b0}} : leaf_out_valid ? leaf_result : result_r4;
         fmt_err_ptr_r5 <= ptr_r4;
       end
 
@@ -413,12 +418,9 @@ module om_eng #(
   endgenerate
 
   // results at s48
-  wire result_hit_s48 = walk_valid[OM_LEVELS] && walk_hit[OM_LEVELS] && !walk_poison[OM_LEVELS];
-
-  assign eng_hit_s48 = result_hit_s48;
-  assign eng_len_s48 = result_hit_s48 ? walk_len[OM_LEN_BITS*OM_LEVELS+:OM_LEN_BITS] : {OM_LEN_BITS{1'b0}};
-  assign eng_result_s48 = result_hit_s48 ? walk_result[OM_RESULT_BITS*OM_LEVELS+:OM_RESULT_BITS] :
-                                           {OM_RESULT_BITS{1'b0}};
+  assign eng_hit_s48 = walk_valid[OM_LEVELS] && walk_hit[OM_LEVELS];
+  assign eng_len_s48 = walk_len[OM_LEN_BITS*OM_LEVELS+:OM_LEN_BITS];
+  assign eng_result_s48 = walk_result[OM_RESULT_BITS*OM_LEVELS+:OM_RESULT_BITS];
   assign eng_poison_s48 = walk_valid[OM_LEVELS] && walk_poison[OM_LEVELS];
 
 endmodule
