@@ -245,32 +245,51 @@ module om_mem_level #(
     end
   end
 
-  // correction and response
+  // Correction and response. The codeword and syndrome that the log reports are picked after the
+  // register, because the pick would otherwise follow the syndromes in the crossbar's cycle.
+  localparam CODEWORDS = OM_ENGINES * OM_WORD_CODEWORDS;
+
   wire [OM_ENGINES*OM_WORD_BITS-1:0] dec_data;
-  wire [             OM_ENGINES-1:0] dec_corrected;
-  wire [             OM_ENGINES-1:0] dec_ue;
-  wire [           OM_ENGINES*8-1:0] dec_syndrome;
-  wire [           OM_ENGINES*2-1:0] dec_codeword;
+  wire [             CODEWORDS-1:0] dec_single;
+  wire [             CODEWORDS-1:0] dec_double;
+  wire [           CODEWORDS*8-1:0] dec_syndrome;
 
   genvar engine_index;
+  genvar codeword_index;
   generate
     for (
         engine_index = 0; engine_index < OM_ENGINES; engine_index = engine_index + 1
     ) begin : g_engine
-      om_mem_ecc u_ecc (
-          .ecc_code     (xbar_code[OM_STORED_WORD_BITS*engine_index+:OM_STORED_WORD_BITS]),
-          .ecc_data     (dec_data[OM_WORD_BITS*engine_index+:OM_WORD_BITS]),
-          .ecc_corrected(dec_corrected[engine_index]),
-          .ecc_ue       (dec_ue[engine_index]),
-          .ecc_syndrome (dec_syndrome[8*engine_index+:8]),
-          .ecc_codeword (dec_codeword[2*engine_index+:2])
-      );
+      for (
+          codeword_index = 0; codeword_index < OM_WORD_CODEWORDS; codeword_index = codeword_index + 1
+      ) begin : g_codeword
+        localparam CODEWORD = OM_WORD_CODEWORDS * engine_index + codeword_index;
+
+        om_secded_dec72 u_dec (
+            .code    (xbar_code[OM_STORED_WORD_BITS*engine_index+OM_CODE_BITS*codeword_index+:OM_CODE_BITS]),
+            .data    (dec_data[OM_WORD_BITS*engine_index+OM_DATA64*codeword_index+:OM_DATA64]),
+            .single  (dec_single[CODEWORD]),
+            .double  (dec_double[CODEWORD]),
+            .syndrome(dec_syndrome[8*CODEWORD+:8])
+        );
+      end
+    end
+  endgenerate
+
+  wire [OM_ENGINES-1:0] dec_ue;
+  wire [OM_ENGINES-1:0] dec_corrected;
+
+  generate
+    for (engine_index = 0; engine_index < OM_ENGINES; engine_index = engine_index + 1) begin : g_flags
+      assign dec_ue[engine_index] = |dec_double[OM_WORD_CODEWORDS*engine_index+:OM_WORD_CODEWORDS];
+      assign dec_corrected[engine_index] = |dec_single[OM_WORD_CODEWORDS*engine_index+:OM_WORD_CODEWORDS];
     end
   endgenerate
 
   reg [OM_ENGINES-1:0] corrected_resp;
-  reg [OM_ENGINES*8-1:0] syndrome_resp;
-  reg [OM_ENGINES*2-1:0] codeword_resp;
+  reg [CODEWORDS-1:0] single_resp;
+  reg [CODEWORDS-1:0] double_resp;
+  reg [CODEWORDS*8-1:0] syndrome_resp;
   reg [OM_ENGINES*OM_PTR_BITS-1:0] ptr_resp;
 
   always @(posedge clk or negedge rst_n) begin
@@ -288,25 +307,49 @@ module om_mem_level #(
   // data and log fields follow the reset codeword, so they need no reset of their own
   always @(posedge clk) begin
     level_resp_data <= dec_data;
+    single_resp <= dec_single;
+    double_resp <= dec_double;
     syndrome_resp <= dec_syndrome;
-    codeword_resp <= dec_codeword;
     ptr_resp <= ptr_ram;
   end
+
+  // codeword and syndrome of the lowest uncorrectable codeword, else of the lowest corrected one
+  function [9:0] pick_codeword;
+    input [OM_WORD_CODEWORDS-1:0] single;
+    input [OM_WORD_CODEWORDS-1:0] double;
+    input [OM_WORD_CODEWORDS*8-1:0] syndrome;
+    integer position;
+    begin
+      pick_codeword = 10'd0;
+      for (position = OM_WORD_CODEWORDS - 1; position >= 0; position = position - 1) begin
+        if (single[position] && !(|double)) pick_codeword = {position[1:0], syndrome[8*position+:8]};
+      end
+      for (position = OM_WORD_CODEWORDS - 1; position >= 0; position = position - 1) begin
+        if (double[position]) pick_codeword = {position[1:0], syndrome[8*position+:8]};
+      end
+    end
+  endfunction
 
   // one error event per cycle, the lowest engine first, the scrubber when no lookup has one
   wire [OM_ENGINES-1:0] lookup_error = level_resp_fault | level_resp_ue | corrected_resp;
   reg [OM_ERR_INFO_BITS-1:0] lookup_info;
+  reg [9:0] picked;
+
   always @(*) begin
     lookup_info = {OM_ERR_INFO_BITS{1'b0}};
+    picked = 10'd0;
     for (engine = OM_ENGINES - 1; engine >= 0; engine = engine - 1) begin
       if (lookup_error[engine]) begin
+        picked = pick_codeword(single_resp[OM_WORD_CODEWORDS*engine+:OM_WORD_CODEWORDS],
+                               double_resp[OM_WORD_CODEWORDS*engine+:OM_WORD_CODEWORDS],
+                               syndrome_resp[8*OM_WORD_CODEWORDS*engine+:8*OM_WORD_CODEWORDS]);
         lookup_info = {OM_ERR_INFO_BITS{1'b0}};
         lookup_info[OM_ERRI_ADDR_LSB+:OM_PTR_BITS] = ptr_resp[OM_PTR_BITS*engine+:OM_PTR_BITS];
         if (level_resp_fault[engine]) begin
           lookup_info[OM_ERRI_KIND_MSB:OM_ERRI_KIND_LSB] = OM_ERRK_MAP_FAULT;
         end else begin
-          lookup_info[OM_ERRI_SYND_MSB:OM_ERRI_SYND_LSB] = syndrome_resp[8*engine+:8];
-          lookup_info[OM_ERRI_CW_MSB:OM_ERRI_CW_LSB] = codeword_resp[2*engine+:2];
+          lookup_info[OM_ERRI_SYND_MSB:OM_ERRI_SYND_LSB] = picked[7:0];
+          lookup_info[OM_ERRI_CW_MSB:OM_ERRI_CW_LSB] = picked[9:8];
           lookup_info[OM_ERRI_KIND_MSB:OM_ERRI_KIND_LSB] =
               level_resp_ue[engine] ? OM_ERRK_UNCORRECTABLE : OM_ERRK_CORRECTED;
         end
