@@ -1,0 +1,40 @@
+[options]
+mode bmc
+depth 24
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -DFORMAL -I include -f upd.f om_upd_formal.sv --top om_upd_formal
+prep -top om_upd_formal
+
+[files]
+include/om_defs.vh rtl/include/om_defs.vh
+include/om_cmd.vh rtl/include/om_cmd.vh
+include/om_ram_macros.vh rtl/common/om_ram_macros.vh
+om_upd.v rtl/upd/om_upd.v
+om_upd_fetch.v rtl/upd/om_upd_fetch.v
+om_upd_dec.v rtl/upd/om_upd_dec.v
+om_upd_check.v rtl/upd/om_upd_check.v
+om_upd_seq.v rtl/upd/om_upd_seq.v
+om_upd_cpl.v rtl/upd/om_upd_cpl.v
+om_upd_ctl.v rtl/upd/om_upd_ctl.v
+om_fifo.v rtl/common/om_fifo.v
+om_fifo_ram.v rtl/common/om_fifo_ram.v
+om_ram_dp.v rtl/common/om_ram_dp.v
+om_ram_dp_bank.v rtl/common/om_ram_dp_bank.v
+om_upd_formal.sv formal/om_upd_formal.sv
+
+[file upd.f]
+om_fifo.v
+om_fifo_ram.v
+om_ram_dp.v
+om_ram_dp_bank.v
+om_upd_check.v
+om_upd_fetch.v
+om_upd_dec.v
+om_upd_seq.v
+om_upd_cpl.v
+om_upd_ctl.v
+om_upd.v

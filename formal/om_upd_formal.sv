@@ -1,0 +1,262 @@
+module om_upd_formal (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         m_axi_arready,
+    input logic         m_axi_rvalid,
+    input logic [255:0] m_axi_rdata,
+    input logic [  1:0] m_axi_rresp,
+    input logic         m_axi_awready,
+    input logic         m_axi_wready,
+    input logic         m_axi_bvalid,
+    input logic [  1:0] m_axi_bresp,
+    input logic         upd_ring_en,
+    input logic         upd_ring_reset,
+    input logic         upd_restart,
+    input logic         upd_doorbell,
+    input logic [ 19:0] upd_cmd_prod,
+    input logic         upd_cmd_cons_wr,
+    input logic [ 19:0] upd_cmd_cons_wdata,
+    input logic [ 19:0] upd_cpl_cons,
+    input logic         upd_tok_ready,
+    input logic         upd_fence_drained,
+    input logic         mem_wr_ready,
+    input logic [  7:0] mem_posted_landed,
+    input logic         mem_map_wr_ready,
+    input logic         dir_rec_wr_ready,
+    input logic         dir_flip_wr_ready,
+    input logic         dir_flip_staged,
+    input logic         dir_flip_busy,
+    input logic         spt_wr_ready
+);
+
+  `include "om_defs.vh"
+
+  logic         m_axi_arvalid;
+  logic [  3:0] m_axi_arid;
+  logic [ 63:0] m_axi_araddr;
+  logic [  7:0] m_axi_arlen;
+  logic [  2:0] m_axi_arsize;
+  logic [  1:0] m_axi_arburst;
+  logic         m_axi_rready;
+  logic         m_axi_rlast;
+  logic         m_axi_awvalid;
+  logic [  3:0] m_axi_awid;
+  logic [ 63:0] m_axi_awaddr;
+  logic [  7:0] m_axi_awlen;
+  logic [  2:0] m_axi_awsize;
+  logic [  1:0] m_axi_awburst;
+  logic         m_axi_wvalid;
+  logic [255:0] m_axi_wdata;
+  logic [ 31:0] m_axi_wstrb;
+  logic         m_axi_wlast;
+  logic         m_axi_bready;
+  logic [ 19:0] upd_cmd_cons;
+  logic [ 19:0] upd_cpl_prod;
+  logic         upd_halted;
+  logic [  7:0] upd_halt_code;
+  logic [  7:0] upd_halt_opcode;
+  logic         upd_reset_done;
+  logic         upd_idle;
+  logic         upd_cpl_event;
+  logic         upd_halt_event;
+  logic         upd_cpl_wr_error_event;
+  logic         upd_reset_done_event;
+  logic         upd_tok_valid;
+  logic [ 20:0] upd_tok_mask;
+  logic         mem_wr_valid;
+  logic [  2:0] mem_wr_level;
+  logic [  3:0] mem_wr_tile;
+  logic [  9:0] mem_wr_word;
+  logic [255:0] mem_wr_data;
+  logic         mem_wr_commit;
+  logic         mem_map_wr_valid;
+  logic [  2:0] mem_map_wr_level;
+  logic [  3:0] mem_map_wr_tile;
+  logic [  1:0] mem_map_wr_engine;
+  logic         dir_rec_wr_valid;
+  logic [ 13:0] dir_rec_wr_slot;
+  logic [191:0] dir_rec_wr_data;
+  logic         dir_flip_wr_valid;
+  logic [ 11:0] dir_flip_wr_bucket;
+  logic [ 13:0] dir_flip_wr_d0;
+  logic [ 13:0] dir_flip_wr_d1;
+  logic         dir_flip_wr_last;
+  logic         spt_wr_valid;
+  logic         spt_wr_table;
+  logic [ 12:0] spt_wr_index;
+  logic [ 63:0] spt_wr_data;
+  logic         upd_write_waiting;
+  logic         upd_cnt_command;
+
+  om_upd #(
+      .TILE_BITS  (4),
+      .WORD_BITS  (8),
+      .RECORD_BITS(14),
+      .BUCKET_BITS(12)
+  ) dut (
+      .m_axi_rid         (4'd0),
+      .m_axi_bid         (4'd0),
+      .upd_init_done     (1'b1),
+      .upd_cmd_base      (64'd0),
+      .upd_cmd_size      (5'd4),
+      .upd_cpl_base      (64'h1000),
+      .upd_cpl_size      (5'd2),
+      .*
+  );
+
+  logic started = 1'b0;
+  always_ff @(posedge clk) started <= 1'b1;
+
+  // host memory: read bursts answered in order, beats counted against ARLEN
+  logic [7:0] burst_len[0:15];
+  logic [3:0] burst_head;
+  logic [3:0] burst_tail;
+  logic [4:0] bursts_open;
+  logic [7:0] beat;
+  wire        ar_fire = m_axi_arvalid && m_axi_arready;
+  wire        r_fire = m_axi_rvalid && m_axi_rready;
+
+  assign m_axi_rlast = beat == burst_len[burst_head];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      burst_head <= '0;
+      burst_tail <= '0;
+      bursts_open <= '0;
+      beat <= '0;
+    end else begin
+      if (ar_fire) begin
+        burst_len[burst_tail] <= m_axi_arlen;
+        burst_tail <= burst_tail + 1'b1;
+      end
+      if (r_fire) beat <= m_axi_rlast ? 8'd0 : beat + 1'b1;
+      if (r_fire && m_axi_rlast) burst_head <= burst_head + 1'b1;
+      bursts_open <= bursts_open + 5'(ar_fire) - 5'(r_fire && m_axi_rlast);
+    end
+  end
+
+  // completion writes: one response for each write whose last beat was sent
+  logic [3:0] writes_sent;
+  wire        w_last_fire = m_axi_wvalid && m_axi_wready && m_axi_wlast;
+  wire        b_fire = m_axi_bvalid && m_axi_bready;
+  wire        aw_fire = m_axi_awvalid && m_axi_awready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) writes_sent <= '0;
+    else writes_sent <= writes_sent + 4'(w_last_fire) - 4'(b_fire);
+  end
+
+  // the memory's posted queues: a level lands only what was posted to it
+  logic [7:0] posted_open[0:7];
+  wire        mem_fire = mem_wr_valid && mem_wr_ready;
+  integer     level;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (level = 0; level < 8; level = level + 1) posted_open[level] <= '0;
+    end else begin
+      for (level = 0; level < 8; level = level + 1) begin
+        posted_open[level] <= posted_open[level] +
+            8'(mem_fire && !mem_wr_commit && mem_wr_level == 3'(level)) - 8'(mem_posted_landed[level]);
+      end
+    end
+  end
+
+  // the pipeline: a fence token drains after it was taken, in order
+  wire       tok_fire = upd_tok_valid && upd_tok_ready;
+  logic [7:0] fences_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fences_open <= '0;
+    else fences_open <= fences_open + 8'(tok_fire && upd_tok_mask[OM_TOK_FENCE_BIT]) -
+        8'(upd_fence_drained);
+  end
+
+  always @(posedge clk) begin
+    if (!started) assume (!rst_n);
+    else begin
+      assume (rst_n);
+      assume (!m_axi_rvalid || bursts_open != 0);
+      assume (!m_axi_bvalid || writes_sent != 0);
+      assume (!upd_fence_drained || fences_open != 0);
+      for (level = 0; level < 8; level = level + 1) begin
+        assume (!mem_posted_landed[level] || posted_open[level] != 0);
+      end
+    end
+  end
+
+  // commits handed to the units, and the token bits that apply them, per RAM
+  localparam CLASSES = 20;
+  logic [7:0] pushed [0:CLASSES-1];
+  logic [7:0] applied[0:CLASSES-1];
+  logic [CLASSES-1:0] push_now;
+  logic [CLASSES-1:0] apply_now;
+  integer ram;
+
+  always_comb begin
+    push_now = '0;
+    apply_now = '0;
+    for (ram = 0; ram < 8; ram = ram + 1) begin
+      push_now[ram] = mem_fire && mem_wr_commit && mem_wr_level == 3'(ram);
+      push_now[8+ram] = mem_map_wr_valid && mem_map_wr_ready && mem_map_wr_level == 3'(ram);
+      apply_now[ram] = tok_fire && upd_tok_mask[OM_TOK_NODE_LSB+ram];
+      apply_now[8+ram] = tok_fire && upd_tok_mask[OM_TOK_MAP_LSB+ram];
+    end
+    push_now[16] = dir_rec_wr_valid && dir_rec_wr_ready;
+    push_now[17] = spt_wr_valid && spt_wr_ready;
+    push_now[18] = dir_flip_wr_valid && dir_flip_wr_ready && dir_flip_wr_last;
+    push_now[19] = 1'b0;
+    apply_now[16] = tok_fire && upd_tok_mask[OM_TOK_RECORD_BIT];
+    apply_now[17] = tok_fire && (upd_tok_mask[OM_TOK_SPT_BIT] || upd_tok_mask[OM_TOK_VDEF_BIT]);
+    apply_now[18] = tok_fire && upd_tok_mask[OM_TOK_FLIP_BIT];
+    apply_now[19] = 1'b0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (ram = 0; ram < CLASSES; ram = ram + 1) begin
+        pushed[ram]  <= '0;
+        applied[ram] <= '0;
+      end
+    end else begin
+      for (ram = 0; ram < CLASSES; ram = ram + 1) begin
+        pushed[ram]  <= pushed[ram] + 8'(push_now[ram]);
+        applied[ram] <= applied[ram] + 8'(apply_now[ram]);
+      end
+    end
+  end
+
+  // completions written and fences drained
+  logic [7:0] completions;
+  logic [7:0] drained;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      completions <= '0;
+      drained <= '0;
+    end else begin
+      completions <= completions + 8'(aw_fire);
+      drained <= drained + 8'(upd_fence_drained);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (started && rst_n) begin
+      for (ram = 0; ram < CLASSES; ram = ram + 1) begin
+        // no commit applied that was not handed over, and none applied twice
+        assert (applied[ram] <= pushed[ram]);
+        assert (!(apply_now[ram] && applied[ram] == pushed[ram]));
+        // none lost: when the ring is idle every commit handed over has been applied
+        if (upd_idle) assert (applied[ram] == pushed[ram]);
+      end
+
+      // a group carries at most one commit of the shared short-prefix and VRF-default queue
+      if (upd_tok_valid) assert (!(upd_tok_mask[OM_TOK_SPT_BIT] && upd_tok_mask[OM_TOK_VDEF_BIT]));
+      if (upd_tok_valid) assert (upd_tok_mask != '0);
+
+      // no completion is written before a fence token has drained for it
+      if (aw_fire) assert (completions < drained);
+    end
+  end
+
+endmodule
