@@ -39,7 +39,7 @@ module om_tnode_formal #(
   always_ff @(posedge clk) started <= 1'b1;
   always @(posedge clk) if (!started) assume (!rst_n);
 
-  // reference of the word and key a cycle ago
+  // reference of the word and key two cycles ago
   integer index_ref;
   integer packing;
   integer word_ref;
@@ -47,11 +47,20 @@ module om_tnode_formal #(
   logic [1:0] pack_q;
   logic [13:0] base_q;
 
+  integer index_d1;
+  logic field_d1;
+  logic [1:0] pack_d1;
+  logic [13:0] base_d1;
+
   always_ff @(posedge clk) begin
-    index_ref <= tnode_ref_index(tnode_word, tnode_key);
-    field_ref <= tnode_ref_field_error(tnode_word[253:235], tnode_last_level);
-    pack_q <= tnode_word[236:235];
-    base_q <= tnode_word[234:221];
+    index_d1 <= tnode_ref_index(tnode_word, tnode_key);
+    field_d1 <= tnode_ref_field_error(tnode_word[253:235], tnode_last_level);
+    pack_d1 <= tnode_word[236:235];
+    base_d1 <= tnode_word[234:221];
+    index_ref <= index_d1;
+    field_ref <= field_d1;
+    pack_q <= pack_d1;
+    base_q <= base_d1;
   end
 
   always_comb begin

@@ -37,7 +37,7 @@ module om_tnode_sva #(
   assert property (!$isunknown({tnode_valid, tnode_out_valid}))
   else $error("node valid unknown");
 
-  // child address against the plain reference of the word and key a cycle earlier
+  // child address against the plain reference of the word and key two cycles earlier
   integer index_ref;
   integer packing;
   integer word_ref;
@@ -46,11 +46,20 @@ module om_tnode_sva #(
   logic [13:0] base_ref;
   logic error_ref;
 
+  integer index_d1;
+  logic   field_d1;
+  logic [1:0] pack_d1;
+  logic [13:0] base_d1;
+
   always @(posedge clk) begin
-    index_ref <= tnode_ref_index(tnode_word, tnode_key);
-    field_ref <= tnode_ref_field_error(tnode_word[253:235], tnode_last_level);
-    pack_ref  <= tnode_word[236:235];
-    base_ref  <= tnode_word[234:221];
+    index_d1  <= tnode_ref_index(tnode_word, tnode_key);
+    field_d1  <= tnode_ref_field_error(tnode_word[253:235], tnode_last_level);
+    pack_d1   <= tnode_word[236:235];
+    base_d1   <= tnode_word[234:221];
+    index_ref <= index_d1;
+    field_ref <= field_d1;
+    pack_ref  <= pack_d1;
+    base_ref  <= base_d1;
   end
 
   always @(*) begin

@@ -40,7 +40,9 @@ module om_mem_level #(
   localparam ENTRY_BITS = TILE_BITS + WORD_BITS + OM_STORED_WORD_BITS;
   localparam MAP_ENTRY_BITS = TILE_BITS + OM_ENGINE_BITS;
   localparam POSTED_DEPTH_BITS = 3;
-  localparam COMMIT_DEPTH_BITS = 2;
+  // A level-7 commit waits about 50 cycles for its token to reach the level, so one commit every
+  // 4 cycles to one level needs 13 entries.
+  localparam COMMIT_DEPTH_BITS = 4;
   localparam MAP_DEPTH_BITS = 2;
 
   // write queues

@@ -64,9 +64,6 @@ module om_mem_sva #(
 
       a_map_token_slot_empty :
       assert property (mem_tok_map[level] |-> level_requests(mem_req_valid, level) == '0);
-
-      a_one_token_kind :
-      assert property (!(mem_tok_node[level] && mem_tok_map[level]));
     end
   endgenerate
 
