@@ -106,15 +106,19 @@ Updates
 
 The update engine fetches commands ahead of execution and hands each write to the unit that owns the RAM. Posted
 writes go to per-level queues in om_mem and land in idle tile cycles. Commits go to a commit queue in their unit, and
-the update engine then sends a token to the intake. The token takes the next cycle in which no key is admitted and
-travels down the context pipeline; when it reaches the stage in which lookups read its RAM, the unit writes the head
-of its commit queue. Because a token occupies a slot that carries no lookup, the write never meets a read, and
-because tokens and lookups keep their order, every lookup sees exactly the commits ahead of it. A token is sent only
-when every posted write before it in the ring has landed, so a commit never links in a word that is not yet written.
+the sequencer in om_upd gathers them, in ring order, into groups of at most one commit per RAM. A group is carried by
+one token, which takes the next cycle in which no key is admitted and travels down the context pipeline with a bit
+per RAM; at the stage in which lookups read a RAM, the unit writes the head of its commit queue if its bit is set.
+Because a token occupies a slot that carries no lookup, the write never meets a read, and because tokens and lookups
+keep their order, every lookup sees exactly the groups ahead of it. A commit joins a group only when every posted
+write before it in the ring has landed, so a commit never links in a word that is not yet written. The commit targets
+of a node command are held in om_upd until the command's last beat has arrived and passed its checks, so a command
+cut by a fetch error or a ring reset changes no version.
 
-A fence sends its own token after all earlier writes have landed; when that token passes the last memory read (stage
-43), every earlier lookup has finished with memory and the completion is written. Under full load the forced bubble
-gives tokens and posted writes a free cycle at least once every 64 cycles.
+A fence closes its group. When its token passes the last memory read (stage 43), every earlier lookup has finished
+with memory and the completion may be written. Commands after the fence keep executing meanwhile; completions wait
+in a short queue and are written in ring order. Under full load the forced bubble gives tokens, posted writes and
+scrub accesses a free cycle at least once every 64 cycles.
 
 Verification
 ------------

@@ -3,8 +3,9 @@ Design review
 
 The architecture plan was reviewed before design work by readers who had no part in it and were given only the
 requirements and the plan. Each finding below was shown with a concrete failing case, and the plan was changed
-before the RTL was written. A second reading of the plan later added the findings R-13 to R-16. The last column
-names the test or run that covers each finding, or says that none does yet.
+before the RTL was written. A second reading of the plan later added the findings R-13 to R-16, and a review of the
+commit-token scheme, done in the same way after the tokens were built, added R-17 to R-21. The last column names the
+test or run that covers each finding, or says that none does yet.
 
 .. list-table::
    :header-rows: 1
@@ -29,8 +30,9 @@ names the test or run that covers each finding, or says that none does yet.
      - high
      - Software rules in the interface specification (Updates, Versions): new slots of a flip are free, vacated
        slots are reused only after a later fence completion. Tokens keep the toggle in order with record writes.
-     - ``dir_unit`` (flip tokens landing between a lookup's displacement and record reads) and ``top_flips``
-       (flips under lookups of the bucket's bins, an insert into a full bucket).
+     - ``dir_unit`` (flip tokens landing between a lookup's displacement and record reads), ``top_flips``
+       (flips under lookups of the bucket's bins, an insert into a full bucket) and ``top_flip_between_reads``
+       (toggles landing between the displacement and record reads of the moved bins' keys, looked up every cycle).
    * - R-3
      - A flip that failed on its second payload beat had already changed the inactive bank, and a later flip made
        the half-written entries live.
@@ -70,7 +72,7 @@ names the test or run that covers each finding, or says that none does yet.
      - high
      - Nodes store their offset and may skip bits; leaves check from their own offset.
      - ``tnode_unit`` checks nodes at skipping offsets; the builder's self-tests (``make model-test``) build and walk
-       the nine-/128 case. No top-level run of that table yet.
+       the nine-/128 case; ``top_skipped_bits`` (nine /128 under a /124 and 400 /127 under a /112 in one bin).
    * - R-9
      - The bins of realistic tables at 23-bit (IPv6) and 16-bit (IPv4) widths exceed 16,384 records.
      - high (budget)
@@ -111,8 +113,8 @@ names the test or run that covers each finding, or says that none does yet.
      - high
      - Software writes each vacated slot invalid after the fence that follows the flip and before the bucket's next
        flip; the builder does so.
-     - Partly: the builder writes vacated slots invalid and ``top_flips`` runs its streams; no test provokes the
-       stale record directly.
+     - ``top_vacated_slot`` (a stale copy of a record left by a flip, invalidated after the fence, the bin mapped
+       back to the slot by a later flip: no stale answer) and ``top_flips``.
    * - R-15
      - After a halt it was open whether execution resumed at the failing command or after it, and prefetched beats
        of an unknown-length command could be decoded as commands.
@@ -128,3 +130,51 @@ names the test or run that covers each finding, or says that none does yet.
        address of each RAM is held in its own register until software clears it.
      - ``csr_unit`` (suppression, overflow, held uncorrectable address per RAM) and
        ``csr_unit_errors_same_cycle``.
+   * - R-17
+     - In one cycle a token rewrote a word of a tile in place, the posted-queue head targeted the same tile and the
+       scrubber read the word; two writes could meet one single-port tile, or a scrub write-back of the old word
+       could land after the commit and turn the version back.
+     - high, if unhandled
+     - The RTL already gave the tile to the commit and dropped a write-back of a word written after its scrub read;
+       the specification's table of requests that meet now says so, for the tiles and for the directory RAMs.
+     - ``mem_unit_meet``, ``mem_unit_meet_pnr``, ``dir_unit_meet`` and ``dir_unit_meet_pnr`` (the three requests in
+       one cycle with a correctable error on the scrubbed word, and commits 1 to 5 cycles after the scrub read,
+       memory contents checked); the tile scheduling proof of ``make formal``.
+   * - R-18
+     - The reuse rule let software free a word that a later commit had linked again: record to X, X to leaf L, Y
+       posted to L, X rewritten in place as a leaf, the record committed to Y, a fence; L was free by the rule but
+       reachable through Y.
+     - high
+     - A word or slot may be reused only when it is unreachable in the version in force when a later fence
+       completes. The builder frees only words that no record reaches at the fence.
+     - The builder's self-test of that stream (``make model-test``) and ``top_relink`` (the stream with the bin's
+       keys looked up every cycle).
+   * - R-19
+     - A node command's commit went into force when its beat was decoded, so a later beat answered with SLVERR left
+       half a command in force, and with two commit targets only one landed.
+     - high
+     - Commit targets are held in the update engine until the command's last beat has arrived with OKAY and passed
+       every check; at most 4 per command, more is a COUNT error.
+     - ``upd_unit_whole_command``, ``upd_unit_commit_count`` and ``top_cut_command`` (the cut command with one and
+       with two commit targets, keys looked up every cycle, then a restart that applies it whole); the bounded
+       check of the update engine in ``make formal``.
+   * - R-20
+     - One commit per intake gap capped in-place updates at one word every 4 cycles at 75% load, and the fence
+       barrier cost a drain per fence: 16 in-place updates and a fence took about 112 cycles.
+     - high (budget)
+     - A token carries a group of commits, at most one per RAM, which goes into force whole; a fence is not a
+       barrier and completions wait in a queue in ring order.
+     - ``upd_unit_group_close``, ``upd_unit_fence_no_barrier``, ``upd_unit_cpl_retry``, ``top_fence_no_barrier``,
+       ``top_rate75_incremental`` and ``top_rate75_leaf_commits`` (75% load over 20,000 cycles on a 58k table, no
+       intake stall, a node word every 3.0 to 3.1 cycles); the update-ordering models (``make model``).
+   * - R-21
+     - Keys offered in every cycle with no update waiting forced no bubble, so the directory, VRF-default and
+       busy tile scrubbers never got a slot.
+     - medium
+     - A due scrub access counts as waiting in the bubble rule for every scrubber; the specification bounds each
+       pass by the SCRUB and BUBBLE registers.
+     - ``mem_unit_full_load``, ``mem_unit_full_load_pnr``, ``dir_unit_full_load_pnr`` and ``spt_unit_full_load``
+       (each scrubber at full load, planted errors repaired within the bound); ``top_scrub_full_load`` and
+       ``top_scrub_default_bubble`` (a key every cycle, planted errors in a tile word, a displacement entry, a record
+       and a VRF default corrected in time, counter 12 advancing). At the top level the memory-level scrubbers also
+       force bubbles, so the directory's own starvation is shown only by the unit tests.
