@@ -7,7 +7,7 @@ from . import image
 from .hashing import Directory, HashError, hash_key
 from .routes import KEY_BITS
 from .shape import ENGINES, LEVELS, SPT_ENTRIES, SIM, choose_shape
-from .trie import Builder, BuildError, Leaf, Node, tree_levels
+from .trie import FREE, Builder, BuildError, Leaf, Node, tree_levels
 
 
 class FitError(Exception):
@@ -121,9 +121,12 @@ class Memory:
 class Fib:
     """Everything the builder decides for one table: shape, bins, short prefixes, trees and their placement."""
 
-    def __init__(self, routes, geometry=SIM, shape=None, seed=1, reserve=0.02, groups=ENGINES, placement="balanced"):
-        """placement "deep" starts every tree as deep as it fits, for tests of the last levels."""
+    def __init__(self, routes, geometry=SIM, shape=None, seed=1, reserve=0.02, groups=ENGINES, placement="balanced",
+                 force=None):
+        """placement "deep" starts every tree as deep as it fits, for tests of the last levels. force holds
+        shape knobs (trie.Force) for every tree, or a dict of them by family or by (family, engine)."""
         self.geometry = geometry
+        self.force = force
         self.placement = placement
         self.shape = shape if shape is not None else choose_shape(routes, geometry, groups=groups)
         self.seed = seed
@@ -138,6 +141,7 @@ class Fib:
         self.packed = {}
         self.words = {}
         self.tree_builder = Builder(geometry.tile_words)
+        self.forced_builders = {}
         self.packed_requests = {}
         for route in routes:
             self._add_route(route)
@@ -225,12 +229,28 @@ class Fib:
             for engine in range(ENGINES):
                 if item.entries[engine]:
                     try:
-                        item.trees[engine] = self.tree_builder.build(item.entries[engine], width, width, LEVELS)
+                        builder = self.builder_for(item.family, engine)
+                        item.trees[engine] = builder.build(item.entries[engine], width, width, LEVELS)
                     except BuildError as error:
                         raise FitError(f"bin {item.vrf}/{item.family}/{item.bits:x} engine {engine}: {error}")
         self._assign_levels()
         self._allocate()
         self._encode()
+
+    def force_for(self, family, engine):
+        force = self.force
+        if isinstance(force, dict):
+            force = force.get((family, engine), force.get(family))
+        return force or FREE
+
+    def builder_for(self, family, engine):
+        force = self.force_for(family, engine)
+        if force == FREE:
+            return self.tree_builder
+        builder = self.forced_builders.get(force)
+        if builder is None:
+            builder = self.forced_builders[force] = Builder(self.geometry.tile_words, force)
+        return builder
 
     def _assign_levels(self):
         """Start level of every tree, balancing each engine's words over the levels.
@@ -261,8 +281,11 @@ class Fib:
         for key, engine in order:
             profile = profiles[(key, engine)]
             best = None
+            forced = self.force_for(self.bins[key].family, engine).start
             if self.placement == "deep":
                 best = (0.0, LEVELS - len(profile))
+            elif forced is not None:
+                best = (0.0, min(forced, LEVELS - len(profile)))
             for start in range(LEVELS - len(profile) + 1 if best is None else 0):
                 score = 0.0
                 for step, amount in enumerate(profile):

@@ -6,6 +6,8 @@ a gap, c <= d). A node that skips positions leaves a gap, so the leaves below it
 the skipped positions again.
 """
 
+from dataclasses import dataclass
+
 KEY_BITS = 128
 ENTRY_FIXED_BITS = 28
 WIDTH_MAX = 127
@@ -16,21 +18,56 @@ LEAF_ENTRIES_MAX = 12
 LEAF_WORDS_MAX = 4
 STRIDE_MAX = 10
 SNM_MAX = 5
+SNM_SIZES = (1, 1, 2, 4, 8)
 
 
 class BuildError(Exception):
     pass
 
 
-class Leaf:
-    __slots__ = ("offset", "width", "entries", "words", "chain")
+@dataclass(frozen=True)
+class Force:
+    """Shape knobs that override the builder's own choices, for tests that need a given shape.
 
-    def __init__(self, offset, width, entries, words):
+    stride: every node cuts this many bits. snm: (nL, nH) of every node, as merged blocks of 1, 1, 2, 4 and 8
+    regions from each end. packing: child packing of every node. leaf_entries: most prefixes in one leaf, so
+    larger regions get a node. word_entries: most prefixes in one whole leaf word, so a leaf spreads over more
+    words. leaf_offset: whole-word leaves compare from this key position on (never above their checked depth),
+    which widens their suffix. start: start level of every root, or as near as the tree's depth allows.
+    skip: False keeps nodes from skipping bits.
+    """
+
+    stride: int = None
+    snm: tuple = None
+    packing: int = None
+    leaf_entries: int = LEAF_ENTRIES_MAX
+    word_entries: int = LEAF_ENTRIES_MAX
+    leaf_offset: int = None
+    start: int = None
+    skip: bool = True
+
+    def describe(self):
+        fields = []
+        for name in ("stride", "snm", "packing", "leaf_entries", "word_entries", "leaf_offset", "start", "skip"):
+            value = getattr(self, name)
+            if value != getattr(FREE, name):
+                fields.append(f"{name} {value}")
+        return ", ".join(fields) or "free"
+
+
+FREE = Force()
+
+
+class Leaf:
+    __slots__ = ("offset", "width", "entries", "words", "chain", "whole")
+
+    def __init__(self, offset, width, entries, words, whole=False):
         self.offset = offset
         self.width = width
         self.entries = entries
         self.words = words  # entry counts per word; a packed leaf has one
         self.chain = None  # pointers of the continuation words, set by placement
+        self.whole = whole
 
     @property
     def depth(self):
@@ -38,6 +75,8 @@ class Leaf:
 
     def slot_packing(self):
         """Largest packing whose slot holds this leaf (1 when it needs whole words)."""
+        if self.whole:
+            return 1
         return slot_packing(len(self.entries), self.width)
 
 
@@ -67,17 +106,19 @@ def slot_packing(count, width):
     return 1
 
 
-def leaf_word_counts(count, width):
+def leaf_word_counts(count, width, word_entries=LEAF_ENTRIES_MAX):
     """Entry counts per word of a whole-word leaf, or None when it does not fit four words."""
     if width > WIDTH_MAX or count > LEAF_ENTRIES_MAX:
         return None
     bits = width + ENTRY_FIXED_BITS
-    first = LEAF_FIRST_SPACE // bits
+    first = min(LEAF_FIRST_SPACE // bits, word_entries)
     if count <= first:
         return [count]
+    if first == 0:
+        return None
     counts = [first]
     rest = count - first
-    per_word = LEAF_CONT_SPACE // bits
+    per_word = min(LEAF_CONT_SPACE // bits, word_entries)
     while rest > 0:
         counts.append(min(per_word, rest))
         rest -= per_word
@@ -228,8 +269,9 @@ class Plan:
 class Builder:
     """Builds one tree; geometry limits come from the caller."""
 
-    def __init__(self, tile_words):
+    def __init__(self, tile_words, force=FREE):
         self.tile_words = tile_words
+        self.force = force
 
     def build(self, entries, depth, checked, levels):
         entries, width = prune(entries, depth, checked)
@@ -239,14 +281,20 @@ class Builder:
 
     def _leaf(self, entries, checked, width, levels, allow_slot=True):
         count = len(entries)
-        if width > WIDTH_MAX or checked + width > KEY_BITS:
+        force = self.force
+        if count > force.leaf_entries or width > WIDTH_MAX or checked + width > KEY_BITS:
             return None
-        if allow_slot and slot_packing(count, width) > 1:
+        if allow_slot and force.packing != 1 and slot_packing(count, width) > 1:
             return Leaf(checked, width, _order(entries), [count])
-        counts = leaf_word_counts(count, width)
+        offset = checked
+        if force.leaf_offset is not None and force.leaf_offset < checked and entries:
+            longest = max(entry[1] for entry in entries)
+            offset = max(force.leaf_offset, longest - WIDTH_MAX)
+            width = max(0, longest - offset)
+        counts = leaf_word_counts(count, width, force.word_entries)
         if counts is None or len(counts) > levels:
             return None
-        return Leaf(checked, width, _order(entries), counts)
+        return Leaf(offset, width, _order(entries), counts, whole=True)
 
     def _region(self, entries, depth, checked, levels, width):
         leaf = self._leaf(entries, checked, width, levels)
@@ -254,7 +302,7 @@ class Builder:
             return leaf
         if levels < 2:
             raise BuildError(f"{len(entries)} entries left at the last level")
-        skip = common_bits(entries, depth)
+        skip = common_bits(entries, depth) if self.force.skip else 0
         offsets = [depth + skip, depth] if skip else [depth]
         error = None
         for offset in offsets:
@@ -278,6 +326,8 @@ class Builder:
                     child_checked = gap_checked if gap_checked is not None else child_depth
                     kept, width = prune(members, child_depth, child_checked)
                     if plan.packing > 1:
+                        if len(kept) > self.force.leaf_entries:
+                            raise BuildError(f"a packed child of {len(kept)} entries at offset {offset}")
                         children.append(Leaf(child_checked, width, _order(kept), [len(kept)]))
                     else:
                         child = self._child(kept, child_depth, child_checked, levels - 1, width)
@@ -298,10 +348,17 @@ class Builder:
     def _plans(self, entries, offset, gap_checked, levels):
         """Candidate cuts, best first: the measure is the words of the children, and cutting stops once it rises."""
         limit = min(STRIDE_MAX, KEY_BITS - offset)
+        force = self.force
+        strides = range(1, limit + 1)
+        if force.stride is not None:
+            strides = [force.stride] if force.stride <= limit else []
+        planner = self._plan
+        if force.snm is not None or force.packing is not None:
+            planner = self._forced_plan
         candidates = []
         best = None
-        for stride in range(1, limit + 1):
-            plan = self._plan(entries, offset, stride, gap_checked, levels)
+        for stride in strides:
+            plan = planner(entries, offset, stride, gap_checked, levels)
             if plan is None:
                 continue
             candidates.append(plan)
@@ -322,6 +379,74 @@ class Builder:
             if plan is not None and (best is None or plan.cost < best.cost):
                 best = plan
         return best
+
+    def _forced_plan(self, entries, offset, stride, gap_checked, levels):
+        """A cut with the forced SNM counts and packing, or None when this stride cannot hold them."""
+        count = 1 << stride
+        n_low, n_high = self.force.snm or (0, 0)
+        low_sizes = _block_sizes(n_low, count // 2)
+        high_sizes = _block_sizes(n_high, count // 2)
+        if low_sizes is None or high_sizes is None:
+            return None
+        common, regions = split(entries, offset, stride)
+        if common:
+            regions = [region + common for region in regions]
+        low_blocks = []
+        position = 0
+        for size in low_sizes:
+            low_blocks.append((position, size, _union(regions[position:position + size])))
+            position += size
+        low_end = position
+        high_blocks = []
+        end = count
+        for size in high_sizes:
+            high_blocks.append((end - size, size, _union(regions[end - size:end])))
+            end -= size
+        high_blocks.reverse()
+        children = low_blocks + [(index, 1, regions[index]) for index in range(low_end, end)] + high_blocks
+
+        costs = [self._child_cost(members, size, offset, stride, gap_checked, levels, False)
+                 for _, size, members in children]
+        packing = self.force.packing
+        if packing is None:
+            packing = 4
+            for cost, _, _ in costs:
+                if cost is None or cost >= 1:
+                    packing = 1
+                elif cost > 0.25 and packing == 4:
+                    packing = 2
+        elif packing > 1:
+            if any(cost is None or cost > 1.0 / packing for cost, _, _ in costs):
+                return None
+        if -(-len(children) // packing) > self.tile_words:
+            return None
+        total = 0.0
+        if packing > 1:
+            total = -(-len(children) // packing)
+        else:
+            for cost, number, width in costs:
+                if cost is None:
+                    if levels < 3:
+                        return None
+                    total += big_cost(number, width, levels - 1)
+                else:
+                    total += max(cost, 1.0)
+        plan = Plan()
+        plan.stride = stride
+        plan.ltoh = [low + size - 1 for low, size, _ in low_blocks]
+        plan.htol = [low for low, size, _ in high_blocks]
+        plan.children = children
+        plan.packing = packing
+        plan.cost = total
+        return plan
+
+    def _child_cost(self, members, size, offset, stride, gap_checked, levels, whole):
+        checked = gap_checked if gap_checked is not None else offset + stride - (size.bit_length() - 1)
+        number, width = shape(members, checked)
+        cost = leaf_cost(number, width, levels - 1)
+        if cost is not None and whole:
+            cost = max(cost, 1.0)
+        return cost, number, width
 
     def _merge(self, regions, offset, stride, gap_checked, levels, whole):
         """Selective node merge from both ends, then the cost of the children.
@@ -420,6 +545,16 @@ class Builder:
         plan.packing = packing
         plan.cost = total
         return plan
+
+
+def _block_sizes(count, room):
+    """Region counts of forced SNM blocks from one end: 1, 1, 2, 4, 8 while they fit, else single regions."""
+    sizes = list(SNM_SIZES[:count])
+    if sum(sizes) > room:
+        sizes = [1] * count
+    if sum(sizes) > room:
+        return None
+    return sizes
 
 
 def _union(lists):

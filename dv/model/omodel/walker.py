@@ -28,8 +28,21 @@ class Image:
     vrf_defaults: dict = field(default_factory=dict)  # index -> 64-bit entry
 
 
+POISON_CAUSES = ("record", "node word", "continuation word", "map fault", "format error")
+SUFFIX_BUCKETS = ((0, 0), (1, 15), (16, 31), (32, 63), (64, 95), (96, 119), (120, 127))
+
+
 class FormatError(Exception):
-    pass
+    def __init__(self, message, cause="format error"):
+        super().__init__(message)
+        self.cause = cause
+
+
+def suffix_bucket(width):
+    for low, high in SUFFIX_BUCKETS:
+        if low <= width <= high:
+            return f"{low}-{high}"
+    raise ValueError(f"suffix width {width}")
 
 
 def bits(value, high, low):
@@ -56,27 +69,42 @@ def child_index(c, ltoh, htol):
 
 
 class Walker:
-    def __init__(self, image):
+    """damaged holds the uncorrectable places that a test made: ("record", slot) and ("word", level, tile, word).
+    A lookup given a notes list appends to it the features that its walks used, as tuples."""
+
+    def __init__(self, image, damaged=None):
         self.image = image
         self.tiles = 1 << image.tile_bits
         self.tile_words = 1 << image.word_bits
+        self.damaged = damaged if damaged is not None else set()
+        self.notes = None
 
-    def read(self, level, engine, pointer):
+    def note(self, *feature):
+        if self.notes is not None:
+            self.notes.append(feature)
+
+    def read(self, level, engine, pointer, kind="node word"):
         tile = pointer >> 10
         word = pointer & 0x3FF
         if tile >= self.tiles or word >= self.tile_words:
-            raise FormatError(f"pointer {pointer:#x} out of range")
+            raise FormatError(f"pointer {pointer:#x} out of range", "map fault")
         if self.image.tile_map[level][tile] != engine:
-            raise FormatError(f"map fault: level {level} tile {tile} not mapped to engine {engine}")
+            raise FormatError(f"map fault: level {level} tile {tile} not mapped to engine {engine}", "map fault")
+        if ("word", level, tile, word) in self.damaged:
+            raise FormatError(f"uncorrectable {kind} at level {level} tile {tile} word {word}", kind)
         return self.image.words.get((level, tile, word), 0)
 
-    def lookup(self, vrf, family, address):
+    def lookup(self, vrf, family, address, notes=None):
         """(status, length, result) for an address in its family's own width."""
         key = address << 96 if family == 0 else address
+        self.notes = notes
         try:
             return self._lookup(vrf, family, key)
-        except FormatError:
+        except FormatError as error:
+            self.note("poison", error.cause)
             return POISON, 0, 0
+        finally:
+            self.notes = None
 
     def _lookup(self, vrf, family, key):
         image = self.image
@@ -88,6 +116,9 @@ class Walker:
         d0 = bits(displacement, 27, 14)
         d1 = bits(displacement, 13, 0)
         slot = (h1 ^ gf_mul(d0, h2) ^ d1) & ((1 << image.record_bits) - 1)
+        self.note("width", family, width)
+        if ("record", slot) in self.damaged:
+            raise FormatError(f"uncorrectable record at slot {slot:#x}", "record")
         record = image.records.get(slot, 0)
         bin_hit = (bits(record, 191, 191) == 1 and bits(record, 190, 179) == vrf
                    and bits(record, 178, 178) == family and bits(record, 177, 154) == bin_bits)
@@ -96,25 +127,28 @@ class Walker:
         if bin_hit:
             for engine in range(4):
                 descriptor = bits(record, 124 - 23 * engine, 102 - 23 * engine)
-                answer = self.walk(engine, descriptor, key)
+                answer = self.walk(engine, descriptor, key, width)
                 if answer is not None:
-                    candidates.append(answer)
+                    candidates.append(answer + (f"engine {engine}",))
             if bits(record, 153, 153):
-                candidates.append((bits(record, 152, 145), bits(record, 144, 125)))
+                candidates.append((bits(record, 152, 145), bits(record, 144, 125), "bin default"))
         else:
             answer = self.short_answer(vrf, family, key)
             if answer is not None:
-                candidates.append(answer)
+                candidates.append(answer + ("short prefix",))
 
         best = None
-        for length, result in candidates:
-            if best is None or length > best[0]:
-                best = (length, result)
+        for candidate in candidates:
+            if best is None or candidate[0] > best[0]:
+                best = candidate
         if best is not None:
+            self.note("source", best[2])
             return HIT, best[0], best[1]
         default = image.vrf_defaults.get(family * 4096 + vrf, 0)
         if bits(default, 20, 20):
+            self.note("source", "VRF default")
             return HIT, 0, bits(default, 19, 0)
+        self.note("source", "miss")
         return MISS, 0, 0
 
     def short_answer(self, vrf, family, key):
@@ -130,7 +164,7 @@ class Walker:
                     best = (length, bits(entry, 62, 43))
         return best
 
-    def walk(self, engine, descriptor, key):
+    def walk(self, engine, descriptor, key, width=0):
         kind = bits(descriptor, 22, 21)
         level = bits(descriptor, 20, 18)
         packing_code = bits(descriptor, 17, 16)
@@ -140,14 +174,18 @@ class Walker:
             return None
         if kind == 3:
             raise FormatError("root type 3")
+        self.note("start", level)
         if kind == 2 and packing_code != 0:
             if packing_code == 3:
                 raise FormatError("root packing 3")
             packing = 2 if packing_code == 1 else 4
             if slot >= packing:
                 raise FormatError("root slot out of range")
+            self.note("root", f"packed {packing}")
             return self.packed_leaf(self.read(level, engine, pointer), packing, slot, key)
+        self.note("root", "node" if kind == 1 else "leaf")
         word = self.read(level, engine, pointer)
+        checked = width
         while True:
             kind = bits(word, 255, 254)
             if kind == 2:
@@ -169,6 +207,13 @@ class Walker:
             packing = (1, 2, 4)[packing_code]
             ltoh = [bits(word, 220 - 10 * j, 211 - 10 * j) for j in range(n_low)]
             htol = [bits(word, 170 - 10 * j, 161 - 10 * j) for j in range(n_high)]
+            self.note("stride", stride)
+            self.note("ltoh", n_low)
+            self.note("htol", n_high)
+            self.note("packing", packing)
+            if offset > checked:
+                self.note("skip node")
+            checked = offset + stride
             index = child_index(key_bits(key, offset, stride), ltoh, htol)
             if index < 0:
                 raise FormatError("negative child index")
@@ -189,6 +234,8 @@ class Walker:
         count = bits(value, size - 3, size - 6)
         width = bits(value, size - 7, size - 13)
         offset = bits(value, size - 14, size - 20)
+        self.note("leaf entries", count)
+        self.note("suffix", suffix_bucket(width))
         return self.entries(value, size - 21, size - 20, count, width, offset, key)
 
     def leaf(self, engine, level, word, key):
@@ -199,20 +246,25 @@ class Walker:
         follow = bits(word, 235, 235)
         following = bits(word, 234, 221)
         words = 1
+        total = count
         while follow:
             if level == 7:
                 raise FormatError("continuation from level 7")
             level += 1
             words += 1
-            word = self.read(level, engine, following)
+            word = self.read(level, engine, following, "continuation word")
             if bits(word, 255, 254) != 2:
                 raise FormatError("continuation type")
             count = bits(word, 253, 250)
+            total += count
             answer = self.entries(word, 234, 235, count, width, offset, key)
             if answer is not None and (best is None or answer[0] > best[0]):
                 best = answer
             follow = bits(word, 249, 249)
             following = bits(word, 248, 235)
+        self.note("leaf words", words)
+        self.note("leaf entries", total)
+        self.note("suffix", suffix_bucket(width))
         return best
 
     def entries(self, value, top, space, count, width, offset, key):
@@ -233,3 +285,82 @@ class Walker:
             if best is None or length > best[0]:
                 best = (length, result)
         return best
+
+
+def census(image):
+    """Every node and leaf reachable from the records of an image, as dicts, for checks of the builder's shapes.
+
+    Children are found by running the child index over every stride value, so a child that no key reaches is
+    missed on purpose.
+    """
+    walker = Walker(image)
+    found = []
+
+    def leaf_word(engine, level, word, packed):
+        if packed:
+            found.append(dict(kind="leaf", level=level, words=1, entries=bits(word[0], word[1] - 3, word[1] - 6),
+                              width=bits(word[0], word[1] - 7, word[1] - 13), packing=packed))
+            return
+        count = bits(word, 253, 250)
+        width = bits(word, 249, 243)
+        offset = bits(word, 242, 236)
+        words = 1
+        while bits(word, 235 if words == 1 else 249, 235 if words == 1 else 249):
+            following = bits(word, 234, 221) if words == 1 else bits(word, 248, 235)
+            level += 1
+            word = walker.read(level, engine, following)
+            count += bits(word, 253, 250)
+            words += 1
+        found.append(dict(kind="leaf", level=level - words + 1, words=words, entries=count, width=width,
+                          offset=offset, packing=1))
+
+    def packed(engine, level, pointer, packing, slot):
+        size = 256 // packing
+        word = walker.read(level, engine, pointer)
+        leaf_word(engine, level, (bits(word, 255 - slot * size, 256 - (slot + 1) * size), size), packing)
+
+    def visit(engine, level, pointer, checked):
+        word = walker.read(level, engine, pointer)
+        if bits(word, 255, 254) == 2:
+            leaf_word(engine, level, word, 0)
+            return
+        stride = bits(word, 253, 250)
+        offset = bits(word, 249, 243)
+        n_low = bits(word, 242, 240)
+        n_high = bits(word, 239, 237)
+        packing = (1, 2, 4)[bits(word, 236, 235)]
+        base = bits(word, 234, 221)
+        ltoh = [bits(word, 220 - 10 * j, 211 - 10 * j) for j in range(n_low)]
+        htol = [bits(word, 170 - 10 * j, 161 - 10 * j) for j in range(n_high)]
+        children = max(child_index(c, ltoh, htol) for c in range(1 << stride)) + 1
+        found.append(dict(kind="node", level=level, stride=stride, offset=offset, ltoh=n_low, htol=n_high,
+                          packing=packing, children=children, skip=offset > checked))
+        for index in range(children):
+            target = base + index // packing
+            if packing > 1:
+                packed(engine, level + 1, target, packing, index % packing)
+            else:
+                visit(engine, level + 1, target, offset + stride)
+
+    for slot, record in sorted(image.records.items()):
+        if not bits(record, 191, 191):
+            continue
+        width = image.widths[bits(record, 178, 178)]
+        for engine in range(4):
+            descriptor = bits(record, 124 - 23 * engine, 102 - 23 * engine)
+            kind = bits(descriptor, 22, 21)
+            level = bits(descriptor, 20, 18)
+            pointer = bits(descriptor, 13, 0)
+            if kind == 0:
+                continue
+            before = len(found)
+            if kind == 2 and bits(descriptor, 17, 16):
+                packed(engine, level, pointer, 2 if bits(descriptor, 17, 16) == 1 else 4, bits(descriptor, 15, 14))
+            else:
+                visit(engine, level, pointer, width)
+            for item in found[before:]:
+                item["engine"] = engine
+                item["slot"] = slot
+                item["root"] = item is found[before]
+                item["start"] = level
+    return found
