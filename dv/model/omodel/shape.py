@@ -4,7 +4,8 @@ import bisect
 from dataclasses import dataclass, field
 from itertools import combinations
 
-from .routes import FAMILY_WIDTH, IPV4, IPV6
+from .routes import FAMILY_WIDTH, IPV4, IPV6, KEY_BITS, make_route
+from .trie import FREE, Builder, BuildError
 
 LEVELS = 8
 ENGINES = 4
@@ -157,3 +158,60 @@ def choose_shape(routes, geometry, load=0.9, groups=ENGINES, width=None):
             histogram[route.length] = histogram.get(route.length, 0) + 1
         shape.groups[family] = choose_groups(histogram, width[family], FAMILY_WIDTH[family], groups)
     return shape
+
+
+def random_groups(rng, width, family_width, active):
+    """Contiguous length ranges from width to the family's width, cut at random into active groups that sit on
+    randomly chosen engines."""
+    lengths = family_width - width + 1
+    active = max(1, min(active, ENGINES, lengths))
+    cuts = sorted(rng.sample(range(width + 1, family_width + 1), active - 1))
+    bounds = [width] + cuts + [family_width + 1]
+    spans = [(low, high - 1) for low, high in zip(bounds, bounds[1:])]
+    engines = sorted(rng.sample(range(ENGINES), active))
+    groups = [None] * ENGINES
+    for engine, span in zip(engines, spans):
+        groups[engine] = span
+    return groups
+
+
+def shaped_bins(rng, vrf, family, width, span, force=FREE, tile_words=256, bins=4, entries=(1, 12), shared=0.3,
+                results=None):
+    """Routes of a few bins whose trees the builder can make under force: each bin gets a cluster of prefixes
+    with lengths in span, and a cluster that shares bits below the bin width makes nodes that skip bits. A bin
+    whose tree cannot be built is drawn again, up to a limit."""
+    family_width = FAMILY_WIDTH[family]
+    low = max(span[0], width)
+    high = span[1]
+    builder = Builder(tile_words, force)
+    routes = []
+    used = set()
+    attempts = 0
+    while len(used) < bins and attempts < 20 * bins:
+        attempts += 1
+        bits = rng.getrandbits(width)
+        if bits in used:
+            continue
+        base = bits << (family_width - width)
+        common = 0
+        if rng.random() < shared and high - width > 2:
+            common = rng.randint(1, min(24, high - width - 1))
+            base |= rng.getrandbits(common) << (family_width - width - common)
+        cluster = {}
+        for _ in range(rng.randint(*entries)):
+            length = rng.randint(max(low, min(high, width + common)), high) if common else rng.randint(low, high)
+            host = family_width - length
+            free = max(0, length - width - common)
+            prefix = base | ((rng.getrandbits(free) << host) if free else 0)
+            prefix = prefix >> host << host
+            result = rng.randrange(1 << 20) if results is None else results()
+            cluster[(prefix, length)] = make_route(vrf, family, prefix, length, result)
+        shift = KEY_BITS - family_width
+        entries_of = [(item.prefix << shift, item.length, item.result) for item in cluster.values()]
+        try:
+            builder.build(entries_of, width, width, LEVELS)
+        except BuildError:
+            continue
+        used.add(bits)
+        routes += cluster.values()
+    return routes

@@ -443,10 +443,24 @@ class Builder:
     def _child_cost(self, members, size, offset, stride, gap_checked, levels, whole):
         checked = gap_checked if gap_checked is not None else offset + stride - (size.bit_length() - 1)
         number, width = shape(members, checked)
-        cost = leaf_cost(number, width, levels - 1)
+        cost = self._leaf_cost(number, width, levels - 1)
         if cost is not None and whole:
             cost = max(cost, 1.0)
         return cost, number, width
+
+    def _leaf_cost(self, count, width, levels):
+        force = self.force
+        if force == FREE:
+            return leaf_cost(count, width, levels)
+        if count > force.leaf_entries or width > WIDTH_MAX:
+            return None
+        packing = slot_packing(count, width)
+        if packing > 1 and force.packing != 1:
+            return 1.0 / packing
+        counts = leaf_word_counts(count, width, force.word_entries)
+        if counts is None or len(counts) > levels:
+            return None
+        return float(len(counts))
 
     def _merge(self, regions, offset, stride, gap_checked, levels, whole):
         """Selective node merge from both ends, then the cost of the children.
@@ -460,7 +474,7 @@ class Builder:
         def cost_of(members, size):
             checked = gap_checked if gap_checked is not None else child_depth - (size.bit_length() - 1)
             number, width = shape(members, checked)
-            cost = leaf_cost(number, width, levels - 1)
+            cost = self._leaf_cost(number, width, levels - 1)
             if cost is not None and whole:
                 cost = max(cost, 1.0)
             return cost, number, width
