@@ -40,7 +40,7 @@ check_build = @$(if $($(1)_TOP),,echo "$(1) is not a build"; exit 1;) \
 TEST_OPTIONS = --manifest $(TEST_MANIFEST) --known-issues $(KNOWN_ISSUES) --out $(BUILD)/test
 TESTS = $(shell $(SIM_TEST) $(TEST_OPTIONS) --list)
 
-.PHONY: lint elab test model model-test fit synth mutants versions clean print-lint-builds
+.PHONY: lint elab test cover model model-test fit synth mutants versions clean print-lint-builds
 
 lint: $(addprefix lint-,$(LINT_BUILDS))
 	$(if $(LINT_BUILDS),,$(error no build to lint))
@@ -66,6 +66,10 @@ test: $$(addprefix test-,$$(TESTS))
 test-%:
 	@rm -f $(BUILD)/test/$*/verdict
 	@$(SIM_TEST) $(TEST_OPTIONS) --run $* || true
+
+# test-plan cover points, merged from the reports of the top-level tests
+cover:
+	$(PYTHON) dv/cover_merge.py --manifest $(TEST_MANIFEST) --out $(BUILD)/test
 
 coverage-%:
 	$(COVERAGE_TEST) $(TEST_OPTIONS) --out $(BUILD)/coverage --run $*

@@ -3,6 +3,8 @@
 from model.omodel.lpm import VersionedLpm
 from model.omodel.routes import FAMILY_WIDTH
 
+from .cover import Cover
+
 STATUS_MISS = 0
 STATUS_HIT = 1
 STATUS_POISON = 2
@@ -84,6 +86,7 @@ class Scoreboard:
         self.window_cache = {}
         self.widest = 0
         self.barred = 0
+        self.cover = Cover(bench, ring, label)
 
     def key_sent(self, lookup):
         lookup.low = self.ring.jlo
@@ -111,6 +114,7 @@ class Scoreboard:
             allowed = lookup.expect
             if allowed is ANY:
                 return
+            self.cover.count(lookup, got)
             if got not in allowed:
                 self._mismatch(lookup, got, allowed, edge, "")
             return
@@ -124,6 +128,7 @@ class Scoreboard:
         profile = self.versions.profile(lookup.vrf, lookup.family, lookup.address, low_version, high_version)
         answers = {answer for _, answer in profile}
         self.checked += 1
+        self.cover.count(lookup, got)
         if got not in answers:
             self._mismatch(lookup, got, answers, edge, f"versions {low_version} to {high_version}")
             return
@@ -179,7 +184,8 @@ class Scoreboard:
                          f"got {show(got)}, expected one of [{choices}] {context}".strip())
 
     def summary(self):
-        return (f"{self.checked} results checked against the brute force, {self.special} against fixed answers, "
+        self.cover.write()
+        return (f"{self.cover.summary()}; {self.checked} results checked against the brute force, {self.special} against fixed answers, "
                 f"{self.unchecked} unchecked (window inside a table load), statuses "
                 f"hit {self.statuses[1]} miss {self.statuses[0]} poison {self.statuses[2]}, "
                 f"widest window {self.widest} versions, {self.barred} keys held below fetched commits by a "

@@ -1,0 +1,151 @@
+"""Test-plan cover points of the top-level tests.
+
+The points are counted from the reference model's own walk of each checked lookup over a shadow image, which
+replays every command of the ring in order and takes the bin widths from the SHAPE writes that were accepted. A
+lookup counts only when the model's answer equals the answer checked, so that its features are those of the walk
+that gave it. Uncorrectable words are known to the walk only where a test marks them.
+"""
+
+import os
+from pathlib import Path
+
+from model.omodel.device import Device
+from model.omodel.shape import GEOMETRIES, W_DEFAULT, W_LIMITS
+from model.omodel.walker import HIT, MISS, POISON, POISON_CAUSES, SUFFIX_BUCKETS, Walker
+
+from . import defs
+
+REPORT = "cover.txt"
+STATUS_CODES = {MISS: 0, HIT: 1, POISON: 2}
+FAMILY_NAMES = ("ipv4", "ipv6")
+SOURCES = ("engine 0", "engine 1", "engine 2", "engine 3", "bin default", "short prefix", "VRF default", "miss")
+
+POINTS = ([f"stride {value}" for value in range(1, 11)]
+          + [f"nL {value}" for value in range(6)]
+          + [f"nH {value}" for value in range(6)]
+          + [f"packing {value}" for value in (1, 2, 4)]
+          + [f"leaf words {value}" for value in range(1, 5)]
+          + [f"leaf entries {value}" for value in range(1, 13)]
+          + [f"suffix width {low}-{high}" for low, high in SUFFIX_BUCKETS]
+          + ["skip node"]
+          + [f"start level {value}" for value in range(8)]
+          + [f"root {kind}" for kind in ("node", "leaf", "packed 2", "packed 4")]
+          + [f"bin width {family} {value}" for family in FAMILY_NAMES
+             for value in range(W_LIMITS[0], W_LIMITS[1] + 1)]
+          + [f"source {source}" for source in SOURCES]
+          + [f"poison {cause}" for cause in POISON_CAUSES])
+
+NAMES = {"ltoh": "nL", "htol": "nH", "start": "start level", "suffix": "suffix width"}
+
+
+def point_of(feature):
+    kind = feature[0]
+    if kind == "width":
+        return f"bin width {FAMILY_NAMES[feature[1]]} {feature[2]}"
+    return " ".join([NAMES.get(kind, kind)] + [str(value) for value in feature[1:]])
+
+
+def report_path():
+    folder = os.environ.get("TEST_BUILD_DIR")
+    return Path(folder) / REPORT if folder else None
+
+
+# one report per simulator run: a stale one goes at start, and every test of the run adds to the same totals
+_TOTALS = {"lookups": 0, "counted": 0, "disagreed": 0, "points": dict.fromkeys(POINTS, 0)}
+_STALE = report_path()
+if _STALE is not None:
+    _STALE.unlink(missing_ok=True)
+
+
+class Cover:
+    def __init__(self, bench, ring, label=""):
+        self.bench = bench
+        self.ring = ring
+        self.label = label
+        self.geometry = GEOMETRIES[os.environ.get("OM_GEOMETRY", "sim")]
+        self.damaged = set()
+        self.shape_writes = []
+        self._new_image()
+        bench.on_reset.append(self._reset)
+        self._watch_shape(ring.csr)
+
+    def _new_image(self):
+        geometry = self.geometry
+        self.device = Device(geometry.tile_bits, geometry.word_bits, geometry.record_bits, geometry.bucket_bits,
+                             W_DEFAULT)
+        self.walker = Walker(self.device.image, self.damaged)
+        self.applied = len(self.ring.entries)
+
+    def _reset(self):
+        # a hard reset clears every RAM, the tile map and SHAPE, and the ring starts again
+        self.damaged.clear()
+        self.shape_writes.clear()
+        self._new_image()
+
+    def _watch_shape(self, csr):
+        # SHAPE writes are seen at the register master, which has no listeners of its own
+        start_write = csr.start_write
+
+        def watched(address, data, *options, **named):
+            access = start_write(address, data, *options, **named)
+            if address == defs.OM_REG_SHAPE:
+                self.shape_writes.append(access)
+            return access
+
+        csr.start_write = watched
+
+    # marks from tests that corrupt stored codewords
+
+    def damage_record(self, slot):
+        self.damaged.add(("record", slot))
+
+    def damage_word(self, level, tile, word):
+        self.damaged.add(("word", level, tile, word))
+
+    # counting
+
+    def _catch_up(self, edge):
+        entries = self.ring.entries
+        while self.applied < len(entries):
+            entry = entries[self.applied]
+            if entry.passed or entry.expect:
+                self.applied += 1
+                continue
+            if entry.fetched_edge is None or entry.fetched_edge > edge:
+                break
+            self.device.execute(entry.command.beats)
+            self.applied += 1
+        widths = dict(W_DEFAULT)
+        for access in self.shape_writes:
+            if access.done and access.response == 0 and access.edge <= edge:
+                widths = {0: access.data & 0x1F, 1: access.data >> 8 & 0x1F}
+        self.device.image.widths.update(widths)
+
+    def count(self, lookup, got):
+        self._catch_up(lookup.edge)
+        notes = []
+        status, length, result = self.walker.lookup(lookup.vrf, lookup.family, lookup.address, notes)
+        model = (STATUS_CODES[status], length, result)
+        _TOTALS["lookups"] += 1
+        if model != got:
+            _TOTALS["disagreed"] += 1
+            return
+        _TOTALS["counted"] += 1
+        points = _TOTALS["points"]
+        for point in {point_of(feature) for feature in notes}:
+            if point in points:
+                points[point] += 1
+
+    def write(self):
+        path = report_path()
+        if path is None:
+            return
+        lines = [f"test\t{self.label}"]
+        lines += [f"{name}\t{_TOTALS[name]}" for name in ("lookups", "counted", "disagreed")]
+        lines += [f"point\t{name}\t{count}" for name, count in _TOTALS["points"].items()]
+        path.write_text("\n".join(lines) + "\n")
+
+    def summary(self):
+        zero = sum(1 for count in _TOTALS["points"].values() if not count)
+        return (f"cover: {_TOTALS['counted']} of {_TOTALS['lookups']} checked lookups counted "
+                f"({_TOTALS['disagreed']} where the shadow walk disagreed), {zero} of {len(POINTS)} points at zero")
