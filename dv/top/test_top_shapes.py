@@ -297,3 +297,85 @@ async def leaf_shapes(dut):
         plans.append((widths, groups, forces, entries))
     await run_loads(top, plans, bins=3)
     top.finish()
+
+
+def bin_keys(fib, item, rng, count):
+    width = FAMILY_WIDTH[item.family]
+    host = width - fib.shape.width[item.family]
+    return [(item.vrf, item.family, (item.bits << host) | rng.getrandbits(host)) for _ in range(count)]
+
+
+@cocotb.test()
+async def poison_causes(dut):
+    """Each poison cause on its own bin: uncorrectable record, root node word and continuation word, a map fault
+    and a word of a reserved type. Every key of such a bin must come back poisoned."""
+    top = Top(dut, "poison_causes", 54)
+    bench = top.bench
+    rng = top.rng
+    shapes = Shapes(top)
+    await shapes.start()
+    widths = {IPV4: 16, IPV6: 23}
+    groups = {IPV4: [(16, 32), None, None, None], IPV6: [(23, 40), (41, 64), (65, 128), None]}
+    forces = {(IPV6, 0): Force(stride=4, leaf_entries=2), (IPV6, 1): Force(word_entries=1, leaf_entries=4, packing=1)}
+    routes, fib = shapes.build(widths, groups, forces, bins=12, entries=(3, 4))
+    await shapes.load(routes, fib)
+    await shapes.look_up(routes, fib)
+
+    bins = sorted(fib.bins.values(), key=lambda item: item.slot)
+    rng.shuffle(bins)
+    used = set()
+
+    def pick(engine, wanted):
+        for item in bins:
+            root = item.roots[engine]
+            if item.slot not in used and root is not None and root[2] == 1 and wanted(item, root):
+                used.add(item.slot)
+                return item, root
+        bench.fail(f"no bin of the table has the root that engine {engine} needs")
+
+    def is_node(item, root):
+        return root[0] == image.ROOT_NODE
+
+    node_bin, node_root = pick(0, is_node)
+    chain_bin, chain_root = pick(1, lambda item, root: root[0] == image.ROOT_LEAF and item.trees[1].chain)
+    map_bin, map_root = pick(0, is_node)
+    format_bin, format_root = pick(2, lambda item, root: True)
+    record_bin = next(item for item in bins if item.slot not in used)
+
+    cover = top.scoreboard.cover
+    backdoor = Backdoor(dut, top.log)
+    await bench.writable()
+    level, pointer = node_root[1], node_root[4]
+    tile, word = image.pointer_fields(pointer)
+    backdoor.flip_word(level, tile, word, fib.words[(level, pointer)], [(1, 5), (1, 40)])
+    cover.damage_word(level, tile, word)
+    level, pointer = chain_root[1] + 1, chain_bin.trees[1].chain[0]
+    tile, word = image.pointer_fields(pointer)
+    backdoor.flip_word(level, tile, word, fib.words[(level, pointer)], [(3, 63), (3, 64)])
+    cover.damage_word(level, tile, word)
+    backdoor.flip_record(fib.record_image(record_bin), [(0, 7), (0, 9)])
+    cover.damage_record(record_bin.slot)
+
+    # the map fault and the reserved word arrive as commands, which the cover's shadow image replays
+    level, pointer = map_root[1], map_root[4]
+    tile, _ = image.pointer_fields(pointer)
+    commands = [cmd.reassign(level, tile, (fib.memory.engine[level][tile] + 1) % 4, note="map fault")]
+    level, pointer = format_root[1], format_root[4]
+    tile, word = image.pointer_fields(pointer)
+    commands += [cmd.node_write(targets, note="reserved word")
+                 for targets in cmd.node_targets({(level, tile, word): 3 << 254}, commit=True)]
+    batch = cmd.Batch(cookie=rng.getrandbits(64))
+    batch.commands = commands + [cmd.fence(batch.cookie)]
+    for command in batch.commands:
+        command.version = top.versions.latest
+    await top.ring.run_batches([batch])
+
+    keys = []
+    for item in (node_bin, chain_bin, map_bin, format_bin, record_bin):
+        keys += bin_keys(fib, item, rng, 60)
+    rng.shuffle(keys)
+    top.keys.offer(top.lookups(keys, POISONED))
+    await top.drain(limit=40 * len(keys) + 10_000)
+    poisoned = await top.counter(defs.OM_CNT_POISONED)
+    bench.check(poisoned == len(keys), f"{poisoned} lookups counted as poisoned, {len(keys)} sent to faulty bins")
+    top.finish()
