@@ -134,9 +134,9 @@ class Shapes:
         """The loaded image has every forced shape: checked on the image itself, not on the builder's trees."""
         top = self.top
         found = census(fib.image())
+        records = fib.records()
         for (family, engine), force in forces.items():
-            items = [item for item in found if item["engine"] == engine
-                     and fib.records()[item["slot"]] >> 178 & 1 == family]
+            items = [item for item in found if item["engine"] == engine and records[item["slot"]] >> 178 & 1 == family]
             nodes = [item for item in items if item["kind"] == "node"]
             leaves = [item for item in items if item["kind"] == "leaf"]
             label = f"{'ipv6' if family else 'ipv4'} engine {engine} ({force.describe()})"

@@ -58,7 +58,8 @@ make lint test elab
 `lint` runs Verilator (`-Wall`) and slang on the full, simulation and place-and-route builds of `om_top`; `test` runs
 every unit and top-level test of `dv/tests.txt` on the simulator and prints `N passed, N failed`; `elab` checks the
 full design for latches, combinational loops and undriven or multiply driven nets in synthesis. Other targets:
-`model-test` (reference model self-tests), `fit` (table fit at full geometry), `model` (Murphi models, outside CI),
+`cover` (merges the test-plan cover points that the top-level tests of the last `make test` counted, and
+fails on a point at zero or a missing report), `model-test` (reference model self-tests), `fit` (table fit at full geometry), `model` (Murphi models, outside CI),
 `synth` (full-geometry synthesis for ASAP7 at 400 MHz), `mutants`. `.ci/run` installs what it needs and runs the
 checks. The tools and their versions are listed in `tools/README.rst`.
 
@@ -80,8 +81,9 @@ targets not yet measured, and weaknesses found:
 - The scrub-passes counter (counter 12) is not driven and reads 0.
 - A scrubber write-back does not force a write bubble, so under a lookup stream that reads one tile in every cycle
   the memory-level scrubber can starve.
-- Line and branch coverage, formal proofs and test-plan cover points are not run yet, and `make pnr` (place and
-  route, equivalence of the routed netlist, gate-level reset test) does not exist yet.
+- Line and branch coverage and formal proofs are not run yet, the test-plan cover points (`make cover`) are not yet
+  part of CI, and `make pnr` (place and route, equivalence of the routed netlist, gate-level reset test) does not
+  exist yet.
 - Timing at 400 MHz has little margin (+35 ps before buffering, in the error log's overflow count; om_leaf's
   first decode cycle is close behind), and it has not been through place and route.
 - The two mutants of om_top are not drawn yet.
