@@ -58,7 +58,8 @@ make lint test elab
 `lint` runs Verilator (`-Wall`) and slang on the full, simulation and place-and-route builds of `om_top`; `test` runs
 every unit and top-level test of `dv/tests.txt` on the simulator and prints `N passed, N failed`; `elab` checks the
 full design for latches, combinational loops and undriven or multiply driven nets in synthesis. Other targets:
-`model-test` (reference model self-tests), `fit` (table fit at full geometry), `model` (Murphi models, outside CI),
+`cover` (merges the test-plan cover points that the top-level tests of the last `make test` counted, and
+fails on a point at zero or a missing report), `model-test` (reference model self-tests), `fit` (table fit at full geometry), `model` (Murphi models, outside CI),
 `synth` (full-geometry synthesis for ASAP7 at 400 MHz), `mutants`. `.ci/run` installs what it needs and runs the
 checks. The tools and their versions are listed in `tools/README.rst`.
 
