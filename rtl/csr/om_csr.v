@@ -76,12 +76,14 @@ module om_csr #(
   integer i;
 
   // write channel
-  wire        csr_wr_fire;
-  reg         csr_live_q;
-  reg         csr_bvalid_q;
-  reg  [ 1:0] csr_bresp_q;
+  wire csr_wr_fire;
+  reg csr_live_q;
+  reg csr_bvalid_q;
+  reg [1:0] csr_bresp_q;
   wire [11:0] csr_wr_addr = {s_axil_awaddr[11:2], 2'b00};
-  wire [31:0] csr_wr_mask = {{8{s_axil_wstrb[3]}}, {8{s_axil_wstrb[2]}}, {8{s_axil_wstrb[1]}}, {8{s_axil_wstrb[0]}}};
+  wire [31:0] csr_wr_mask = {
+    {8{s_axil_wstrb[3]}}, {8{s_axil_wstrb[2]}}, {8{s_axil_wstrb[1]}}, {8{s_axil_wstrb[0]}}
+  };
 
   // requests wait for the first edge after reset, so none is taken while the block is held in reset
   assign csr_wr_fire = csr_live_q && s_axil_awvalid && s_axil_wvalid && !csr_bvalid_q;
@@ -132,26 +134,30 @@ module om_csr #(
   wire [31:0] cmd_size_new = merge({27'd0, csr_cmd_size_q}, s_axil_wdata, csr_wr_mask);
   wire [31:0] cpl_size_new = merge({27'd0, csr_cpl_size_q}, s_axil_wdata, csr_wr_mask);
   wire [31:0] cmd_cons_new = merge({12'd0, csr_cmd_cons}, s_axil_wdata, csr_wr_mask);
-  wire        cons_writable = csr_halted || !csr_ring_en_q;
+  wire cons_writable = csr_halted || !csr_ring_en_q;
   wire [31:0] scrub_new = merge({16'd0, csr_scrub_q}, s_axil_wdata, csr_wr_mask);
   wire [31:0] cmd_prod_new = merge({12'd0, csr_cmd_prod_q}, s_axil_wdata, csr_wr_mask);
   wire [31:0] cpl_cons_new = merge({12'd0, csr_cpl_cons_q}, s_axil_wdata, csr_wr_mask);
   wire [31:0] int_enable_new = merge({24'd0, csr_int_enable_q}, s_axil_wdata, csr_wr_mask);
-  wire [31:0] coalesce_new = merge({csr_coal_timer_q, 8'd0, csr_coal_count_q}, s_axil_wdata, csr_wr_mask);
+  wire [31:0] coalesce_new = merge(
+      {csr_coal_timer_q, 8'd0, csr_coal_count_q}, s_axil_wdata, csr_wr_mask
+  );
 
   // write decode
-  reg         wr_err_c;
-  reg         wr_shape_refused_c;
+  reg wr_err_c;
+  reg wr_shape_refused_c;
 
   always @(*) begin
     wr_err_c = 1'b0;
     wr_shape_refused_c = 1'b0;
     case (csr_wr_addr)
       OM_REG_ID, OM_REG_VERSION, OM_REG_GEOMETRY, OM_REG_STATUS, OM_REG_HALT_INFO, OM_REG_CPL_PROD,
-      OM_REG_ERRLOG_STATUS, OM_REG_ERRLOG_DATA0, OM_REG_ERRLOG_DATA1: wr_err_c = 1'b0;
+      OM_REG_ERRLOG_STATUS, OM_REG_ERRLOG_DATA0, OM_REG_ERRLOG_DATA1:
+      wr_err_c = 1'b0;
       OM_REG_CTRL, OM_REG_SCRUB, OM_REG_CMD_BASE_LO, OM_REG_CMD_BASE_HI, OM_REG_CMD_PROD, OM_REG_CPL_BASE_LO,
       OM_REG_CPL_BASE_HI, OM_REG_CPL_CONS, OM_REG_INT_STATUS, OM_REG_INT_ENABLE, OM_REG_INT_COALESCE,
-      OM_REG_ERRLOG_POP, OM_REG_UELOG_PENDING: wr_err_c = 1'b0;
+      OM_REG_ERRLOG_POP, OM_REG_UELOG_PENDING:
+      wr_err_c = 1'b0;
       OM_REG_SHAPE: begin
         wr_err_c = !shape_ok;
         wr_shape_refused_c = !shape_ok;
@@ -180,10 +186,10 @@ module om_csr #(
   wire wr_log_pop = wr_ok && (csr_wr_addr == OM_REG_ERRLOG_POP) && s_axil_wstrb[0] && s_axil_wdata[0];
 
   // completion coalescing
-  reg  [ 7:0] coal_pending_q;
-  reg  [15:0] coal_age_q;
-  wire [ 7:0] coal_count_eff = (csr_coal_count_q == 8'd0) ? 8'd1 : csr_coal_count_q;
-  wire [ 7:0] coal_pending_next = coal_pending_q + {7'd0, csr_cpl_event};
+  reg [7:0] coal_pending_q;
+  reg [15:0] coal_age_q;
+  wire [7:0] coal_count_eff = (csr_coal_count_q == 8'd0) ? 8'd1 : csr_coal_count_q;
+  wire [7:0] coal_pending_next = coal_pending_q + {7'd0, csr_cpl_event};
   wire        coal_fire = (coal_pending_next != 8'd0) &&
                           ((coal_pending_next >= coal_count_eff) ||
                            ((csr_coal_timer_q != 16'd0) && (coal_age_q >= csr_coal_timer_q)));
@@ -203,28 +209,28 @@ module om_csr #(
   end
 
   // error events: one FIFO entry per cycle, lowest RAM first
-  reg  [LOG_ENTRY_BITS-1:0] log_mem       [0:LOG_DEPTH-1];
-  reg  [  LOG_DEPTH_BITS:0] log_count_q;
-  reg  [LOG_DEPTH_BITS-1:0] log_head_q;
-  reg  [LOG_DEPTH_BITS-1:0] log_tail_q;
-  reg  [               7:0] log_overflow_q;
-  reg  [       OM_RAMS-1:0] ue_pending_q;
-  reg  [              19:0] ue_addr_q     [0:OM_RAMS-1];
-  reg  [       OM_RAMS-1:0] stage_valid_q;
-  reg  [OM_ERR_INFO_BITS-1:0] stage_info_q  [0:OM_RAMS-1];
-  reg                       ev_valid_c;
-  reg  [               3:0] ev_ram_c;
-  reg  [OM_ERR_INFO_BITS-1:0] ev_info_c;
-  reg  [               3:0] ev_corr_c;
-  reg  [               3:0] ev_unc_c;
-  reg  [               3:0] ev_lost_c;
-  reg                       ev_dup_c;
-  reg  [  LOG_DEPTH_BITS:0] k;
+  reg [  LOG_ENTRY_BITS-1:0] log_mem        [0:LOG_DEPTH-1];
+  reg [    LOG_DEPTH_BITS:0] log_count_q;
+  reg [  LOG_DEPTH_BITS-1:0] log_head_q;
+  reg [  LOG_DEPTH_BITS-1:0] log_tail_q;
+  reg [                 7:0] log_overflow_q;
+  reg [         OM_RAMS-1:0] ue_pending_q;
+  reg [                19:0] ue_addr_q      [  0:OM_RAMS-1];
+  reg [         OM_RAMS-1:0] stage_valid_q;
+  reg [OM_ERR_INFO_BITS-1:0] stage_info_q   [  0:OM_RAMS-1];
+  reg                        ev_valid_c;
+  reg [                 3:0] ev_ram_c;
+  reg [OM_ERR_INFO_BITS-1:0] ev_info_c;
+  reg [                 3:0] ev_corr_c;
+  reg [                 3:0] ev_unc_c;
+  reg [                 3:0] ev_lost_c;
+  reg                        ev_dup_c;
+  reg [    LOG_DEPTH_BITS:0] k;
 
   // new events by kind, for the counters and the interrupt causes
   always @(*) begin
     ev_corr_c = 4'd0;
-    ev_unc_c = 4'd0;
+    ev_unc_c  = 4'd0;
     for (i = 0; i < OM_RAMS; i = i + 1) begin
       if (csr_err_valid[i] &&
           (csr_err_info[OM_ERR_INFO_BITS*i+OM_ERRI_KIND_LSB+:2] == OM_ERRK_CORRECTED)) begin
@@ -240,13 +246,13 @@ module om_csr #(
   // lowest staged RAM goes to the FIFO
   always @(*) begin
     ev_valid_c = 1'b0;
-    ev_ram_c = 4'd0;
-    ev_info_c = {OM_ERR_INFO_BITS{1'b0}};
+    ev_ram_c   = 4'd0;
+    ev_info_c  = {OM_ERR_INFO_BITS{1'b0}};
     for (i = OM_RAMS - 1; i >= 0; i = i - 1) begin
       if (stage_valid_q[i]) begin
         ev_valid_c = 1'b1;
-        ev_ram_c = i[3:0];
-        ev_info_c = stage_info_q[i];
+        ev_ram_c   = i[3:0];
+        ev_info_c  = stage_info_q[i];
       end
     end
     ev_dup_c = 1'b0;
@@ -361,9 +367,9 @@ module om_csr #(
   end
 
   // counters
-  reg  [CNT_BITS-1:0] cnt_q[0:OM_COUNTERS-1];
+  reg  [CNT_BITS-1:0] cnt_q          [0:OM_COUNTERS-1];
   reg  [        31:0] cnt_hi_latch_q;
-  wire [         3:0] cnt_step[0:OM_COUNTERS-1];
+  wire [         3:0] cnt_step       [0:OM_COUNTERS-1];
 
   genvar c;
   generate
@@ -384,7 +390,8 @@ module om_csr #(
     if (!rst_n) begin
       for (i = 0; i < OM_COUNTERS; i = i + 1) cnt_q[i] <= {CNT_BITS{1'b0}};
     end else begin
-      for (i = 0; i < OM_COUNTERS; i = i + 1) cnt_q[i] <= cnt_q[i] + {{(CNT_BITS - 4) {1'b0}}, cnt_step[i]};
+      for (i = 0; i < OM_COUNTERS; i = i + 1)
+      cnt_q[i] <= cnt_q[i] + {{(CNT_BITS - 4) {1'b0}}, cnt_step[i]};
     end
   end
 
@@ -424,7 +431,7 @@ module om_csr #(
       if (csr_bvalid_q && s_axil_bready) csr_bvalid_q <= 1'b0;
       if (csr_wr_fire) begin
         csr_bvalid_q <= 1'b1;
-        csr_bresp_q <= wr_err_c ? RESP_SLVERR : RESP_OKAY;
+        csr_bresp_q  <= wr_err_c ? RESP_SLVERR : RESP_OKAY;
       end
       csr_int_status_q <= (csr_int_status_q & ~(wr_int_status ? (s_axil_wdata[7:0] & csr_wr_mask[7:0]) : 8'd0))
                           | int_set;
@@ -444,9 +451,12 @@ module om_csr #(
           end
           OM_REG_BUBBLE: csr_bubble_q <= bubble_new[5:0];
           OM_REG_SCRUB: csr_scrub_q <= scrub_new[15:0];
-          OM_REG_CMD_BASE_LO: csr_cmd_base_q[31:0] <= merge(csr_cmd_base_q[31:0], s_axil_wdata, csr_wr_mask)
-                                                      & 32'hFFFF_F000;
-          OM_REG_CMD_BASE_HI: csr_cmd_base_q[63:32] <= merge(csr_cmd_base_q[63:32], s_axil_wdata, csr_wr_mask);
+          OM_REG_CMD_BASE_LO:
+          csr_cmd_base_q[31:0] <= merge(
+              csr_cmd_base_q[31:0], s_axil_wdata, csr_wr_mask
+          ) & 32'hFFFF_F000;
+          OM_REG_CMD_BASE_HI:
+          csr_cmd_base_q[63:32] <= merge(csr_cmd_base_q[63:32], s_axil_wdata, csr_wr_mask);
           OM_REG_CMD_SIZE: csr_cmd_size_q <= cmd_size_new[4:0];
           OM_REG_CMD_PROD: begin
             csr_cmd_prod_q <= cmd_prod_new[19:0];
@@ -456,9 +466,12 @@ module om_csr #(
             csr_cons_wr_q <= 1'b1;
             csr_cons_wdata_q <= cmd_cons_new[19:0];
           end
-          OM_REG_CPL_BASE_LO: csr_cpl_base_q[31:0] <= merge(csr_cpl_base_q[31:0], s_axil_wdata, csr_wr_mask)
-                                                      & 32'hFFFF_FFE0;
-          OM_REG_CPL_BASE_HI: csr_cpl_base_q[63:32] <= merge(csr_cpl_base_q[63:32], s_axil_wdata, csr_wr_mask);
+          OM_REG_CPL_BASE_LO:
+          csr_cpl_base_q[31:0] <= merge(
+              csr_cpl_base_q[31:0], s_axil_wdata, csr_wr_mask
+          ) & 32'hFFFF_FFE0;
+          OM_REG_CPL_BASE_HI:
+          csr_cpl_base_q[63:32] <= merge(csr_cpl_base_q[63:32], s_axil_wdata, csr_wr_mask);
           OM_REG_CPL_SIZE: csr_cpl_size_q <= cpl_size_new[4:0];
           OM_REG_CPL_CONS: csr_cpl_cons_q <= cpl_cons_new[19:0];
           OM_REG_INT_ENABLE: csr_int_enable_q <= int_enable_new[7:0];
@@ -473,26 +486,33 @@ module om_csr #(
   end
 
   // read channel
-  reg        csr_rvalid_q;
-  reg [31:0] csr_rdata_q;
-  reg [ 1:0] csr_rresp_q;
-  reg [31:0] rd_data_c;
-  reg        rd_err_c;
-  wire [11:0] csr_rd_addr = {s_axil_araddr[11:2], 2'b00};
-  wire        csr_rd_fire = csr_live_q && s_axil_arvalid && !csr_rvalid_q;
+  reg                       csr_rvalid_q;
+  reg  [              31:0] csr_rdata_q;
+  reg  [               1:0] csr_rresp_q;
+  reg  [              31:0] rd_data_c;
+  reg                       rd_err_c;
+  wire [              11:0] csr_rd_addr = {s_axil_araddr[11:2], 2'b00};
+  wire                      csr_rd_fire = csr_live_q && s_axil_arvalid && !csr_rvalid_q;
   wire [LOG_ENTRY_BITS-1:0] log_head_entry = log_mem[log_head_q];
-  wire [11:0] cnt_offset = csr_rd_addr - OM_REG_COUNTER_BASE;
-  wire [11:0] ue_offset = csr_rd_addr - OM_REG_UELOG_BASE;
+  wire [              11:0] cnt_offset = csr_rd_addr - OM_REG_COUNTER_BASE;
+  wire [              11:0] ue_offset = csr_rd_addr - OM_REG_UELOG_BASE;
 
   always @(*) begin
     rd_data_c = 32'd0;
-    rd_err_c = 1'b0;
+    rd_err_c  = 1'b0;
     case (csr_rd_addr)
       OM_REG_ID: rd_data_c = OM_ID_VALUE;
       OM_REG_VERSION: rd_data_c = OM_VERSION_VALUE;
       OM_REG_GEOMETRY:
-      rd_data_c = {OM_LATENCY[7:0], BUCKET_BITS[3:0], RECORD_BITS[3:0], OM_ENGINES[3:0], WORD_BITS[3:0],
-                   TILE_BITS[3:0], OM_LEVELS[3:0]};
+      rd_data_c = {
+        OM_LATENCY[7:0],
+        BUCKET_BITS[3:0],
+        RECORD_BITS[3:0],
+        OM_ENGINES[3:0],
+        WORD_BITS[3:0],
+        TILE_BITS[3:0],
+        OM_LEVELS[3:0]
+      };
       OM_REG_CTRL: rd_data_c = {30'd0, csr_ring_en_q, csr_lookup_en_q};
       OM_REG_STATUS:
       rd_data_c = {27'd0, csr_pipe_empty, csr_ring_idle, csr_reset_done, csr_halted, csr_init_done};
@@ -544,8 +564,8 @@ module om_csr #(
       if (csr_rvalid_q && s_axil_rready) csr_rvalid_q <= 1'b0;
       if (csr_rd_fire) begin
         csr_rvalid_q <= 1'b1;
-        csr_rdata_q <= rd_data_c;
-        csr_rresp_q <= rd_err_c ? RESP_SLVERR : RESP_OKAY;
+        csr_rdata_q  <= rd_data_c;
+        csr_rresp_q  <= rd_err_c ? RESP_SLVERR : RESP_OKAY;
         if (csr_rd_addr >= OM_REG_COUNTER_BASE && csr_rd_addr < OM_REG_COUNTER_BASE + 8 * OM_COUNTERS &&
             !cnt_offset[2]) begin
           cnt_hi_latch_q <= cnt_q[cnt_offset[6:3]][63:32];
@@ -555,9 +575,9 @@ module om_csr #(
   end
 
   assign s_axil_arready = csr_rd_fire;
-  assign s_axil_rvalid = csr_rvalid_q;
-  assign s_axil_rdata = csr_rdata_q;
-  assign s_axil_rresp = csr_rresp_q;
+  assign s_axil_rvalid  = csr_rvalid_q;
+  assign s_axil_rdata   = csr_rdata_q;
+  assign s_axil_rresp   = csr_rresp_q;
 
   // fields wider than the registers they feed
   wire csr_unused = &{1'b0, s_axil_awaddr[1:0], s_axil_awprot, s_axil_araddr[1:0], s_axil_arprot,

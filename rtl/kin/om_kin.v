@@ -89,10 +89,10 @@ module om_kin (
 
   // stage 0: intake register
   reg                        kin_valid_s0;
-  reg  [OM_TOK_MASK_BITS-1:0] kin_tok_mask_s0;
-  reg  [    OM_KEY_BITS-1:0] kin_addr_s0;
-  reg  [    OM_TAG_BITS-1:0] kin_tag_s0;
-  reg  [    OM_VRF_BITS-1:0] kin_vrf_s0;
+  reg [OM_TOK_MASK_BITS-1:0] kin_tok_mask_s0;
+  reg [     OM_KEY_BITS-1:0] kin_addr_s0;
+  reg [     OM_TAG_BITS-1:0] kin_tag_s0;
+  reg [     OM_VRF_BITS-1:0] kin_vrf_s0;
   reg                        kin_family_s0;
 
   always @(posedge clk or negedge rst_n) begin
@@ -118,20 +118,20 @@ module om_kin (
   wire [OM_KEY_BITS-1:0] kin_key_norm;
   wire [            4:0] kin_width;
   wire [            4:0] kin_bin_shift;
-  wire [ OM_BIN_BITS-1:0] kin_bin;
+  wire [OM_BIN_BITS-1:0] kin_bin;
 
   assign kin_key_norm = (kin_family_s0 == OM_FAMILY_IPV4) ? {kin_addr_s0[31:0], 96'd0} : kin_addr_s0;
   assign kin_width = (kin_family_s0 == OM_FAMILY_IPV4) ? kin_w_ipv4 : kin_w_ipv6;
   assign kin_bin_shift = OM_BIN_BITS[4:0] - kin_width;
   assign kin_bin = kin_key_norm[OM_KEY_BITS-1-:OM_BIN_BITS] >> kin_bin_shift;
 
-  reg                         kin_valid_q1;
-  reg  [OM_TOK_MASK_BITS-1:0] kin_tok_mask_q1;
-  reg  [     OM_KEY_BITS-1:0] kin_key_q1;
-  reg  [     OM_TAG_BITS-1:0] kin_tag_q1;
-  reg  [     OM_VRF_BITS-1:0] kin_vrf_q1;
-  reg                         kin_family_q1;
-  reg  [     OM_BIN_BITS-1:0] kin_bin_q1;
+  reg                        kin_valid_q1;
+  reg [OM_TOK_MASK_BITS-1:0] kin_tok_mask_q1;
+  reg [     OM_KEY_BITS-1:0] kin_key_q1;
+  reg [     OM_TAG_BITS-1:0] kin_tag_q1;
+  reg [     OM_VRF_BITS-1:0] kin_vrf_q1;
+  reg                        kin_family_q1;
+  reg [     OM_BIN_BITS-1:0] kin_bin_q1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

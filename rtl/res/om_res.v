@@ -34,12 +34,12 @@ module om_res (
 
   localparam FIFO_DEPTH_BITS = 6;
 
-  integer e;
+  integer                      e;
 
   // stage 49: best engine and the other candidates
-  reg                      res_best_hit_c;
-  reg  [  OM_LEN_BITS-1:0] res_best_len_c;
-  reg  [OM_RESULT_BITS-1:0] res_best_result_c;
+  reg                          res_best_hit_c;
+  reg     [   OM_LEN_BITS-1:0] res_best_len_c;
+  reg     [OM_RESULT_BITS-1:0] res_best_result_c;
 
   always @(*) begin
     res_best_hit_c = 1'b0;
@@ -56,20 +56,20 @@ module om_res (
   end
 
   reg                      res_valid_s49;
-  reg  [  OM_TAG_BITS-1:0] res_tag_s49;
+  reg [   OM_TAG_BITS-1:0] res_tag_s49;
   reg                      res_poison_s49;
   reg                      res_bin_hit_s49;
   reg                      res_eng_hit_s49;
-  reg  [  OM_LEN_BITS-1:0] res_eng_len_s49;
-  reg  [OM_RESULT_BITS-1:0] res_eng_result_s49;
+  reg [   OM_LEN_BITS-1:0] res_eng_len_s49;
+  reg [OM_RESULT_BITS-1:0] res_eng_result_s49;
   reg                      res_def_valid_s49;
-  reg  [  OM_LEN_BITS-1:0] res_def_len_s49;
-  reg  [OM_RESULT_BITS-1:0] res_def_result_s49;
+  reg [   OM_LEN_BITS-1:0] res_def_len_s49;
+  reg [OM_RESULT_BITS-1:0] res_def_result_s49;
   reg                      res_spt_hit_s49;
-  reg  [  OM_LEN_BITS-1:0] res_spt_len_s49;
-  reg  [OM_RESULT_BITS-1:0] res_spt_result_s49;
+  reg [   OM_LEN_BITS-1:0] res_spt_len_s49;
+  reg [OM_RESULT_BITS-1:0] res_spt_result_s49;
   reg                      res_vdef_valid_s49;
-  reg  [OM_RESULT_BITS-1:0] res_vdef_result_s49;
+  reg [OM_RESULT_BITS-1:0] res_vdef_result_s49;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -98,9 +98,9 @@ module om_res (
 
   // stage 50: final answer
   reg                      res_hit_c;
-  reg  [  OM_LEN_BITS-1:0] res_len_c;
-  reg  [OM_RESULT_BITS-1:0] res_result_c;
-  reg  [              1:0] res_status_c;
+  reg [   OM_LEN_BITS-1:0] res_len_c;
+  reg [OM_RESULT_BITS-1:0] res_result_c;
+  reg [               1:0] res_status_c;
   reg                      res_from_spt_c;
 
   always @(*) begin
@@ -141,9 +141,9 @@ module om_res (
     end
   end
 
-  reg                          res_valid_s50;
-  reg                          res_from_spt_s50;
-  reg  [OM_RES_TDATA_BITS-1:0] res_tdata_s50;
+  reg                         res_valid_s50;
+  reg                         res_from_spt_s50;
+  reg [OM_RES_TDATA_BITS-1:0] res_tdata_s50;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -179,8 +179,8 @@ module om_res (
   wire [OM_RES_TDATA_BITS-1:0] res_fifo_head;
   wire [    FIFO_DEPTH_BITS:0] res_fifo_count;
 
-  assign res_out_free = !res_out_valid_q || m_res_tready;
-  assign res_fifo_pop = res_out_free && !res_fifo_empty;
+  assign res_out_free  = !res_out_valid_q || m_res_tready;
+  assign res_fifo_pop  = res_out_free && !res_fifo_empty;
   assign res_fifo_push = res_valid_s50 && !(res_out_free && res_fifo_empty);
 
   om_fifo #(

@@ -80,9 +80,9 @@ module om_top #(
   wire rst_sync_n;
 
   om_rst_sync u_rst_sync (
-      .clk       (clk),
-      .rst_n_in  (rst_n),
-      .rst_n_out (rst_sync_n)
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .rst_n_out(rst_sync_n)
   );
 
   // control from the register block
@@ -124,10 +124,10 @@ module om_top #(
   wire         top_init_done;
 
   // context pipeline, stages 2 to CTX_LAST; stage 1 is the intake's own register
-  reg          ctx_valid    [2:CTX_LAST];
-  reg  [ 20:0] ctx_tok_mask [2:CTX_LAST];
-  reg  [127:0] ctx_key      [2:CTX_LAST];
-  reg  [ 15:0] ctx_tag      [2:CTX_LAST];
+  reg          ctx_valid          [2:CTX_LAST];
+  reg  [ 20:0] ctx_tok_mask       [2:CTX_LAST];
+  reg  [127:0] ctx_key            [2:CTX_LAST];
+  reg  [ 15:0] ctx_tag            [2:CTX_LAST];
 
   always @(posedge clk or negedge rst_sync_n) begin
     if (!rst_sync_n) begin
@@ -167,7 +167,7 @@ module om_top #(
     for (l = 0; l < OM_LEVELS; l = l + 1) begin : g_tok
       localparam STAGE = OM_STAGE_LEVEL0 + OM_LEVEL_CYCLES * l;
       assign tok_node[l] = ctx_tok_mask[STAGE][OM_TOK_NODE_LSB+l];
-      assign tok_map[l] = ctx_tok_mask[STAGE][OM_TOK_MAP_LSB+l];
+      assign tok_map[l]  = ctx_tok_mask[STAGE][OM_TOK_MAP_LSB+l];
     end
   endgenerate
 
@@ -444,6 +444,21 @@ module om_top #(
   // directory and short-prefix answers wait for the engines
   wire [DIR_RES_BITS-1:0] dir_res_s48;
   wire [SPT_RES_BITS-1:0] spt_res_s48;
+  wire dir_hit_s48;
+  wire dir_poison_s48;
+  wire dir_def_valid_s48;
+  wire [OM_LEN_BITS-1:0] dir_def_len_s48;
+  wire [OM_RESULT_BITS-1:0] dir_def_result_s48;
+  wire spt_hit_s48;
+  wire [OM_LEN_BITS-1:0] spt_len_s48;
+  wire [OM_RESULT_BITS-1:0] spt_result_s48;
+  wire spt_vdef_valid_s48;
+  wire [OM_RESULT_BITS-1:0] spt_vdef_result_s48;
+  wire spt_vdef_poison_s48;
+
+  assign {dir_hit_s48, dir_poison_s48, dir_def_valid_s48, dir_def_len_s48, dir_def_result_s48} = dir_res_s48;
+  assign {spt_hit_s48, spt_len_s48, spt_result_s48, spt_vdef_valid_s48, spt_vdef_result_s48,
+          spt_vdef_poison_s48} = spt_res_s48;
 
   om_delay #(
       .WIDTH(DIR_RES_BITS),
@@ -461,10 +476,16 @@ module om_top #(
       .DEPTH(DIR_TO_RES),
       .RESET(0)
   ) u_spt_delay (
-      .clk      (clk),
-      .rst_n    (rst_sync_n),
-      .delay_in ({spt_hit_s8, spt_len_s8, spt_result_s8, spt_vdef_valid_s8, spt_vdef_result_s8,
-                  spt_vdef_poison_s8}),
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .delay_in({
+        spt_hit_s8,
+        spt_len_s8,
+        spt_result_s8,
+        spt_vdef_valid_s8,
+        spt_vdef_result_s8,
+        spt_vdef_poison_s8
+      }),
       .delay_out(spt_res_s48)
   );
 
@@ -485,17 +506,17 @@ module om_top #(
       .res_eng_len_s48    (eng_len_s48),
       .res_eng_result_s48 (eng_result_s48),
       .res_eng_poison_s48 (eng_poison_s48),
-      .res_bin_hit_s48    (dir_res_s48[30]),
-      .res_dir_poison_s48 (dir_res_s48[29]),
-      .res_def_valid_s48  (dir_res_s48[28]),
-      .res_def_len_s48    (dir_res_s48[27:20]),
-      .res_def_result_s48 (dir_res_s48[19:0]),
-      .res_spt_hit_s48    (spt_res_s48[50]),
-      .res_spt_len_s48    (spt_res_s48[49:42]),
-      .res_spt_result_s48 (spt_res_s48[41:22]),
-      .res_vdef_valid_s48 (spt_res_s48[21]),
-      .res_vdef_result_s48(spt_res_s48[20:1]),
-      .res_vdef_poison_s48(spt_res_s48[0]),
+      .res_bin_hit_s48    (dir_hit_s48),
+      .res_dir_poison_s48 (dir_poison_s48),
+      .res_def_valid_s48  (dir_def_valid_s48),
+      .res_def_len_s48    (dir_def_len_s48),
+      .res_def_result_s48 (dir_def_result_s48),
+      .res_spt_hit_s48    (spt_hit_s48),
+      .res_spt_len_s48    (spt_len_s48),
+      .res_spt_result_s48 (spt_result_s48),
+      .res_vdef_valid_s48 (spt_vdef_valid_s48),
+      .res_vdef_result_s48(spt_vdef_result_s48),
+      .res_vdef_poison_s48(spt_vdef_poison_s48),
       .m_res_tvalid       (m_res_tvalid),
       .m_res_tready       (m_res_tready),
       .m_res_tdata        (m_res_tdata),
@@ -627,8 +648,8 @@ module om_top #(
 
   // registers
   // a level's memory error goes first; otherwise the lowest engine's format error at that level
-  reg  [  7:0] lvl_err_valid;
-  reg  [263:0] lvl_err_info;
+  reg [  7:0] lvl_err_valid;
+  reg [263:0] lvl_err_info;
 
   always @(*) begin
     for (n = 0; n < OM_LEVELS; n = n + 1) begin
@@ -638,8 +659,14 @@ module om_top #(
         for (m = OM_ENGINES - 1; m >= 0; m = m - 1) begin
           if (eng_fmt_err[OM_LEVELS*m+n]) begin
             lvl_err_valid[n] = 1'b1;
-            lvl_err_info[OM_ERR_INFO_BITS*n+:OM_ERR_INFO_BITS] =
-                {OM_ERRK_FORMAT, 1'b0, 2'd0, 8'd0, 6'd0, eng_fmt_err_ptr[OM_PTR_BITS*(OM_LEVELS*m+n)+:OM_PTR_BITS]};
+            lvl_err_info[OM_ERR_INFO_BITS*n+:OM_ERR_INFO_BITS] = {
+              OM_ERRK_FORMAT,
+              1'b0,
+              2'd0,
+              8'd0,
+              6'd0,
+              eng_fmt_err_ptr[OM_PTR_BITS*(OM_LEVELS*m+n)+:OM_PTR_BITS]
+            };
           end
         end
       end

@@ -49,54 +49,54 @@ module om_upd_cpl (
   localparam PENDING = 1 << PENDING_BITS;
   localparam ENTRY_BITS = 64 + 20 + 8 + 8;
 
-  reg  [ 19:0] ring_mask_q;
-  reg  [ 19:0] prod_q;
-  reg          phase_q;
-  reg          space_q;
-  reg  [ 63:0] base_q;
-  reg  [ 38:0] base_next_q;
-  reg  [ 63:0] slot_addr_q;
+  reg [19:0] ring_mask_q;
+  reg [19:0] prod_q;
+  reg phase_q;
+  reg space_q;
+  reg [63:0] base_q;
+  reg [38:0] base_next_q;
+  reg [63:0] slot_addr_q;
 
   // pending completions in ring order, each waiting for the drain of its own token
-  reg  [ENTRY_BITS-1:0] pending_q[0:PENDING-1];
-  reg  [PENDING_BITS-1:0] pending_wr_q;
-  reg  [PENDING_BITS-1:0] pending_rd_q;
-  reg  [  PENDING_BITS:0] pending_count_q;
-  reg  [  PENDING_BITS:0] drained_q;
-  reg                     hold_q;
-  reg  [             1:0] hold_resp_q;
-  reg                     void_q;
+  reg [ENTRY_BITS-1:0] pending_q[0:PENDING-1];
+  reg [PENDING_BITS-1:0] pending_wr_q;
+  reg [PENDING_BITS-1:0] pending_rd_q;
+  reg [PENDING_BITS:0] pending_count_q;
+  reg [PENDING_BITS:0] drained_q;
+  reg hold_q;
+  reg [1:0] hold_resp_q;
+  reg void_q;
 
-  reg          busy_q;
-  reg          settle_q;
-  reg          aw_valid_q;
-  reg          w_valid_q;
-  reg  [ 63:0] aw_addr_q;
-  reg  [255:0] w_data_q;
-  reg          event_q;
-  reg          error_event_q;
+  reg busy_q;
+  reg settle_q;
+  reg aw_valid_q;
+  reg w_valid_q;
+  reg [63:0] aw_addr_q;
+  reg [255:0] w_data_q;
+  reg event_q;
+  reg error_event_q;
 
-  wire [ 19:0] prod_next = (prod_q + 20'd1) & ring_mask_q;
-  wire         b_fire = busy_q && !aw_valid_q && !w_valid_q && m_axi_bvalid;
-  wire         b_okay = !m_axi_bresp[1];
+  wire [19:0] prod_next = (prod_q + 20'd1) & ring_mask_q;
+  wire b_fire = busy_q && !aw_valid_q && !w_valid_q && m_axi_bvalid;
+  wire b_okay = !m_axi_bresp[1];
 
   // head of the pending completions
   wire [ENTRY_BITS-1:0] head = pending_q[pending_rd_q];
-  wire [ 63:0] head_cookie = head[ENTRY_BITS-1-:64];
-  wire [ 19:0] head_index = head[35:16];
-  wire [  7:0] head_code = head[15:8];
-  wire [  7:0] head_opcode = head[7:0];
-  wire         head_error = head_code != OM_ERR_NONE;
+  wire [63:0] head_cookie = head[ENTRY_BITS-1-:64];
+  wire [19:0] head_index = head[35:16];
+  wire [7:0] head_code = head[15:8];
+  wire [7:0] head_opcode = head[7:0];
+  wire head_error = head_code != OM_ERR_NONE;
   // the slot address and the space flag take a cycle to follow CPL_PROD
-  wire         head_drained = pending_count_q != 0 && drained_q != 0 && !busy_q && !settle_q;
-  wire         head_void = head_drained && head_error && void_q;
-  wire         head_drop = head_drained && !head_void && cpl_discard && (hold_q || !space_q);
-  wire         head_start = head_drained && !head_void && !head_drop && !hold_q && space_q;
-  wire         b_pop = b_fire && (b_okay || head_error);
-  wire         pop = head_void || head_drop || b_pop;
+  wire head_drained = pending_count_q != 0 && drained_q != 0 && !busy_q && !settle_q;
+  wire head_void = head_drained && head_error && void_q;
+  wire head_drop = head_drained && !head_void && cpl_discard && (hold_q || !space_q);
+  wire head_start = head_drained && !head_void && !head_drop && !hold_q && space_q;
+  wire b_pop = b_fire && (b_okay || head_error);
+  wire pop = head_void || head_drop || b_pop;
 
   // completion record
-  reg  [255:0] record;
+  reg [255:0] record;
   always @(*) begin
     record = {OM_BEAT_BITS{1'b0}};
     record[OM_CPL_COOKIE_MSB:OM_CPL_COOKIE_LSB] = head_cookie;

@@ -66,23 +66,23 @@ module om_upd_ctl (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      halted_q       <= 1'b0;
-      halt_code_q    <= OM_ERR_NONE;
-      halt_opcode_q  <= 8'd0;
-      halt_event_q   <= 1'b0;
-      err_active_q   <= 1'b0;
-      reset_active_q <= 1'b0;
-      reset_finish_q <= 1'b0;
-      reset_done_q   <= 1'b1;
-      reset_event_q  <= 1'b0;
-      load_pending_q <= 1'b0;
+      halted_q          <= 1'b0;
+      halt_code_q       <= OM_ERR_NONE;
+      halt_opcode_q     <= 8'd0;
+      halt_event_q      <= 1'b0;
+      err_active_q      <= 1'b0;
+      reset_active_q    <= 1'b0;
+      reset_finish_q    <= 1'b0;
+      reset_done_q      <= 1'b1;
+      reset_event_q     <= 1'b0;
+      load_pending_q    <= 1'b0;
       restart_pending_q <= 1'b0;
-      load_value_q   <= 20'd0;
-      load_q         <= 1'b0;
-      load_index_q   <= 20'd0;
-      flush_q        <= 1'b0;
-      cpl_clear_q    <= 1'b0;
-      idle_q         <= 1'b0;
+      load_value_q      <= 20'd0;
+      load_q            <= 1'b0;
+      load_index_q      <= 20'd0;
+      flush_q           <= 1'b0;
+      cpl_clear_q       <= 1'b0;
+      idle_q            <= 1'b0;
     end else begin
       halt_event_q <= dec_halt;
       reset_event_q <= reset_finish_q;

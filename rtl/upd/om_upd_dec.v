@@ -96,70 +96,70 @@ module om_upd_dec #(
   localparam STAGE_BITS = 2;
   localparam STAGE_ADDR_BITS = 3 + 4 + 10;
 
-  reg  [                   3:0] state_q;
-  reg  [                  19:0] ring_mask_q;
-  reg  [                  19:0] index_q;
-  reg  [                  19:0] cons_q;
+  reg [3:0] state_q;
+  reg [19:0] ring_mask_q;
+  reg [19:0] index_q;
+  reg [19:0] cons_q;
 
   // header
-  reg  [      OM_BEAT_BITS-1:0] hdr_q;
-  reg                           hdr_failed_q;
-  reg  [                   1:0] hdr_resp_q;
-  reg  [                   7:0] check_code_q;
-  wire [                   7:0] check_code;
-  wire [                   7:0] hdr_opcode = hdr_q[OM_OPCODE_MSB:OM_OPCODE_LSB];
+  reg [OM_BEAT_BITS-1:0] hdr_q;
+  reg hdr_failed_q;
+  reg [1:0] hdr_resp_q;
+  reg [7:0] check_code_q;
+  wire [7:0] check_code;
+  wire [7:0] hdr_opcode = hdr_q[OM_OPCODE_MSB:OM_OPCODE_LSB];
 
   // error being reported
-  reg  [                   7:0] err_code_q;
-  reg  [                   7:0] err_opcode_q;
+  reg [7:0] err_code_q;
+  reg [7:0] err_opcode_q;
 
   // node targets
-  reg  [                   2:0] cur_level_q;
-  reg  [                   3:0] cur_tile_q;
-  reg  [                   9:0] cur_word_q;
-  reg  [                   9:0] cur_left_m1_q;
-  reg                           cur_commit_q;
-  reg  [                   3:0] tgt_left_q;
-  reg  [         REST_BITS-1:0] tgt_rest_q;
+  reg [2:0] cur_level_q;
+  reg [3:0] cur_tile_q;
+  reg [9:0] cur_word_q;
+  reg [9:0] cur_left_m1_q;
+  reg cur_commit_q;
+  reg [3:0] tgt_left_q;
+  reg [REST_BITS-1:0] tgt_rest_q;
 
   // commit targets of the node command, held until its last beat has arrived
-  reg  [      OM_BEAT_BITS-1:0] stage_data_q     [0:OM_NODE_COMMIT_MAX-1];
-  reg  [   STAGE_ADDR_BITS-1:0] stage_addr_q     [0:OM_NODE_COMMIT_MAX-1];
-  reg  [        STAGE_BITS:0] stage_count_q;
-  reg  [        STAGE_BITS:0] release_q;
+  reg [OM_BEAT_BITS-1:0] stage_data_q[0:OM_NODE_COMMIT_MAX-1];
+  reg [STAGE_ADDR_BITS-1:0] stage_addr_q[0:OM_NODE_COMMIT_MAX-1];
+  reg [STAGE_BITS:0] stage_count_q;
+  reg [STAGE_BITS:0] release_q;
 
   // flip payload
-  reg  [     FLIP_BUF_BITS-1:0] flip_buf_q;
-  reg  [                   2:0] flip_beat_q;
-  reg  [                   5:0] flip_rem_q;
-  reg  [                   5:0] flip_count_q;
-  reg  [                   5:0] flip_sent_q;
-  reg                           flip_fetch_bad_q;
-  reg  [                   7:0] flip_fetch_code_q;
-  reg                           flip_reserved_q;
-  reg                           flip_bucket_bad_q;
+  reg [FLIP_BUF_BITS-1:0] flip_buf_q;
+  reg [2:0] flip_beat_q;
+  reg [5:0] flip_rem_q;
+  reg [5:0] flip_count_q;
+  reg [5:0] flip_sent_q;
+  reg flip_fetch_bad_q;
+  reg [7:0] flip_fetch_code_q;
+  reg flip_reserved_q;
+  reg flip_bucket_bad_q;
 
   // unit channels
-  reg                           mem_valid_q;
-  reg  [                   2:0] mem_level_q;
-  reg  [                   3:0] mem_tile_q;
-  reg  [                   9:0] mem_word_q;
-  reg  [      OM_BEAT_BITS-1:0] mem_data_q;
-  reg                           mem_commit_q;
-  reg                           map_valid_q;
-  reg  [                   2:0] map_level_q;
-  reg  [                   3:0] map_tile_q;
-  reg  [                   1:0] map_engine_q;
-  reg                           rec_valid_q;
-  reg  [                  13:0] rec_slot_q;
-  reg  [       OM_REC_BITS-1:0] rec_data_q;
-  reg                           spt_valid_q;
-  reg                           spt_table_q;
-  reg  [                  12:0] spt_index_q;
-  reg  [ OM_SPT_ENTRY_BITS-1:0] spt_data_q;
-  reg                           flip_valid_q;
-  reg  [OM_FLIP_ENTRY_BITS-1:0] flip_entry_q;
-  reg                           flip_last_q;
+  reg mem_valid_q;
+  reg [2:0] mem_level_q;
+  reg [3:0] mem_tile_q;
+  reg [9:0] mem_word_q;
+  reg [OM_BEAT_BITS-1:0] mem_data_q;
+  reg mem_commit_q;
+  reg map_valid_q;
+  reg [2:0] map_level_q;
+  reg [3:0] map_tile_q;
+  reg [1:0] map_engine_q;
+  reg rec_valid_q;
+  reg [13:0] rec_slot_q;
+  reg [OM_REC_BITS-1:0] rec_data_q;
+  reg spt_valid_q;
+  reg spt_table_q;
+  reg [12:0] spt_index_q;
+  reg [OM_SPT_ENTRY_BITS-1:0] spt_data_q;
+  reg flip_valid_q;
+  reg [OM_FLIP_ENTRY_BITS-1:0] flip_entry_q;
+  reg flip_last_q;
 
   om_upd_check #(
       .TILE_BITS  (TILE_BITS),
@@ -254,10 +254,10 @@ module om_upd_dec #(
     end
   end
 
-  assign cpl_push   = fence_push || error_push;
+  assign cpl_push = fence_push || error_push;
   assign cpl_cookie = error_push ? 64'd0 : hdr_q[OM_FENCE_COOKIE_MSB:OM_FENCE_COOKIE_LSB];
-  assign cpl_index  = cons_q;
-  assign cpl_code   = error_push ? err_code_q : OM_ERR_NONE;
+  assign cpl_index = cons_q;
+  assign cpl_code = error_push ? err_code_q : OM_ERR_NONE;
   assign cpl_opcode = error_push ? err_opcode_q : hdr_opcode;
   assign cpl_void_error = hold_halt && state_q == ST_ERR_WAIT;
 
@@ -449,9 +449,9 @@ module om_upd_dec #(
             if (flip_fetch_bad_q || flip_reserved_q || flip_bucket_bad_q) begin
               err_code_q       <= flip_fetch_bad_q ? flip_fetch_code_q :
                   flip_reserved_q ? OM_ERR_RESERVED : OM_ERR_BUCKET;
-              err_opcode_q     <= OM_OP_FLIP;
+              err_opcode_q <= OM_OP_FLIP;
               dec_error_detect <= 1'b1;
-              state_q          <= ST_ERR_PUSH;
+              state_q <= ST_ERR_PUSH;
             end else begin
               state_q <= ST_FLIP_WAIT;
             end

@@ -33,25 +33,25 @@ module om_upd_seq (
   localparam [MASK_BITS-1:0] SHARED_MASK = (1 << OM_TOK_SPT_BIT) | (1 << OM_TOK_VDEF_BIT);
 
   // posted writes per level, counted when sequenced and when landed
-  reg  [SNAP_BITS-1:0] issued_q;
-  reg  [SNAP_BITS-1:0] landed_q;
+  reg     [ SNAP_BITS-1:0] issued_q;
+  reg     [ SNAP_BITS-1:0] landed_q;
 
   // members waiting with the posted counts they need
-  reg  [ENTRY_BITS-1:0] queue_q       [0:QUEUE_DEPTH-1];
-  reg  [QUEUE_BITS-1:0] queue_wr_q;
-  reg  [QUEUE_BITS-1:0] queue_rd_q;
-  reg  [  QUEUE_BITS:0] queue_count_q;
+  reg     [ENTRY_BITS-1:0] queue_q        [0:QUEUE_DEPTH-1];
+  reg     [QUEUE_BITS-1:0] queue_wr_q;
+  reg     [QUEUE_BITS-1:0] queue_rd_q;
+  reg     [  QUEUE_BITS:0] queue_count_q;
 
   // member under test and the open group
-  reg                   head_valid_q;
-  reg  [  BIT_BITS-1:0] head_bit_q;
-  reg  [ SNAP_BITS-1:0] head_snap_q;
-  reg  [ MASK_BITS-1:0] group_q;
-  reg                   closed_q;
-  reg                   flip_pending_q;
-  reg                   copy_q;
+  reg                      head_valid_q;
+  reg     [  BIT_BITS-1:0] head_bit_q;
+  reg     [ SNAP_BITS-1:0] head_snap_q;
+  reg     [ MASK_BITS-1:0] group_q;
+  reg                      closed_q;
+  reg                      flip_pending_q;
+  reg                      copy_q;
 
-  integer               level;
+  integer                  level;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

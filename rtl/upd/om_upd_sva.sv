@@ -152,8 +152,9 @@ module om_upd_sva (
   ));
   // a group on offer only grows until intake takes it
   a_tok_grows :
-  assert property (upd_tok_valid && !upd_tok_ready |=> upd_tok_valid &&
-      (($past(upd_tok_mask) & ~upd_tok_mask) == '0));
+  assert property (upd_tok_valid && !upd_tok_ready |=> upd_tok_valid && (($past(
+      upd_tok_mask
+  ) & ~upd_tok_mask) == '0));
   a_tok_mask :
   assert property (upd_tok_valid == (upd_tok_mask != '0));
   a_tok_shared :
@@ -218,10 +219,10 @@ module om_upd_sva (
   // every member of a group, in ring order, after the posted writes before it landed
   localparam MASK_BITS = OM_TOK_MASK_BITS;
 
-  logic [31:0] posted_taken [0:OM_LEVELS-1];
-  logic [31:0] posted_landed[0:OM_LEVELS-1];
-  logic [ 4:0] shadow_bit   [0:SHADOW-1];
-  logic [31:0] shadow_snap  [0:SHADOW-1][0:OM_LEVELS-1];
+  logic [31:0] posted_taken                                       [0:OM_LEVELS-1];
+  logic [31:0] posted_landed                                      [0:OM_LEVELS-1];
+  logic [ 4:0] shadow_bit                                         [   0:SHADOW-1];
+  logic [31:0] shadow_snap                                        [   0:SHADOW-1] [0:OM_LEVELS-1];
   logic [ 6:0] shadow_wr;
   logic [ 6:0] shadow_rd;
   logic        flip_open;
@@ -232,9 +233,9 @@ module om_upd_sva (
   wire         w_fire = m_axi_wvalid && m_axi_wready;
   wire         flip_fire = dir_flip_wr_valid && dir_flip_wr_ready;
 
-  logic       commit_fire;
-  logic [4:0] commit_bit;
-  logic [2:0] commit_sources;
+  logic        commit_fire;
+  logic [ 4:0] commit_bit;
+  logic [ 2:0] commit_sources;
   always_comb begin
     commit_fire    = 1'b0;
     commit_bit     = 5'(OM_TOK_FENCE_BIT);
@@ -284,10 +285,11 @@ module om_upd_sva (
     tok_fence_last = 1'b1;
     for (int k = 0; k < MASK_BITS; k++) begin
       if (k < tok_members) begin
-        tok_expected = tok_expected | (MASK_BITS'(1) << shadow_bit[6'(shadow_rd + 7'(k))]);
-        for (int level = 0; level < OM_LEVELS; level++)
-          if (posted_landed[level] < shadow_snap[6'(shadow_rd + 7'(k))][level]) tok_landed = 1'b0;
-        if (shadow_bit[6'(shadow_rd + 7'(k))] == 5'(OM_TOK_FENCE_BIT) && k + 1 != 32'(tok_members))
+        tok_expected = tok_expected | (MASK_BITS'(1) << shadow_bit[6'(shadow_rd+7'(k))]);
+        for (int level = 0; level < OM_LEVELS; level++) begin
+          if (posted_landed[level] < shadow_snap[6'(shadow_rd+7'(k))][level]) tok_landed = 1'b0;
+        end
+        if (shadow_bit[6'(shadow_rd+7'(k))] == 5'(OM_TOK_FENCE_BIT) && k + 1 != 32'(tok_members))
           tok_fence_last = 1'b0;
       end
     end
@@ -341,16 +343,19 @@ module om_upd_sva (
 
   // node commits leave only in the release of a whole command
   a_commit_released :
-  assert property (mem_wr_valid && mem_wr_commit &&
-      !$past(mem_wr_valid && mem_wr_commit && !mem_wr_ready) |-> $past(dec_release));
+  assert property (mem_wr_valid && mem_wr_commit && !$past(
+      mem_wr_valid && mem_wr_commit && !mem_wr_ready
+  ) |-> $past(
+      dec_release
+  ));
 
   // pending completions: each waits for its own drain and they are written in ring order
   logic [63:0] pend_cookie[0:7];
-  logic [19:0] pend_index [0:7];
-  logic [ 7:0] pend_code  [0:7];
-  logic [ 7:0] pend_opcode[0:7];
-  logic [ 3:0] pend_wr;
-  logic [ 3:0] pend_rd;
+  logic [19:0] pend_index[0:7];
+  logic [7:0] pend_code[0:7];
+  logic [7:0] pend_opcode[0:7];
+  logic [3:0] pend_wr;
+  logic [3:0] pend_rd;
   logic [31:0] fence_tokens;
   logic [31:0] drains;
   logic [31:0] pushed;
@@ -367,11 +372,11 @@ module om_upd_sva (
     end else begin
       if (cpl_push) begin
         pend_cookie[pend_wr[2:0]] <= cpl_cookie;
-        pend_index[pend_wr[2:0]]  <= cpl_index;
-        pend_code[pend_wr[2:0]]   <= cpl_code;
+        pend_index[pend_wr[2:0]] <= cpl_index;
+        pend_code[pend_wr[2:0]] <= cpl_code;
         pend_opcode[pend_wr[2:0]] <= cpl_opcode;
         pend_wr <= pend_wr + 4'd1;
-        pushed  <= pushed + 1;
+        pushed <= pushed + 1;
       end
       if (cpl_pop) begin
         pend_rd  <= pend_rd + 4'd1;
