@@ -70,6 +70,8 @@ test-%:
 coverage-%:
 	$(COVERAGE_TEST) $(TEST_OPTIONS) --out $(BUILD)/coverage --run $*
 
+# every model must pass as committed, and every superseded rule in
+# model/refuted.txt must fail with its stated message
 model:
 	$(if $(wildcard model/*.m),,$(error no model in model/))
 	@mkdir -p $(BUILD)/model
@@ -81,6 +83,22 @@ model:
 	  timeout $(MODEL_TIMEOUT) $(BUILD)/model/$$name > $(BUILD)/model/$$name.log 2>&1 \
 	    || { tail -n 30 $(BUILD)/model/$$name.log; echo; echo "model $$name failed or ran past $(MODEL_TIMEOUT) s"; exit 1; }; \
 	  tail -n 4 $(BUILD)/model/$$name.log; \
+	done
+	@set -e; grep -v '^#' model/refuted.txt | grep . | while read -r name constant message; do \
+	  run=$$name-$$constant; \
+	  sed "s/^\( *$$constant\) : false;/\1 : true;/" model/$$name.m > $(BUILD)/model/$$run.m; \
+	  grep -q "^ *$$constant : true;" $(BUILD)/model/$$run.m \
+	    || { echo "model $$name has no constant $$constant"; exit 1; }; \
+	  rumur --output $(BUILD)/model/$$run.c $(BUILD)/model/$$run.m; \
+	  cc -std=c11 -O2 -mcx16 -o $(BUILD)/model/$$run $(BUILD)/model/$$run.c -lpthread; \
+	  echo "model $$name with $$constant, must fail"; \
+	  status=0; timeout $(MODEL_TIMEOUT) $(BUILD)/model/$$run > $(BUILD)/model/$$run.log 2>&1 || status=$$?; \
+	  if [ $$status -eq 0 ]; then echo "model $$name with $$constant found no counterexample"; exit 1; fi; \
+	  if [ $$status -eq 124 ]; then echo "model $$name with $$constant ran past $(MODEL_TIMEOUT) s"; exit 1; fi; \
+	  grep -qF -- "$$message" $(BUILD)/model/$$run.log \
+	    || { tail -n 30 $(BUILD)/model/$$run.log; echo; echo "model $$name with $$constant failed otherwise than by: $$message"; exit 1; }; \
+	  echo "counterexample found: $$message"; \
+	  tail -n 4 $(BUILD)/model/$$run.log; \
 	done
 
 synth:

@@ -9,6 +9,7 @@ const
   RESULT_MAX : 1;
   QUEUE_DEPTH : 2;
   TOKEN_DEPTH : 2;
+  GROUP : 2;
 
   -- read stages; the decode cycle before the last level gives the three-cycle
   -- window between record read and last read that the old rule needs to fail
@@ -28,6 +29,7 @@ type
   version_t : 0..COMMANDS;
   seq_t : 0..SEQ_MAX;
   count_t : 0..SEQ_MAX;
+  member_t : 0..GROUP - 1;
 
   ram_t : enum { SEL, DISP, REC, L0, L1 };
   kind_t : enum { INVALID, NODE, LEAF };
@@ -60,17 +62,21 @@ type
     item : array [0..QUEUE_DEPTH - 1] of write_t;
   end;
 
+  -- the commits of one group in ring order; a member that has written is
+  -- left undefined
+  group_t : array [member_t] of write_t;
+
   token_t : record
     fence : boolean;
     seq : seq_t;
-    write : write_t;
+    group : group_t;
   end;
 
   table_t : array [ram_t] of array [index_t] of cell_t;
 
   slot_t : record
     kind : slot_kind_t;
-    write : write_t;
+    group : group_t;
     seq : seq_t;
     intake : version_t;
     ptr : index_t;
@@ -221,20 +227,58 @@ begin
   view[r][i] := v;
 end;
 
+function carries(g : group_t; r : ram_t) : boolean;
+begin
+  for k : member_t do
+    if !isundefined(g[k].ram) then
+      if g[k].ram = r then return true; end;
+    end;
+  end;
+  return false;
+end;
+
+function posted_open() : boolean;
+begin
+  return copy_pending | queue[DISP].count > 0 | queue[L0].count > 0 | queue[L1].count > 0;
+end;
+
+-- the group at the tail takes the commit unless it is closed: after a fence,
+-- when full, before a second commit to one of its RAMs and before a commit
+-- that waits for an earlier posted write
+function joins(r : ram_t) : boolean;
+var t : 0..TOKEN_DEPTH - 1;
+begin
+  if OLD_COMMIT_RULE | tokens.count = 0 | posted_open() then return false; end;
+  t := tokens.count - 1;
+  if tokens.item[t].fence | !isundefined(tokens.item[t].group[GROUP - 1].ram) then
+    return false;
+  end;
+  return !carries(tokens.item[t].group, r);
+end;
+
 procedure commit(r : ram_t; i : index_t; v : cell_t);
-var t : token_t;
+var w : write_t; t : 0..TOKEN_DEPTH - 1; k : member_t;
 begin
   latest := latest + 1;
-  t.fence := false;
-  t.seq := next_seq;
-  t.write.ram := r;
-  t.write.index := i;
-  t.write.value := v;
-  t.write.version := latest;
-  t.write.seq := next_seq;
+  w.ram := r;
+  w.index := i;
+  w.value := v;
+  w.version := latest;
+  w.seq := next_seq;
+  if joins(r) then
+    t := tokens.count - 1;
+    k := 0;
+    while !isundefined(tokens.item[t].group[k].ram) do k := k + 1; end;
+  else
+    t := tokens.count;
+    undefine tokens.item[t];
+    tokens.item[t].fence := false;
+    tokens.count := tokens.count + 1;
+    k := 0;
+  end;
+  tokens.item[t].group[k] := w;
+  tokens.item[t].seq := next_seq;
   next_seq := next_seq + 1;
-  tokens.item[tokens.count] := t;
-  tokens.count := tokens.count + 1;
   outstanding[r][i] := outstanding[r][i] + 1;
   view[r][i] := v;
 end;
@@ -261,17 +305,24 @@ begin
   end;
   for k := 0 to TOKEN_DEPTH - 1 do
     if k < tokens.count then
-      if !tokens.item[k].fence then
-        if tokens.item[k].write.ram = r & tokens.item[k].write.index = i & tokens.item[k].seq < s then
-          return true;
+      for m : member_t do
+        if !isundefined(tokens.item[k].group[m].ram) then
+          if tokens.item[k].group[m].ram = r & tokens.item[k].group[m].index = i &
+             tokens.item[k].group[m].seq < s then
+            return true;
+          end;
         end;
       end;
     end;
   end;
   for p : pos_t do
     if pipe[p].kind = COMMIT then
-      if pipe[p].write.ram = r & pipe[p].write.index = i & pipe[p].write.seq < s then
-        return true;
+      for m : member_t do
+        if !isundefined(pipe[p].group[m].ram) then
+          if pipe[p].group[m].ram = r & pipe[p].group[m].index = i & pipe[p].group[m].seq < s then
+            return true;
+          end;
+        end;
       end;
     end;
   end;
@@ -308,7 +359,11 @@ begin
   end;
   for p : pos_t do
     if pipe[p].kind = COMMIT then
-      if pipe[p].write.seq < s then return true; end;
+      for m : member_t do
+        if !isundefined(pipe[p].group[m].ram) then
+          if pipe[p].group[m].seq < s then return true; end;
+        end;
+      end;
     end;
   end;
   return false;
@@ -365,17 +420,17 @@ begin
   if p = 1 then
     k := incoming(key);
     if k = KEY then return true; end;
-    return k = COMMIT & tokens.item[0].write.ram = r;
+    return k = COMMIT & carries(tokens.item[0].group, r);
   end;
   if pipe[p - 1].kind = KEY then return true; end;
-  return pipe[p - 1].kind = COMMIT & pipe[p - 1].write.ram = r;
+  return pipe[p - 1].kind = COMMIT & carries(pipe[p - 1].group, r);
 end;
 
 function commit_lands(key : boolean) : boolean;
 begin
   if !OLD_COMMIT_RULE | !head_ready() then return false; end;
   if tokens.item[0].fence then return false; end;
-  return !busy(tokens.item[0].write.ram, key);
+  return !busy(tokens.item[0].group[0].ram, key);
 end;
 
 -- posted writes take the first idle slot of their RAM; under the old rule
@@ -385,7 +440,7 @@ begin
   if !has_queue(r) then return false; end;
   if queue[r].count = 0 | busy(r, key) then return false; end;
   if commit_lands(key) then
-    if tokens.item[0].write.ram = r then return false; end;
+    if tokens.item[0].group[0].ram = r then return false; end;
   end;
   return true;
 end;
@@ -395,7 +450,7 @@ function scrub_ok(r : ram_t; key : boolean) : boolean;
 begin
   if r = SEL | busy(r, key) | posted_lands(r, key) then return false; end;
   if commit_lands(key) then
-    if tokens.item[0].write.ram = r then return false; end;
+    if tokens.item[0].group[0].ram = r then return false; end;
   end;
   return true;
 end;
@@ -540,9 +595,12 @@ begin
   elsif !OLD_COMMIT_RULE then
     assert !earlier_posted(head.seq) "token entered before an earlier write landed";
     pipe[1].kind := COMMIT;
-    pipe[1].write := head.write;
+    pipe[1].group := head.group;
+    cover "a group of two commits entered" !isundefined(head.group[GROUP - 1].ram);
     pop_token();
-    current := current + 1;
+    for m : member_t do
+      if !isundefined(head.group[m].ram) then current := current + 1; end;
+    end;
   end;
 
   -- stage work
@@ -550,11 +608,20 @@ begin
     if pipe[p].kind = KEY then
       lookup_read(p);
     elsif pipe[p].kind = COMMIT then
-      if stage_of(pipe[p].write.ram) = p then
-        w := pipe[p].write;
+      for m : member_t do
+        if !isundefined(pipe[p].group[m].ram) then
+          if stage_of(pipe[p].group[m].ram) = p then
+            w := pipe[p].group[m];
+            undefine pipe[p].group[m];
+            land(w);
+            if w.ram = SEL then toggled := true; end;
+          end;
+        end;
+      end;
+      if forall m : member_t do isundefined(pipe[p].group[m].ram) endforall then
         vacate(p);
-        land(w);
-        if w.ram = SEL then toggled := true; end;
+      else
+        cover "a group wrote one RAM and went on to the next" p > 1 & !OLD_COMMIT_RULE;
       end;
     end;
   end;
@@ -564,7 +631,7 @@ begin
   if land_l0 then w := queue[L0].item[0]; pop_queue(L0); land(w); end;
   if land_l1 then w := queue[L1].item[0]; pop_queue(L1); land(w); end;
   if land_commit then
-    w := head.write;
+    w := head.group[0];
     pop_token();
     assert !earlier_any(w.seq) "commit landed before an earlier write";
     land(w);

@@ -1,10 +1,13 @@
--- update commands, queues, tokens, fences and completions as messages
+-- update commands, commit groups, fences and completions as messages
 
 const
-  -- commands after a fence wait for its completion, as the specification states
-  FENCE_BARRIER : true;
+  -- true selects the superseded reuse rule (a word is reused after the
+  -- completion of any fence that follows the commit that unlinked it, even if
+  -- a later commit linked it again); it must fail the reach checks
+  OLD_REUSE_RULE : false;
 
-  COMMANDS : 5;
+  COMMANDS : 4;
+  TARGETS : 2;
   RING_DEPTH : 2;
   QUEUE_DEPTH : 2;
   COMMIT_DEPTH : 2;
@@ -25,6 +28,7 @@ const
 type
   pos_t : 1..DEPTH;
   index_t : 0..1;
+  target_t : 0..TARGETS - 1;
   seq_t : 0..SEQ_MAX;
   count_t : 0..7;
 
@@ -34,8 +38,9 @@ type
   kind_t : enum { INVALID, NODE, LEAF };
   life_t : enum { FREE, STAGED, LIVE, RETIRED, FENCED_1, FENCED_2, STALE };
   opcode_t : enum { NODE_WRITE, RECORD_WRITE, FLIP, FENCE_CMD };
-  slot_kind_t : enum { EMPTY, KEY, COMMIT, FENCE };
+  slot_kind_t : enum { EMPTY, KEY, TOKEN };
   flip_t : enum { FLIP_IDLE, FLIP_TOGGLE };
+  completion_t : enum { FENCE_DONE, ERROR_DONE };
 
   -- sel: ptr is the bank; disp, other: ptr is the slot; record: NODE with ptr
   -- the level-0 root; leaf contents are not modeled
@@ -47,12 +52,21 @@ type
   table_t : array [ram_t] of array [index_t] of cell_t;
   life_table_t : array [ram_t] of array [index_t] of life_t;
 
-  command_t : record
-    op : opcode_t;
+  target_rec_t : record
     ram : ram_t;
     index : index_t;
     value : cell_t;
     commit : boolean;
+  end;
+
+  -- a node command is open while software still adds targets; a cut command
+  -- has its fetch fail on the beat of its second target
+  command_t : record
+    op : opcode_t;
+    count : 0..TARGETS;
+    open : boolean;
+    cut : boolean;
+    target : array [target_t] of target_rec_t;
     expect_disp : index_t;
     expect_other : index_t;
   end;
@@ -77,10 +91,11 @@ type
     item : array [0..COMMIT_DEPTH - 1] of write_t;
   end;
 
-  -- a token names the RAM whose commit queue head it writes
+  -- a token writes the commit queue head of every RAM in its mask; seq is
+  -- the number of its last member
   token_t : record
     fence : boolean;
-    ram : ram_t;
+    mask : array [ram_t] of boolean;
     seq : seq_t;
   end;
 
@@ -102,23 +117,33 @@ var
   view : table_t;
   life : life_table_t;
   fences_open : 0..FENCES;
+  halt_expected : boolean;
   ring : record
     count : 0..RING_DEPTH;
     item : array [0..RING_DEPTH - 1] of command_t;
   end;
-  completions : 0..COMPLETION_DEPTH;
+  completions : record
+    count : 0..COMPLETION_DEPTH;
+    item : array [0..COMPLETION_DEPTH - 1] of completion_t;
+  end;
   issued : 0..COMMANDS;
 
   -- update engine
   next_seq : seq_t;
+  beat : 0..TARGETS;
+  held : record
+    count : 0..TARGETS;
+    item : array [target_t] of write_t;
+  end;
   tokens : record
     count : 0..TOKEN_DEPTH;
     item : array [0..TOKEN_DEPTH - 1] of token_t;
   end;
   flip : flip_t;
   copy_write : write_t;
-  barrier : boolean;
-  held_completion : boolean;
+  drained : 0..FENCES;
+  error_wait : boolean;
+  halted : boolean;
 
   -- units and pipeline
   memory : table_t;
@@ -189,8 +214,14 @@ end;
 
 -- software view
 
+function fenced(l : life_t) : boolean;
+begin
+  return l = RETIRED | l = FENCED_1 | l = FENCED_2;
+end;
+
 -- words reachable from the live slot, and words that a slot staged for a flip
--- or a staged node still points to; software frees neither
+-- or a staged node still points to; software frees neither, and a retired
+-- word that is linked again loses the fences that covered it
 procedure relink();
 var live_reach : array [ram_t] of array [index_t] of boolean;
     kept : array [ram_t] of array [index_t] of boolean; w : path_t; root : index_t;
@@ -221,12 +252,16 @@ begin
   for r : ram_t do
     if r = L0 | r = L1 then
       for i : index_t do
-        if kept[r][i] & life[r][i] != LIVE & life[r][i] != STAGED then
+        if (live_reach[r][i] | (kept[r][i] & !OLD_REUSE_RULE)) &
+           (life[r][i] = FREE | life[r][i] = STALE) then
           error "software linked a word it had let go";
         end;
         if live_reach[r][i] then
-          life[r][i] := LIVE;
-        elsif !kept[r][i] & life[r][i] = LIVE then
+          cover "a retired word linked again before a fence freed it" fenced(life[r][i]);
+          if !(OLD_REUSE_RULE & fenced(life[r][i])) then life[r][i] := LIVE; end;
+        elsif kept[r][i] then
+          if !OLD_REUSE_RULE & fenced(life[r][i]) then life[r][i] := LIVE; end;
+        elsif life[r][i] = LIVE then
           life[r][i] := RETIRED;
         end;
       end;
@@ -234,14 +269,37 @@ begin
   end;
 end;
 
+-- a word may be linked while software has not let it go, and a node only
+-- while its own child is still held
 function linkable(r : ram_t; i : index_t) : boolean;
 begin
-  return life[r][i] = STAGED | life[r][i] = LIVE;
+  if life[r][i] = FREE | life[r][i] = STALE then return false; end;
+  if r = L0 & view[L0][i].kind = NODE then
+    return life[L1][view[L0][i].ptr] != FREE;
+  end;
+  return true;
 end;
 
 function ring_open() : boolean;
 begin
-  return ring.count < RING_DEPTH & issued < COMMANDS;
+  if halt_expected | issued = COMMANDS then return false; end;
+  if ring.count = 0 then return true; end;
+  return ring.count < RING_DEPTH & !ring.item[ring.count - 1].open;
+end;
+
+-- room for one more target in the open node command, or for a new one
+function target_open() : boolean;
+begin
+  if ring.count > 0 then
+    if ring.item[ring.count - 1].open then return issued < COMMANDS; end;
+  end;
+  return ring_open();
+end;
+
+function nothing_open() : boolean;
+begin
+  if ring.count = 0 then return true; end;
+  return !ring.item[ring.count - 1].open;
 end;
 
 procedure send(op : opcode_t; r : ram_t; i : index_t; v : cell_t; c : boolean);
@@ -250,13 +308,38 @@ begin
   k := ring.count;
   undefine ring.item[k];
   ring.item[k].op := op;
-  ring.item[k].ram := r;
-  ring.item[k].index := i;
-  ring.item[k].value := v;
-  ring.item[k].commit := c;
+  ring.item[k].count := 1;
+  ring.item[k].open := false;
+  ring.item[k].cut := false;
+  ring.item[k].target[0].ram := r;
+  ring.item[k].target[0].index := i;
+  ring.item[k].target[0].value := v;
+  ring.item[k].target[0].commit := c;
   ring.count := ring.count + 1;
   issued := issued + 1;
   if op = NODE_WRITE | op = RECORD_WRITE then
+    pending[r][i] := pending[r][i] + 1;
+    view[r][i] := v;
+  end;
+end;
+
+-- a node target opens a command or closes the open one
+procedure send_target(r : ram_t; i : index_t; v : cell_t; c : boolean);
+var k : 0..RING_DEPTH - 1; t : target_t;
+begin
+  if nothing_open() then
+    send(NODE_WRITE, r, i, v, c);
+    ring.item[ring.count - 1].open := true;
+  else
+    k := ring.count - 1;
+    t := ring.item[k].count;
+    ring.item[k].target[t].ram := r;
+    ring.item[k].target[t].index := i;
+    ring.item[k].target[t].value := v;
+    ring.item[k].target[t].commit := c;
+    ring.item[k].count := ring.item[k].count + 1;
+    ring.item[k].open := false;
+    issued := issued + 1;
     pending[r][i] := pending[r][i] + 1;
     view[r][i] := v;
   end;
@@ -279,13 +362,24 @@ begin
   return false;
 end;
 
-function earlier_any(s : seq_t) : boolean;
+function earlier_commit(s : seq_t) : boolean;
 begin
-  if earlier_posted(s) then return true; end;
   for q : ram_t do
     for k := 0 to COMMIT_DEPTH - 1 do
       if k < commits[q].count then
         if commits[q].item[k].seq < s then return true; end;
+      end;
+    end;
+  end;
+  return false;
+end;
+
+function commit_upto(s : seq_t) : boolean;
+begin
+  for q : ram_t do
+    for k := 0 to COMMIT_DEPTH - 1 do
+      if k < commits[q].count then
+        if commits[q].item[k].seq <= s then return true; end;
       end;
     end;
   end;
@@ -319,18 +413,19 @@ end;
 -- the table a key admitted now will read: memory with the commits of every
 -- token ahead of it that has not written yet
 function version() : table_t;
-var t : table_t; n : array [ram_t] of count_t; r : ram_t;
+var t : table_t; n : array [ram_t] of count_t;
 begin
   t := memory;
   for q : ram_t do
     n[q] := 0;
   end;
   for p := DEPTH to 1 by -1 do
-    if pipe[p].kind = COMMIT then
-      r := pipe[p].token.ram;
-      if p <= stage_of(r) then
-        t[r][commits[r].item[n[r]].index] := commits[r].item[n[r]].value;
-        n[r] := n[r] + 1;
+    if pipe[p].kind = TOKEN then
+      for r : ram_t do
+        if pipe[p].token.mask[r] then
+          t[r][commits[r].item[n[r]].index] := commits[r].item[n[r]].value;
+          n[r] := n[r] + 1;
+        end;
       end;
     end;
   end;
@@ -340,7 +435,7 @@ end;
 procedure land(w : write_t; posted : boolean);
 begin
   if pending[w.ram][w.index] = 0 then
-    error "write landed twice";
+    error "write landed with none outstanding";
   end;
   assert !earlier_write(w.ram, w.index, w.seq) "writes to one word out of order";
   if posted then
@@ -357,7 +452,7 @@ begin
 end;
 
 -- the update engine sends the token at the head once every posted write
--- before it has landed; it compares against the queue heads only
+-- before its last member has landed; it compares against the queue heads only
 function head_ready() : boolean;
 var s : seq_t;
 begin
@@ -380,12 +475,19 @@ begin
          queue[DISP].count > 0 | queue[L0].count > 0 | queue[L1].count > 0;
 end;
 
-function busy(r : ram_t) : boolean;
-var p : pos_t;
+function fence_outstanding() : boolean;
 begin
-  p := stage_of(r);
-  if pipe[p].kind = KEY then return true; end;
-  return pipe[p].kind = COMMIT & pipe[p].token.ram = r;
+  for k := 0 to TOKEN_DEPTH - 1 do
+    if k < tokens.count then
+      if tokens.item[k].fence then return true; end;
+    end;
+  end;
+  for p : pos_t do
+    if pipe[p].kind = TOKEN then
+      if pipe[p].token.fence then return true; end;
+    end;
+  end;
+  return drained > 0;
 end;
 
 procedure pop_token();
@@ -414,12 +516,6 @@ begin
   queue[q].count := queue[q].count + 1;
 end;
 
-procedure push_commit(w : write_t);
-begin
-  commits[w.ram].item[commits[w.ram].count] := w;
-  commits[w.ram].count := commits[w.ram].count + 1;
-end;
-
 procedure pop_commit(r : ram_t);
 begin
   for k := 0 to COMMIT_DEPTH - 1 do
@@ -429,10 +525,25 @@ begin
   commits[r].count := commits[r].count - 1;
 end;
 
+procedure pop_ring();
+begin
+  for k := 0 to RING_DEPTH - 1 do
+    if k + 1 < RING_DEPTH then ring.item[k] := ring.item[k + 1]; end;
+  end;
+  undefine ring.item[RING_DEPTH - 1];
+  ring.count := ring.count - 1;
+end;
+
 procedure vacate(p : pos_t);
 begin
   undefine pipe[p];
   pipe[p].kind := EMPTY;
+end;
+
+procedure push_completion(c : completion_t);
+begin
+  completions.item[completions.count] := c;
+  completions.count := completions.count + 1;
 end;
 
 -- sequence numbers count from the oldest write still open
@@ -452,13 +563,18 @@ begin
       end;
     end;
   end;
+  for k := 0 to TARGETS - 1 do
+    if k < held.count then
+      if held.item[k].seq < m then m := held.item[k].seq; end;
+    end;
+  end;
   for k := 0 to TOKEN_DEPTH - 1 do
     if k < tokens.count then
       if tokens.item[k].seq < m then m := tokens.item[k].seq; end;
     end;
   end;
   for p : pos_t do
-    if pipe[p].kind = COMMIT | pipe[p].kind = FENCE then
+    if pipe[p].kind = TOKEN then
       if pipe[p].token.seq < m then m := pipe[p].token.seq; end;
     end;
   end;
@@ -479,13 +595,18 @@ begin
       end;
     end;
   end;
+  for k := 0 to TARGETS - 1 do
+    if k < held.count then
+      held.item[k].seq := held.item[k].seq - m;
+    end;
+  end;
   for k := 0 to TOKEN_DEPTH - 1 do
     if k < tokens.count then
       tokens.item[k].seq := tokens.item[k].seq - m;
     end;
   end;
   for p : pos_t do
-    if pipe[p].kind = COMMIT | pipe[p].kind = FENCE then
+    if pipe[p].kind = TOKEN then
       pipe[p].token.seq := pipe[p].token.seq - m;
     end;
   end;
@@ -506,24 +627,86 @@ begin
   return w;
 end;
 
-procedure push_token(f : boolean; r : ram_t);
+-- commit groups
+
+-- the open group is the token at the tail; it closes after a fence, before a
+-- second commit to one of its RAMs and before a commit that waits for an
+-- earlier posted write
+function joins(fence : boolean; r : ram_t; s : seq_t) : boolean;
+var t : 0..TOKEN_DEPTH - 1;
 begin
-  tokens.item[tokens.count].fence := f;
-  tokens.item[tokens.count].ram := r;
-  tokens.item[tokens.count].seq := next_seq;
-  tokens.count := tokens.count + 1;
+  if tokens.count = 0 then return false; end;
+  t := tokens.count - 1;
+  if tokens.item[t].fence then return false; end;
+  if !fence & tokens.item[t].mask[r] then return false; end;
+  return !earlier_posted(s);
+end;
+
+procedure join(fence : boolean; r : ram_t; s : seq_t);
+var t : 0..TOKEN_DEPTH - 1;
+begin
+  if !joins(fence, r, s) then
+    t := tokens.count;
+    undefine tokens.item[t];
+    tokens.item[t].fence := false;
+    for q : ram_t do
+      tokens.item[t].mask[q] := false;
+    end;
+    tokens.count := tokens.count + 1;
+  end;
+  t := tokens.count - 1;
+  cover "a commit or fence joined a group" exists q : ram_t do tokens.item[t].mask[q] endexists;
+  if fence then
+    tokens.item[t].fence := true;
+  else
+    tokens.item[t].mask[r] := true;
+  end;
+  tokens.item[t].seq := s;
+end;
+
+procedure push_commit(w : write_t);
+begin
+  commits[w.ram].item[commits[w.ram].count] := w;
+  commits[w.ram].count := commits[w.ram].count + 1;
+  join(false, w.ram, w.seq);
+end;
+
+-- a command's commits go into force only once its last beat has arrived
+function release_ok(last : write_t; last_commit : boolean) : boolean;
+var need : array [ram_t] of 0..TARGETS; tokens_needed : 0..TARGETS;
+begin
+  for r : ram_t do
+    need[r] := 0;
+  end;
+  for k := 0 to TARGETS - 1 do
+    if k < held.count then
+      need[held.item[k].ram] := need[held.item[k].ram] + 1;
+    end;
+  end;
+  if last_commit then need[last.ram] := need[last.ram] + 1; end;
+  tokens_needed := 0;
+  for r : ram_t do
+    if commits[r].count + need[r] > COMMIT_DEPTH then return false; end;
+    tokens_needed := tokens_needed + need[r];
+  end;
+  return tokens.count + tokens_needed <= TOKEN_DEPTH;
 end;
 
 -- update engine
 
 function decode_ok() : boolean;
-var c : command_t;
+var c : command_t; t : target_rec_t; w : write_t;
 begin
-  if ring.count = 0 then return false; end;
-  if FENCE_BARRIER & barrier then return false; end;
+  if ring.count = 0 | halted | error_wait | drained > 0 then return false; end;
   c := ring.item[0];
-  if c.op = NODE_WRITE & !c.commit then
-    return queue[c.ram].count < QUEUE_DEPTH;
+  if c.open then return false; end;
+  if c.op = NODE_WRITE then
+    if c.cut & beat = 1 then return true; end;
+    t := c.target[beat];
+    if !t.commit & queue[t.ram].count = QUEUE_DEPTH then return false; end;
+    if beat + 1 < c.count then return true; end;
+    w := new_write(t.ram, t.index, t.value);
+    return release_ok(w, t.commit);
   elsif c.op = FLIP then
     -- a flip starts once the copy-back of the one before has landed
     return flip = FLIP_IDLE & queue[DISP].count = 0 & commits[SEL].count < COMMIT_DEPTH &
@@ -531,57 +714,83 @@ begin
   elsif c.op = FENCE_CMD then
     return tokens.count < TOKEN_DEPTH;
   else
-    return commits[c.ram].count < COMMIT_DEPTH & tokens.count < TOKEN_DEPTH;
+    return commits[c.target[0].ram].count < COMMIT_DEPTH & tokens.count < TOKEN_DEPTH;
   end;
 end;
 
+-- node commands take one step per target beat
 rule "decode"
   decode_ok()
 ==>
-var c : command_t; old_bank : index_t; w : write_t;
+var c : command_t; t : target_rec_t; old_bank : index_t; w : write_t;
 begin
   c := ring.item[0];
-  for k := 0 to RING_DEPTH - 1 do
-    if k + 1 < RING_DEPTH then ring.item[k] := ring.item[k + 1]; end;
-  end;
-  undefine ring.item[RING_DEPTH - 1];
-  ring.count := ring.count - 1;
+  cover "a command executed while a fence drained"
+    exists p : pos_t do pipe[p].kind = TOKEN & pipe[p].token.fence endexists;
 
-  if c.op = NODE_WRITE & !c.commit then
-    push_queue(new_write(c.ram, c.index, c.value));
+  if c.op = NODE_WRITE & c.cut & beat = 1 then
+    -- fetch error: the held commits are dropped and the ring halts
+    cover "a command cut with its commit held" held.count > 0;
+    cover "a command cut after a posted target" held.count = 0;
+    undefine held;
+    held.count := 0;
+    beat := 0;
+    pop_ring();
+    halted := true;
+    error_wait := true;
+  elsif c.op = NODE_WRITE then
+    t := c.target[beat];
+    w := new_write(t.ram, t.index, t.value);
     next_seq := next_seq + 1;
+    if t.commit then
+      held.item[held.count] := w;
+      held.count := held.count + 1;
+    else
+      push_queue(w);
+    end;
+    beat := beat + 1;
+    if beat = c.count then
+      for k := 0 to TARGETS - 1 do
+        if k < held.count then push_commit(held.item[k]); end;
+      end;
+      undefine held;
+      held.count := 0;
+      beat := 0;
+      pop_ring();
+    end;
   elsif c.op = FLIP then
     -- entry into the inactive bank, toggle, and a copy-back that waits for
     -- the toggle; the other bucket's entry is copied along unchanged
+    pop_ring();
     old_bank := memory[SEL][0].ptr;
-    push_queue(new_write(c.ram, 1 - old_bank, c.value));
+    push_queue(new_write(c.target[0].ram, 1 - old_bank, c.target[0].value));
     next_seq := next_seq + 1;
     w := new_write(SEL, 0, cell(INVALID, 1 - old_bank));
     w.expect_disp := c.expect_disp;
     w.expect_other := c.expect_other;
     push_commit(w);
-    push_token(false, SEL);
     next_seq := next_seq + 1;
-    copy_write := new_write(c.ram, old_bank, c.value);
+    copy_write := new_write(c.target[0].ram, old_bank, c.target[0].value);
     next_seq := next_seq + 1;
     flip := FLIP_TOGGLE;
   elsif c.op = FENCE_CMD then
-    push_token(true, SEL);
+    pop_ring();
+    join(true, SEL, next_seq);
     next_seq := next_seq + 1;
-    barrier := true;
   else
-    push_commit(new_write(c.ram, c.index, c.value));
-    push_token(false, c.ram);
+    pop_ring();
+    push_commit(new_write(c.target[0].ram, c.target[0].index, c.target[0].value));
     next_seq := next_seq + 1;
   end;
   renumber();
 end;
 
--- every write before the fence has landed and every lookup admitted before
--- its token has finished reading
+-- every write before the fence has landed, every commit before it is in
+-- force and every lookup admitted before its token has finished reading
 procedure complete(p : pos_t);
 begin
-  assert !earlier_any(pipe[p].token.seq) "completion before an earlier write landed";
+  assert !earlier_posted(pipe[p].token.seq) & !earlier_commit(pipe[p].token.seq)
+    "completion before an earlier write landed";
   for q : pos_t do
     if q > p then
       assert pipe[q].kind != KEY "completion before the drain";
@@ -590,12 +799,20 @@ begin
 end;
 
 rule "write held completion"
-  held_completion & completions < COMPLETION_DEPTH
+  drained > 0 & completions.count < COMPLETION_DEPTH
 ==>
 begin
-  held_completion := false;
-  completions := completions + 1;
-  barrier := false;
+  drained := drained - 1;
+  push_completion(FENCE_DONE);
+end;
+
+-- the error completion follows the completions of every earlier fence
+rule "write error completion"
+  error_wait & !fence_outstanding() & completions.count < COMPLETION_DEPTH
+==>
+begin
+  error_wait := false;
+  push_completion(ERROR_DONE);
 end;
 
 -- one clock; under full load a key is offered in every cycle
@@ -604,7 +821,8 @@ rule "cycle"
   key | !full_load
 ==>
 var admit : boolean; ready : boolean; head : token_t; w : write_t; t : table_t;
-    land_queue : array [ram_t] of boolean; toggled : boolean;
+    used : array [ram_t] of boolean; land_queue : array [ram_t] of boolean; toggled : boolean;
+    p : pos_t;
 begin
   toggled := false;
   admit := key & !(admitted = BUBBLE & waiting());
@@ -617,8 +835,8 @@ begin
   if ready then head := tokens.item[0]; end;
 
   -- shift and intake
-  for p := DEPTH to 2 by -1 do
-    pipe[p] := pipe[p - 1];
+  for q := DEPTH to 2 by -1 do
+    pipe[q] := pipe[q - 1];
   end;
   vacate(1);
   if admit then
@@ -637,32 +855,50 @@ begin
     end;
   elsif ready then
     assert !earlier_posted(head.seq) "token entered before an earlier posted write landed";
-    if head.fence then pipe[1].kind := FENCE; else pipe[1].kind := COMMIT; end;
+    pipe[1].kind := TOKEN;
     pipe[1].token := head;
     pop_token();
   end;
 
-  -- tokens write the head of their commit queue
-  for p : pos_t do
-    if pipe[p].kind = COMMIT then
-      if stage_of(pipe[p].token.ram) = p then
-        if commits[pipe[p].token.ram].count = 0 then
-          error "token with no commit queued";
-        end;
-        w := commits[pipe[p].token.ram].item[0];
-        assert w.seq = pipe[p].token.seq "token wrote another commit";
-        pop_commit(w.ram);
-        land(w, false);
-        vacate(p);
-        if w.ram = SEL then
-          if flip != FLIP_TOGGLE then
-            error "toggle with no flip open";
+  -- a RAM read by a key or written by a token this cycle
+  for r : ram_t do
+    p := stage_of(r);
+    used[r] := pipe[p].kind = KEY;
+    if pipe[p].kind = TOKEN then
+      if pipe[p].token.mask[r] then used[r] := true; end;
+    end;
+  end;
+  used[DISP] := used[DISP] | used[OTHER];
+
+  -- tokens write the head of the commit queue of each RAM in their group,
+  -- the oldest first
+  for q := DEPTH to 1 by -1 do
+    if pipe[q].kind = TOKEN then
+      for r : ram_t do
+        if pipe[q].token.mask[r] & stage_of(r) = q then
+          if commits[r].count = 0 then
+            error "token with no commit queued";
           end;
-          assert memory[DISP][w.value.ptr].ptr = w.expect_disp &
-                 memory[OTHER][w.value.ptr].ptr = w.expect_other
-            "bank made active without every entry of its flips";
-          toggled := true;
+          w := commits[r].item[0];
+          assert w.seq <= pipe[q].token.seq "token wrote a commit of a later group";
+          pop_commit(r);
+          land(w, false);
+          pipe[q].token.mask[r] := false;
+          if r = SEL then
+            if flip != FLIP_TOGGLE then
+              error "toggle with no flip open";
+            end;
+            assert memory[DISP][w.value.ptr].ptr = w.expect_disp &
+                   memory[OTHER][w.value.ptr].ptr = w.expect_other
+              "bank made active without every entry of its flips";
+            toggled := true;
+          end;
         end;
+      end;
+      if !pipe[q].token.fence &
+         (forall r : ram_t do !pipe[q].token.mask[r] endforall) then
+        assert !commit_upto(pipe[q].token.seq) "group went into force in part";
+        vacate(q);
       end;
     end;
   end;
@@ -671,7 +907,7 @@ begin
   for r : ram_t do
     land_queue[r] := false;
     if queue[r].count > 0 then
-      if !busy(queue[r].item[0].ram) then land_queue[r] := true; end;
+      if !used[queue[r].item[0].ram] then land_queue[r] := true; end;
     end;
   end;
   for r : ram_t do
@@ -691,25 +927,27 @@ begin
 
   -- a lookup keeps only the words still ahead of it and leaves after its
   -- last read; the fence completes at the last read stage
-  for p : pos_t do
-    if pipe[p].kind = KEY then
-      if last_read(pipe[p].path) = p then
-        vacate(p);
+  for q : pos_t do
+    if pipe[q].kind = KEY then
+      if last_read(pipe[q].path) = q then
+        vacate(q);
       else
-        if p >= POS_R then undefine pipe[p].path.slot; end;
-        if p >= POS_M0 then undefine pipe[p].path.root; end;
+        if q >= POS_R then undefine pipe[q].path.slot; end;
+        if q >= POS_M0 then undefine pipe[q].path.root; end;
       end;
     end;
   end;
-  if pipe[DEPTH].kind = FENCE then
-    complete(DEPTH);
-    vacate(DEPTH);
-    if completions < COMPLETION_DEPTH then
-      completions := completions + 1;
-      barrier := false;
-    else
-      held_completion := true;
+  cover "an error completion waited for a fence" error_wait & fence_outstanding();
+  if pipe[DEPTH].kind = TOKEN then
+    if pipe[DEPTH].token.fence then
+      complete(DEPTH);
+      if completions.count < COMPLETION_DEPTH & drained = 0 then
+        push_completion(FENCE_DONE);
+      else
+        drained := drained + 1;
+      end;
     end;
+    vacate(DEPTH);
   end;
   renumber();
 end;
@@ -719,41 +957,79 @@ end;
 
 ruleset r : ram_t; i : index_t do
 rule "post leaf"
-  (r = L0 | r = L1) & life[r][i] = FREE & ring_open()
+  (r = L0 | r = L1) & life[r][i] = FREE & target_open()
 ==>
 begin
-  send(NODE_WRITE, r, i, cell(LEAF, 0), false);
+  send_target(r, i, cell(LEAF, 0), false);
   life[r][i] := STAGED;
 end;
 end;
 
 ruleset i : index_t; j : index_t do
 rule "post node"
-  life[L0][i] = FREE & linkable(L1, j) & ring_open()
+  life[L0][i] = FREE & linkable(L1, j) & target_open()
 ==>
 begin
-  send(NODE_WRITE, L0, i, cell(NODE, j), false);
+  send_target(L0, i, cell(NODE, j), false);
   life[L0][i] := STAGED;
+  relink();
 end;
 end;
 
 ruleset r : ram_t; i : index_t do
 rule "commit leaf in place"
-  (r = L0 | r = L1) & life[r][i] = LIVE & ring_open()
+  (r = L0 | r = L1) & life[r][i] = LIVE & target_open() & view[r][i] != cell(LEAF, 0)
 ==>
 begin
-  send(NODE_WRITE, r, i, cell(LEAF, 0), true);
+  send_target(r, i, cell(LEAF, 0), true);
   relink();
 end;
 end;
 
 ruleset i : index_t; j : index_t do
 rule "commit node in place"
-  life[L0][i] = LIVE & linkable(L1, j) & ring_open() & view[L0][i] != cell(NODE, j)
+  life[L0][i] = LIVE & linkable(L1, j) & target_open() & view[L0][i] != cell(NODE, j)
 ==>
 begin
-  send(NODE_WRITE, L0, i, cell(NODE, j), true);
+  send_target(L0, i, cell(NODE, j), true);
   relink();
+end;
+end;
+
+rule "close node command"
+  ring.count > 0 & ring.item[ring.count - 1].open
+==>
+begin
+  ring.item[ring.count - 1].open := false;
+end;
+
+-- a command whose second beat fails to fetch; its first target is a posted
+-- write that lands and leaves its word free, or an in-place commit that must
+-- never go into force
+ruleset r : ram_t; i : index_t; c : boolean do
+rule "cut node command"
+  (r = L0 | r = L1) & ring_open() &
+  ((c & life[r][i] = LIVE) | (!c & life[r][i] = FREE))
+==>
+var k : 0..RING_DEPTH - 1;
+begin
+  k := ring.count;
+  undefine ring.item[k];
+  ring.item[k].op := NODE_WRITE;
+  ring.item[k].count := 2;
+  ring.item[k].open := false;
+  ring.item[k].cut := true;
+  ring.item[k].target[0].ram := r;
+  ring.item[k].target[0].index := i;
+  ring.item[k].target[0].value := cell(LEAF, 0);
+  ring.item[k].target[0].commit := c;
+  ring.count := ring.count + 1;
+  issued := issued + 1;
+  if !c then
+    pending[r][i] := pending[r][i] + 1;
+    view[r][i] := cell(LEAF, 0);
+  end;
+  halt_expected := true;
 end;
 end;
 
@@ -838,21 +1114,37 @@ begin
   end;
 end;
 
+-- completions come in ring order; software restarts the ring after an error
 rule "take completion"
-  completions > 0
+  completions.count > 0
 ==>
+var c : completion_t;
 begin
-  if fences_open = 0 then
-    error "completion with no fence open";
+  c := completions.item[0];
+  for k := 0 to COMPLETION_DEPTH - 1 do
+    if k + 1 < COMPLETION_DEPTH then completions.item[k] := completions.item[k + 1]; end;
   end;
-  completions := completions - 1;
-  fences_open := fences_open - 1;
-  for r : ram_t do
-    for i : index_t do
-      if life[r][i] = FENCED_1 then
-        if r = REC then life[r][i] := STALE; else life[r][i] := FREE; end;
-      elsif life[r][i] = FENCED_2 then
-        life[r][i] := FENCED_1;
+  undefine completions.item[COMPLETION_DEPTH - 1];
+  completions.count := completions.count - 1;
+
+  if c = ERROR_DONE then
+    if !halt_expected | fences_open > 0 then
+      error "error completion out of ring order";
+    end;
+    halt_expected := false;
+    halted := false;
+  else
+    if fences_open = 0 then
+      error "completion with no fence open";
+    end;
+    fences_open := fences_open - 1;
+    for r : ram_t do
+      for i : index_t do
+        if life[r][i] = FENCED_1 then
+          if r = REC then life[r][i] := STALE; else life[r][i] := FREE; end;
+        elsif life[r][i] = FENCED_2 then
+          life[r][i] := FENCED_1;
+        end;
       end;
     end;
   end;
@@ -880,18 +1172,24 @@ begin
   life[L1][0] := LIVE;
   memory := view;
   fences_open := 0;
+  halt_expected := false;
   undefine ring;
   ring.count := 0;
-  completions := 0;
+  undefine completions;
+  completions.count := 0;
   issued := 0;
 
   next_seq := 0;
+  beat := 0;
+  undefine held;
+  held.count := 0;
   undefine tokens;
   tokens.count := 0;
   flip := FLIP_IDLE;
   undefine copy_write;
-  barrier := false;
-  held_completion := false;
+  drained := 0;
+  error_wait := false;
+  halted := false;
 
   for p : pos_t do
     vacate(p);
@@ -902,10 +1200,10 @@ end;
 
 function quiet() : boolean;
 begin
-  return ring.count = 0 & tokens.count = 0 & flip = FLIP_IDLE & completions = 0 &
-         !held_completion & fences_open = 0 &
+  return ring.count = 0 & tokens.count = 0 & flip = FLIP_IDLE & completions.count = 0 &
+         drained = 0 & fences_open = 0 & !error_wait & !halted & !halt_expected &
          (forall r : ram_t do queue[r].count = 0 & commits[r].count = 0 endforall) &
-         (forall p : pos_t do pipe[p].kind != COMMIT & pipe[p].kind != FENCE endforall);
+         (forall p : pos_t do pipe[p].kind != TOKEN endforall);
 end;
 
 -- once the last command has drained the run starts over
