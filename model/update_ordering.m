@@ -655,7 +655,10 @@ begin
     tokens.count := tokens.count + 1;
   end;
   t := tokens.count - 1;
-  cover "a commit or fence joined a group" exists q : ram_t do tokens.item[t].mask[q] endexists;
+  cover "two commits joined one group"
+    !fence & exists q : ram_t do tokens.item[t].mask[q] endexists;
+  cover "a fence joined a group"
+    fence & exists q : ram_t do tokens.item[t].mask[q] endexists;
   if fence then
     tokens.item[t].fence := true;
   else
