@@ -634,9 +634,10 @@ Software rules. Software must follow these rules; the block does not check them.
 
 * A posted write goes only to a free word.
 * A word that a commit makes unreachable may be reused, by posted writes or commits, only after the completion of a
-  later fence, and only if the word is unreachable in the version that includes every commit up to that fence. A
-  word unlinked and then linked again before the fence is not free. The same holds for a record slot that a commit
-  or a flip vacates.
+  fence that follows that commit in the ring, and only if no commit between the unlinking commit and that completion
+  has linked the word again. A word that is linked again needs a new unlinking commit and a later fence, because a
+  lookup admitted while it was linked may still read it after the first fence completes. The same holds for a record
+  slot that a commit or a flip vacates.
 * A continuation word is never rewritten in place.
 * The new slots of a flip are free in the version in which the flip's toggle lands. Software writes the records of
   those slots (commits, not yet reachable) before the flip.
@@ -687,6 +688,19 @@ Requests that meet
      - ``CMD_PROD`` is stored; nothing is fetched until the sweep is done.
    * - Doorbell during a ring reset
      - ``CMD_PROD`` is stored; nothing is fetched until ``RING_RESET_DONE``.
+   * - A commit group against lookups
+     - A lookup sees every commit of the group or none of them: the group's token writes each RAM at that RAM's
+       stage, ahead of every later lookup and behind every earlier one.
+   * - A node command's commit targets against a fetch error, a ring reset or a CMD_CONS write on a later beat of the
+       same command
+     - The held commit targets are dropped and change no version; posted targets already written stay written.
+   * - Commands after a fence against the fence's drain
+     - They execute, and their commits may go into force, before the fence's completion is written. The completion
+       still waits for the fence's own token.
+   * - An error against an earlier fence that is still draining
+     - The error completion is written after the fence's completion, once its own token has drained.
+   * - A drained fence against a full completion ring
+     - The completion waits in the queue of pending completions; once 4 are pending, command execution waits too.
    * - Two commands in the ring
      - They execute in ring order; a command's effects are as if it ran alone, after every earlier one.
 
