@@ -73,7 +73,13 @@ read_rtl {*}$read_options {*}$sources
 set_reset_inputs [setting SYNTH_RESET]
 set_design_rules -same_polarity
 read_sdc [setting SYNTH_SDC]
-synthesize
+
+# inner stages guide the equivalence check
+if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
+  synthesize -stages $::env(SYNTH_STAGES)
+} else {
+  synthesize
+}
 
 report_results > $out/results.txt
 report_checks -path_count 20 > $out/timing.txt

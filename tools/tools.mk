@@ -1,3 +1,4 @@
+comma := ,
 PYTHON ?= python3
 SYNTH_THREADS ?= 2
 
@@ -11,7 +12,7 @@ ELAB = gatesyn lint --top $(1) --rules chip --no-latches --portable \
 	$(foreach file,$(shell cat $(MACRO_MODELS)),--ours $(file)) \
 	$(addprefix --blackbox ,$(MACRO_CELLS))
 
-# synthesis: $(call SYNTH,top,parameters,defines,file lists,constraints,output folder)
+# synthesis: $(call SYNTH,top,parameters,defines,file lists,constraints,output folder[,stages folder])
 ASAP7_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 ASAP7_SLOW_LIBS = $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_, \
 	AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
@@ -22,8 +23,39 @@ ASAP7_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 # The cell libraries must come first: the first Liberty file sets the time unit
 # (picoseconds), and the macro libraries are in nanoseconds.
 SYNTH = SYNTH_TOP='$(1)' SYNTH_PARAMETERS='$(2)' SYNTH_FILE_LISTS='$(4)' SYNTH_SDC='$(5)' \
-	SYNTH_OUT='$(6)' SYNTH_DEFINES='$(3)' SYNTH_RESET='$(RESET_PORT)' \
+	SYNTH_OUT='$(6)' SYNTH_DEFINES='$(3)' SYNTH_RESET='$(RESET_PORT)' SYNTH_STAGES='$(7)' \
 	SYNTH_LIBERTY='$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)' SYNTH_DONT_USE='$(ASAP7_DONT_USE)' \
 	SYNTH_THREADS='$(SYNTH_THREADS)' gatesyn tools/synth.tcl
+
+# place and route under the stock flow, from a synthesized netlist:
+# $(call PNR_FLOW,top,netlist,layout config,work folder)
+PNR_THREADS ?= 4
+PNR_FLOW = env -u MAKEFLAGS -u MAKELEVEL make -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(abspath $(3)) WORK_HOME=$(abspath $(4)) DESIGN_NAME=$(1) \
+	SYNTH_NETLIST_FILES=$(abspath $(2)) NUM_CORES=$(PNR_THREADS) \
+	OPENROAD_EXE=$(shell command -v laypnr)
+
+# equivalence of a netlist with the RTL, macros compared at their pins:
+# $(call EQUIV,top,parameters,defines,file lists,netlist,stages folder,work folder)
+# The checker refuses inputs in its working folder, so they lie one folder below it.
+EQUIV_BUDGET ?= 1800
+EQUIV_THREADS ?= 4
+EQUIV_LIBS = $(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)
+EQUIV = rm -rf $(7) && mkdir -p $(7)/in && cp $(5) $(7)/in/net.v && cp -r $(6) $(7)/in/stages && \
+	gatesyn ref --top $(1) $(addprefix -G,$(2)) $(addprefix -D,$(3)) $(addprefix -f ,$(4)) \
+	  $(addprefix --lib ,$(EQUIV_LIBS)) $(addprefix --blackbox ,$(MACRO_CELLS)) \
+	  --findings $(7)/in/ref.findings -o $(7)/in/ref.v && \
+	sed -e 's|@TOP@|$(1)|g' -e "s|@LIBERTY@|$(subst $(eval) ,$(comma) ,$(foreach lib,$(EQUIV_LIBS),'$(lib)'))|" \
+	  -e 's|@BUDGET@|$(EQUIV_BUDGET)|' -e 's|@THREADS@|$(EQUIV_THREADS)|' tools/equivalence.yaml > $(7)/job.yaml && \
+	cd $(7) && eqcheck --config job.yaml
+
+# gate-level simulation of a netlist from unknown values, with the kit's cell models and no timing:
+# $(call GATE_SIM,testbench top,files)
+ASAP7_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
+	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GATE_SIM = poppy sim -nospecify --timescale 1ns/1ps --seed 1 --top $(1) $(ASAP7_CELL_MODELS) $(2)
+
+# the same sources as a file list for the cocotb runner: $(call GATE_FILE_LIST,netlist,list)
+GATE_FILE_LIST = printf '%s\n' -nospecify $(ASAP7_CELL_MODELS) -f $(MACRO_MODELS) $(1) > $(2)
 
 TOOL_VERSIONS = poppy --version; gatesyn --version; laypnr --version; eqcheck --version
