@@ -40,7 +40,7 @@ check_build = @$(if $($(1)_TOP),,echo "$(1) is not a build"; exit 1;) \
 TEST_OPTIONS = --manifest $(TEST_MANIFEST) --known-issues $(KNOWN_ISSUES) --out $(BUILD)/test
 TESTS = $(shell $(SIM_TEST) $(TEST_OPTIONS) --list)
 
-.PHONY: lint elab test model model-test fit synth mutants versions clean print-lint-builds
+.PHONY: lint elab test model model-test fit synth pnr pnr-gate mutants versions clean print-lint-builds
 
 lint: $(addprefix lint-,$(LINT_BUILDS))
 	$(if $(LINT_BUILDS),,$(error no build to lint))
@@ -92,6 +92,91 @@ synth:
 	@cat $(BUILD)/synth/results.txt
 	@grep "worst slack by the estimate" $(BUILD)/synth/synth.log
 
+# Place and route. The pnr build of om_top has about 720,000 cells after
+# synthesis, far past what one layout run takes, so it is laid out unit by unit
+# from one config and the constraints above. The glue of om_top and of om_mem
+# around its levels is left out.
+LAYOUT_CONFIG := syn/pnr/config.mk
+LAYOUT_FIGURES := syn/pnr/layout_figures.py
+GATE_TESTBENCH := syn/pnr/om_top_gate_tb.sv
+PNR_UNITS := om_kin om_dir om_spt om_eng om_mem_level om_res om_upd om_csr
+om_dir_PARAMETER_NAMES := RECORD_BITS BUCKET_BITS
+om_eng_PARAMETER_NAMES := TILE_BITS WORD_BITS
+om_mem_level_PARAMETER_NAMES := TILE_BITS WORD_BITS
+om_upd_PARAMETER_NAMES := TILE_BITS WORD_BITS RECORD_BITS BUCKET_BITS
+om_csr_PARAMETER_NAMES := TILE_BITS WORD_BITS RECORD_BITS BUCKET_BITS
+unit_parameters = $(filter $(addsuffix =%,$($(1)_PARAMETER_NAMES)),$(pnr_PARAMETERS))
+unit_layout = $(BUILD)/pnr/$(1)/flow
+unit_reports = $(call unit_layout,$(1))/reports/asap7/$(1)/base
+unit_routed = $(call unit_layout,$(1))/results/asap7/$(1)/base/6_final.v
+elapsed = echo "$(1): $$(( $$(date +%s) - $(2) )) s" >> $(BUILD)/pnr/$(3)/times.txt
+
+# Each unit and the gate-level test leave a verdict, and the summary counts them.
+pnr:
+	$(if $(FLOW_HOME),,$(error FLOW_HOME must name the OpenROAD flow scripts))
+	@for unit in $(PNR_UNITS) gate; do $(MAKE) --no-print-directory pnr-$$unit || true; done
+	@failed=0; for unit in $(PNR_UNITS) gate; do \
+	  verdict=$$(cat $(BUILD)/pnr/$$unit/verdict 2>/dev/null || echo "no verdict"); \
+	  echo "$$unit: $$verdict"; \
+	  test "$$verdict" = "pass" || failed=$$((failed + 1)); \
+	done; \
+	test $$failed -eq 0 || { echo "$$failed of the layout checks failed"; exit 1; }
+
+pnr-gate:
+	$(if $(FLOW_HOME),,$(error FLOW_HOME must name the OpenROAD flow scripts))
+	$(call check_build,pnr)
+	@rm -rf $(BUILD)/pnr/gate && mkdir -p $(BUILD)/pnr/gate
+	@echo "gate: synthesis of om_top"
+	@start=$$(date +%s); \
+	$(call SYNTH,om_top,$(pnr_PARAMETERS),$(pnr_DEFINES),$(pnr_LISTS),$(SDC),$(BUILD)/pnr/gate/synth) \
+	  > $(BUILD)/pnr/gate/synth.log 2>&1 \
+	  || { tail -n 20 $(BUILD)/pnr/gate/synth.log; echo "synthesis failed" > $(BUILD)/pnr/gate/verdict; exit 1; }; \
+	$(call elapsed,synthesis,$$start,gate)
+	@echo "gate: reset from unknown values"
+	@start=$$(date +%s); \
+	$(call GATE_SIM,om_top_gate_tb,-f $(MACRO_MODELS) $(BUILD)/pnr/gate/synth/om_top.v $(GATE_TESTBENCH)) \
+	  > $(BUILD)/pnr/gate/reset.log 2>&1; status=$$?; \
+	$(call elapsed,reset test,$$start,gate); \
+	grep "^gate reset:" $(BUILD)/pnr/gate/reset.log || echo "the reset test printed no result"; \
+	if [ $$status -eq 0 ] && grep -q "^gate reset:" $(BUILD)/pnr/gate/reset.log; then \
+	  echo pass > $(BUILD)/pnr/gate/verdict; \
+	else \
+	  tail -n 20 $(BUILD)/pnr/gate/reset.log; echo "reset test failed" > $(BUILD)/pnr/gate/verdict; exit 1; \
+	fi
+
+pnr-%:
+	$(if $(FLOW_HOME),,$(error FLOW_HOME must name the OpenROAD flow scripts))
+	$(if $(filter $*,$(PNR_UNITS)),,$(error $* is not a layout unit))
+	@rm -rf $(BUILD)/pnr/$* && mkdir -p $(BUILD)/pnr/$*
+	@echo "$*: synthesis"
+	@start=$$(date +%s); \
+	$(call SYNTH,$*,$(call unit_parameters,$*),$(pnr_DEFINES),$(pnr_LISTS),$(SDC),$(BUILD)/pnr/$*/synth,$(BUILD)/pnr/$*/synth/stages) \
+	  > $(BUILD)/pnr/$*/synth.log 2>&1 \
+	  || { tail -n 20 $(BUILD)/pnr/$*/synth.log; echo "synthesis failed" > $(BUILD)/pnr/$*/verdict; exit 1; }; \
+	$(call elapsed,synthesis,$$start,$*)
+	@echo "$*: place and route"
+	@start=$$(date +%s); \
+	$(call PNR_FLOW,$*,$(BUILD)/pnr/$*/synth/$*.v,$(LAYOUT_CONFIG),$(call unit_layout,$*)) \
+	  > $(BUILD)/pnr/$*/flow.log 2>&1 \
+	  || { tail -n 20 $(BUILD)/pnr/$*/flow.log; echo "place and route failed" > $(BUILD)/pnr/$*/verdict; exit 1; }; \
+	$(call elapsed,place and route,$$start,$*)
+	@$(PYTHON) $(LAYOUT_FIGURES) --require-met $(call unit_reports,$*) > $(BUILD)/pnr/$*/figures.txt; \
+	  echo $$? > $(BUILD)/pnr/$*/figures.status; cat $(BUILD)/pnr/$*/figures.txt
+	@echo "$*: equivalence of the routed netlist"
+	@start=$$(date +%s); \
+	($(call EQUIV,$*,$(call unit_parameters,$*),$(pnr_DEFINES),$(pnr_LISTS),$(call unit_routed,$*),$(BUILD)/pnr/$*/synth/stages,$(BUILD)/pnr/$*/equivalence)) \
+	  > $(BUILD)/pnr/$*/equivalence.log 2>&1; \
+	echo $$? > $(BUILD)/pnr/$*/equivalence.status; \
+	$(call elapsed,equivalence,$$start,$*); \
+	tail -n 1 $(BUILD)/pnr/$*/equivalence.log
+	@cat $(BUILD)/pnr/$*/times.txt
+	@figures=$$(cat $(BUILD)/pnr/$*/figures.status); equivalence=$$(cat $(BUILD)/pnr/$*/equivalence.status); \
+	if [ "$$figures" = 0 ] && [ "$$equivalence" = 0 ]; then \
+	  echo pass > $(BUILD)/pnr/$*/verdict; \
+	else \
+	  echo "figures exit $$figures, equivalence exit $$equivalence" > $(BUILD)/pnr/$*/verdict; exit 1; \
+	fi
+
 # reference model self-tests and the fit check of the acceptance table
 model-test:
 	cd dv/model && $(PYTHON) -m pytest -q -p no:cacheprovider tests
@@ -112,4 +197,4 @@ print-lint-builds:
 	@echo $(LINT_BUILDS)
 
 clean:
-	rm -rf $(BUILD)/test $(BUILD)/synth $(BUILD)/model $(BUILD)/mutants
+	rm -rf $(BUILD)/test $(BUILD)/synth $(BUILD)/pnr $(BUILD)/model $(BUILD)/mutants

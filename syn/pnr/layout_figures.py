@@ -1,0 +1,127 @@
+#!/usr/bin/env python3
+import argparse
+import re
+import sys
+from pathlib import Path
+
+ENDPOINT = re.compile(r"^(\S+)(?: \([^)]*\))?\s+(-?[\d.]+)\s+(-?[\d.]+)\s+(-?[\d.]+) \((MET|VIOLATED)\)$")
+AREA = re.compile(r"^Design area ([\d.]+) um\^2 ([\d.]+)% utilization\.$")
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_sections(path):
+    if not path.is_file():
+        raise ReportError(f"{path} is missing")
+    sections = {}
+    name = None
+    for line in path.read_text().splitlines():
+        if line.startswith("section "):
+            name = line[len("section "):].strip()
+            sections[name] = []
+        elif name is not None and line.strip():
+            sections[name].append(line.rstrip())
+    if "end" not in sections:
+        raise ReportError(f"{path} ends early")
+    return sections
+
+
+def section(sections, name):
+    if name not in sections:
+        raise ReportError(f"section '{name}' is missing")
+    return sections[name]
+
+
+def endpoint_slacks(lines, name, allow_none):
+    slacks = []
+    for line in lines:
+        match = ENDPOINT.match(line)
+        if match:
+            slacks.append(float(match.group(4)))
+        elif line.strip() == "No paths found.":
+            if not allow_none:
+                raise ReportError(f"section '{name}' times no path")
+        elif not re.match(r"^(max|min)_delay/(setup|hold) group |^\s*Required\s+Actual|^Endpoint\s|^-+$", line):
+            raise ReportError(f"section '{name}': cannot read '{line}'")
+    if not slacks and not allow_none:
+        raise ReportError(f"section '{name}' lists no endpoint")
+    return slacks
+
+
+def drc_count(path):
+    if not path.is_file():
+        raise ReportError(f"{path} is missing")
+    return sum(1 for line in path.read_text().splitlines() if line.startswith("violation type:"))
+
+
+def figures(reports):
+    sections = read_sections(reports / "6_corner_figures.rpt")
+    setup_worst = endpoint_slacks(section(sections, "setup worst WC"), "setup worst WC", False)
+    setup_failing = endpoint_slacks(section(sections, "setup failing WC"), "setup failing WC", True)
+    hold_worst = endpoint_slacks(section(sections, "hold worst BC"), "hold worst BC", False)
+    hold_failing = endpoint_slacks(section(sections, "hold failing BC"), "hold failing BC", True)
+
+    area_lines = section(sections, "area")
+    counts = {}
+    area = None
+    for line in area_lines:
+        match = AREA.match(line)
+        if match:
+            area = (float(match.group(1)), float(match.group(2)))
+            continue
+        words = line.split()
+        if len(words) == 2 and words[0] in ("cells", "macros") and words[1].isdigit():
+            counts[words[0]] = int(words[1])
+        else:
+            raise ReportError(f"section 'area': cannot read '{line}'")
+    if area is None or "cells" not in counts or "macros" not in counts:
+        raise ReportError("section 'area' lacks the cell count, area or utilization")
+
+    return {
+        "setup_wns": min(setup_worst),
+        "setup_tns": sum(slack for slack in setup_failing if slack < 0),
+        "setup_failing": sum(1 for slack in setup_failing if slack < 0),
+        "hold_wns": min(hold_worst),
+        "hold_tns": sum(slack for slack in hold_failing if slack < 0),
+        "hold_failing": sum(1 for slack in hold_failing if slack < 0),
+        "drc": drc_count(reports / "5_route_drc.rpt"),
+        "cells": counts["cells"],
+        "macros": counts["macros"],
+        "area": area[0],
+        "utilization": area[1],
+    }
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Print the timing, router and area figures of a layout.")
+    parser.add_argument("reports", type=Path, help="report folder of the layout flow")
+    parser.add_argument("--require-met", action="store_true",
+                        help="exit 1 on negative setup or hold slack or a router DRC violation")
+    options = parser.parse_args()
+
+    try:
+        result = figures(options.reports)
+    except ReportError as error:
+        print(f"layout figures: {error}", file=sys.stderr)
+        return 2
+
+    print(f"setup WNS at WC      {result['setup_wns']:10.2f} ps")
+    print(f"setup TNS at WC      {result['setup_tns']:10.2f} ps ({result['setup_failing']} failing endpoints)")
+    print(f"hold WNS at BC       {result['hold_wns']:10.2f} ps")
+    print(f"hold TNS at BC       {result['hold_tns']:10.2f} ps ({result['hold_failing']} failing endpoints)")
+    print(f"router DRC count     {result['drc']:10d}")
+    print(f"cells                {result['cells']:10d} ({result['macros']} macros)")
+    print(f"area                 {result['area']:10.0f} um^2")
+    print(f"utilization          {result['utilization']:10.0f} %")
+
+    missed = result["setup_wns"] < 0 or result["hold_wns"] < 0 or result["drc"] > 0
+    if options.require_met and missed:
+        print("layout figures: timing or routing not met", file=sys.stderr)
+        return 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
