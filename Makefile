@@ -134,7 +134,7 @@ pnr-gate:
 	$(call elapsed,synthesis,$$start,gate)
 	@echo "gate: reset from unknown values"
 	@start=$$(date +%s); \
-	$(call GATE_SIM,om_top_gate_tb,-f $(MACRO_MODELS) $(BUILD)/pnr/gate/synth/om_top.v $(GATE_TESTBENCH)) \
+	$(call GATE_SIM,om_top_gate_tb,+incdir+rtl/include -f $(MACRO_MODELS) $(BUILD)/pnr/gate/synth/om_top.v $(GATE_TESTBENCH)) \
 	  > $(BUILD)/pnr/gate/reset.log 2>&1; status=$$?; \
 	$(call elapsed,reset test,$$start,gate); \
 	grep "^gate reset:" $(BUILD)/pnr/gate/reset.log || echo "the reset test printed no result"; \

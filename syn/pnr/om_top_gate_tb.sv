@@ -3,7 +3,7 @@
 module om_top_gate_tb;
 
   localparam RESET_CYCLES = 16;
-  localparam RUN_CYCLES = 2000;
+  localparam SWEEP_CYCLES = 8300;
   localparam CONTROL_BITS = 13;
 
   reg          clk = 1'b0;
@@ -145,39 +145,133 @@ module om_top_gate_tb;
     irq
   };
 
+  `include "om_regs.vh"
+
+  // outputs that the specification holds low in reset
+  wire [CONTROL_BITS-1:0] low_in_reset = {
+    s_key_tready,
+    m_res_tvalid,
+    s_axil_awready,
+    s_axil_wready,
+    s_axil_bvalid,
+    s_axil_arready,
+    s_axil_rvalid,
+    m_axi_arvalid,
+    1'b0,
+    m_axi_awvalid,
+    m_axi_wvalid,
+    1'b0,
+    irq
+  };
+
   integer cycle;
   integer unknown_cycles;
-  integer ready_cycle;
+  integer wait_cycles;
 
-  // The reset is asserted from time 0, so control outputs must be known
-  // from the second edge on, and no input may be accepted in reset.
+  task check_known(input integer at_cycle, input reg in_reset);
+    begin
+      if (^control === 1'bx) begin
+        $error("cycle %0d %s reset: control outputs %b", at_cycle, in_reset ? "in" : "after", control);
+        unknown_cycles = unknown_cycles + 1;
+      end
+    end
+  endtask
+
+  task register_write(input [11:0] address, input [31:0] data);
+    reg address_done;
+    reg data_done;
+    begin
+      @(negedge clk);
+      s_axil_awaddr = address;
+      s_axil_awvalid = 1'b1;
+      s_axil_wdata = data;
+      s_axil_wstrb = 4'hf;
+      s_axil_wvalid = 1'b1;
+      address_done = 1'b0;
+      data_done = 1'b0;
+      wait_cycles = 0;
+      while (!(address_done && data_done) && wait_cycles < 64) begin
+        @(posedge clk);
+        if (s_axil_awready === 1'b1) address_done = 1'b1;
+        if (s_axil_wready === 1'b1) data_done = 1'b1;
+        @(negedge clk);
+        if (address_done) s_axil_awvalid = 1'b0;
+        if (data_done) s_axil_wvalid = 1'b0;
+        wait_cycles = wait_cycles + 1;
+      end
+      wait_cycles = 0;
+      while (s_axil_bvalid !== 1'b1 && wait_cycles < 64) begin
+        @(negedge clk);
+        wait_cycles = wait_cycles + 1;
+      end
+      if (!(address_done && data_done) || s_axil_bvalid !== 1'b1 || s_axil_bresp !== 2'b00)
+        $error("write of %h to %h was not taken (bvalid %b, bresp %b)", data, address, s_axil_bvalid, s_axil_bresp);
+      @(negedge clk);
+    end
+  endtask
+
+  task register_read(input [11:0] address, output [31:0] data);
+    reg address_done;
+    begin
+      @(negedge clk);
+      s_axil_araddr = address;
+      s_axil_arvalid = 1'b1;
+      address_done = 1'b0;
+      wait_cycles = 0;
+      while (!address_done && wait_cycles < 64) begin
+        @(posedge clk);
+        if (s_axil_arready === 1'b1) address_done = 1'b1;
+        @(negedge clk);
+        if (address_done) s_axil_arvalid = 1'b0;
+        wait_cycles = wait_cycles + 1;
+      end
+      wait_cycles = 0;
+      while (s_axil_rvalid !== 1'b1 && wait_cycles < 64) begin
+        @(negedge clk);
+        wait_cycles = wait_cycles + 1;
+      end
+      data = s_axil_rdata;
+      if (!address_done || s_axil_rvalid !== 1'b1 || s_axil_rresp !== 2'b00)
+        $error("read of %h was not answered (rvalid %b, rresp %b)", address, s_axil_rvalid, s_axil_rresp);
+      @(negedge clk);
+    end
+  endtask
+
+  reg [31:0] status;
+
+  // The reset is asserted from time 0. The clearing sweep takes at most 8,192
+  // cycles, after which lookups are enabled and the key port must open.
   initial begin
     unknown_cycles = 0;
-    ready_cycle = -1;
     repeat (2) @(posedge clk);
     for (cycle = 2; cycle < RESET_CYCLES; cycle = cycle + 1) begin
       @(negedge clk);
-      if (^control === 1'bx) begin
-        $error("cycle %0d in reset: control outputs %b", cycle, control);
-        unknown_cycles = unknown_cycles + 1;
-      end else if (s_key_tready || s_axil_awready || s_axil_wready || s_axil_arready) begin
-        $error("cycle %0d in reset: a ready output is asserted (%b)", cycle, control);
-      end
+      check_known(cycle, 1'b1);
+      if (low_in_reset !== {CONTROL_BITS{1'b0}})
+        $error("cycle %0d in reset: an output that must be low is not (%b)", cycle, low_in_reset);
     end
 
     rst_n = 1'b1;
-    for (cycle = 0; cycle < RUN_CYCLES; cycle = cycle + 1) begin
+    for (cycle = 0; cycle < SWEEP_CYCLES; cycle = cycle + 1) begin
       @(negedge clk);
-      if (^control === 1'bx) begin
-        $error("cycle %0d after reset: control outputs %b", cycle, control);
-        unknown_cycles = unknown_cycles + 1;
-      end
-      if (ready_cycle < 0 && s_key_tready === 1'b1) ready_cycle = cycle;
+      check_known(cycle, 1'b0);
+      if (s_key_tready !== 1'b0) $error("cycle %0d after reset: key port open before lookups are enabled", cycle);
     end
 
+    register_read(OM_REG_STATUS, status);
+    if (status[OM_STATUS_INIT_DONE] !== 1'b1) $error("clearing sweep not done: STATUS %h", status);
+    register_write(OM_REG_CTRL, 32'd1 << OM_CTRL_LOOKUP_EN);
+    wait_cycles = 0;
+    while (s_key_tready !== 1'b1 && wait_cycles < 16) begin
+      @(negedge clk);
+      check_known(SWEEP_CYCLES + wait_cycles, 1'b0);
+      wait_cycles = wait_cycles + 1;
+    end
+    if (s_key_tready !== 1'b1) $error("key port still closed 16 cycles after lookups were enabled");
+
     if (unknown_cycles != 0) $error("%0d cycles with unknown control outputs", unknown_cycles);
-    $display("gate reset: control outputs known over %0d cycles in and %0d after reset; s_key_tready first high %0d cycles after reset",
-             RESET_CYCLES - 2, RUN_CYCLES, ready_cycle);
+    $display("gate reset: control outputs known over %0d cycles in and %0d after reset; STATUS %h; key port open %0d cycles after CTRL.LOOKUP_EN",
+             RESET_CYCLES - 2, SWEEP_CYCLES, status, wait_cycles);
     $finish;
   end
 
