@@ -16,12 +16,6 @@ export ADDITIONAL_LIBS = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lib/NL
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
-# The fetch queue of om_upd is a row of 128x64 register files with their pins
-# on facing edges. A 2 um halo left the router with shorts in those channels.
-ifeq ($(DESIGN_NAME),om_upd)
-export MACRO_PLACE_HALO = 6 6
-endif
-
 # slow and fast corners
 export CORNER = WC
 export CORNERS = WC BC
