@@ -27,11 +27,12 @@ Characteristics" (Sections IV and V).
   with Selective Node Merge (strides 1 to 10, up to five LtoH and five HtoL entries, nodes that skip bits) and reduced
   D-tree leaves (suffix widths 0 to 127, packed child leaves, continuation words).
 - 256-entry short-prefix table and 8,192 VRF defaults.
-- Hitless updates from a command ring: posted writes in idle memory cycles, commits carried by tokens through the
-  pipeline so that every lookup answers from exactly one version, drain-gated fence completions, halts on malformed
-  commands, soft ring reset.
-- SECDED (72,64) on every RAM, poisoned misses on uncorrectable errors, scrubbers, an error log with a held
-  uncorrectable address per RAM, counters and an interrupt.
+- Hitless updates from a command ring: posted writes in idle memory cycles, commits gathered into groups that one
+  token carries through the pipeline, so that every lookup answers from exactly one version; node commands that go
+  into force whole or not at all; fences whose completions are written in ring order once their tokens have drained,
+  without holding back the commands behind them; halts on malformed commands; soft ring reset.
+- SECDED (72,64) on every RAM, poisoned misses on uncorrectable errors, a scrubber per RAM that keeps its pace at full
+  load, an error log with a held uncorrectable address per RAM, counters and an interrupt.
 - Geometries: full (16 tiles of 1,024 words per level), simulation (16 tiles of 256 words) and place-and-route
   (2 tiles of 256 words), selected by parameters of `om_top`.
 
@@ -40,11 +41,12 @@ Characteristics" (Sections IV and V).
 | Folder | Contents |
 | --- | --- |
 | `rtl/` | Verilog-2005 RTL, one folder per unit, localparam include files in `rtl/include`, file lists `rtl/om_top.f` and `rtl/om_sva.f` (bound SystemVerilog checkers) |
-| `dv/` | cocotb testbenches (`dv/unit`, `dv/tb`, `dv/top`), the Python reference model (`dv/model`), test inputs (`dv/tests/cases`), the test list `dv/tests.txt`, known issues `dv/known_issues.txt`, mutants (`dv/mutants`) |
+| `dv/` | cocotb testbenches (`dv/unit`, `dv/tb`, `dv/top`), the Python reference model (`dv/model`), test inputs (`dv/tests/cases`), the test list `dv/tests.txt`, known issues `dv/known_issues.txt`, the cover-point merge, mutants (`dv/mutants`) |
 | `doc/` | `interface.rst` (the specification of ports, registers, formats and ordering), `architecture.rst`, `design_review.rst` |
+| `formal/` | Proofs (SymbiYosys) and their runner |
 | `model/` | Murphi models of the update-ordering protocol |
 | `sw/` | C register header `om_lpm_regs.h` |
-| `syn/` | Timing constraints |
+| `syn/` | Timing constraints; `syn/pnr` holds the layout configuration and its report reader |
 | `tools/` | The tool layer: which tool runs each step, and how (see `tools/README.rst`) |
 
 ## Building and testing
@@ -57,11 +59,20 @@ make lint test elab
 
 `lint` runs Verilator (`-Wall`) and slang on the full, simulation and place-and-route builds of `om_top`; `test` runs
 every unit and top-level test of `dv/tests.txt` on the simulator and prints `N passed, N failed`; `elab` checks the
-full design for latches, combinational loops and undriven or multiply driven nets in synthesis. Other targets:
-`cover` (merges the test-plan cover points that the top-level tests of the last `make test` counted, and
-fails on a point at zero or a missing report), `model-test` (reference model self-tests), `fit` (table fit at full geometry), `model` (Murphi models, outside CI),
-`synth` (full-geometry synthesis for ASAP7 at 400 MHz), `mutants`. `.ci/run` installs what it needs and runs the
-checks. The tools and their versions are listed in `tools/README.rst`.
+full design for latches, combinational loops and undriven or multiply driven nets in synthesis. `.ci/run` installs
+what it needs and runs these, then `cover` (merges the test-plan cover points that the top-level tests counted and
+fails on a point at zero or a missing report), `model-test` (reference model self-tests), `formal` (proofs; a bounded
+run is reported as bounded) and `mutants`. Other targets: `fit` (table fit at full geometry), `model` (Murphi models,
+including runs of superseded rules that must find their counterexample), `synth` (full-geometry synthesis for ASAP7
+at 400 MHz), `pnr`, `pnr-UNIT` and `pnr-gate` (layout unit by unit, equivalence of each routed netlist, gate-level
+reset test). The tools and their versions are listed in `tools/README.rst`.
+
+`make pnr` takes the place-and-route geometry of `om_top` (two 256-word tiles per level, RAM wrappers on the ASAP7
+fakeram and fakeregfile macros) through synthesis and the stock OpenROAD flow at 400 MHz, timed at the slow (WC) and
+fast (BC) corners with separate minimum and maximum delays on every port. After synthesis this build has 722,705
+cells, so it is laid out unit by unit from one configuration and the constraints of `syn/om_top.sdc`: om_kin, om_dir,
+om_spt, om_eng (one of four engines), om_mem_level (one of eight levels), om_res, om_upd and om_csr. The glue of
+`om_top` and of `om_mem` around its levels is not laid out. Each routed unit is proved equal to its RTL.
 
 ## Measured results
 
@@ -69,30 +80,34 @@ checks. The tools and their versions are listed in `tools/README.rst`.
 | --- | --- | --- | --- |
 | Key-to-result latency | at most 56 cycles, one value | 52 cycles for every result checked | `make test` (every top-level test checks each result) |
 | Bytes per prefix, 256k IPv6 + 64k IPv4 at full geometry | at most 14 | 11.90 | `make fit` |
-| No intake stall at 75% offered load with updates; node-word writes | none; at least one every 4 cycles | none; 0.535 per cycle, the whole offered rate | `make test` (`top_rate75`) |
+| No intake stall at 75% offered load with updates; node-word writes, mostly posted stream | none; at least one every 4 cycles | none; 0.512 per cycle, the whole offered rate | `make test` (`top_rate75`) |
+| The same on a 58k table over 20,000 cycles, the builder's incremental stream (in-place commits, copy-on-write blocks, records, a fence every 16 updates) | none; at least one every 4 cycles | none; 0.329 per cycle, the whole offered rate | `make test` (`top_rate75_incremental`) |
+| The same, in-place leaf commits alone over levels and engines | none; at least one every 4 cycles | none; 0.326 per cycle, the whole offered rate | `make test` (`top_rate75_leaf_commits`) |
+| Each tile gets a write slot at 75% load and above | at least once every 64 cycles | a forced bubble after at most 63 admitted keys while anything waits | `make test` (`kin_unit`, `top_latency`) |
+| Test-plan cover points | none at zero | 108 points, none at zero | `make cover` |
+| Proofs | proved, or bounded with the depth stated | 10 proved; the update engine bounded to depth 24 | `make formal` |
 | Worst setup slack, full geometry, ASAP7 slow corner, 400 MHz | not negative | +11 ps by ideal clocks before buffering; +56 ps by the synthesis tool's layout estimate | `make synth` |
 | Cells after synthesis, full geometry | — | 971,795 | `make synth` |
+| Layout at the place-and-route geometry, per unit: setup WNS at WC, hold WNS at BC, router DRC | no negative slack, no violation | met in 7 of 8 units (setup from +256 ps in om_csr, hold from +14 ps in om_eng, 0 violations); om_upd does not route clean | `make pnr` |
 
 ## Known issues
 
 Tests that fail on the current RTL are listed in `dv/known_issues.txt` (none at present). Features not yet built,
 targets not yet measured, and weaknesses found:
 
-- A scrub access yields to commits and posted writes on its tile, so a steady stream of updates to one tile can
-  hold back that tile's scrubber for as long as it lasts. The scrub bounds in the specification hold with no update
+- Timing at 400 MHz has little margin. By the layout estimate of `make synth` the tightest path is a memory level's
+  crossbar and correction cycle (+56 ps); by ideal clocks it is the write from a level's posted queue into a tile
+  (+11 ps). Both are within a tenth of the period, and the full geometry has not been through place and route.
+- `make pnr`: om_upd does not route clean (522 router violations at best, at the pin edges of its fakeregfile_128x64
+  macros), so it has no corner figures. The layout figures were measured on the RTL before the commit groups, the
+  scrubber bubbles and the leaf decode restructuring; they have not been measured again. The glue of `om_top` and
+  `om_mem` is not laid out, and no top-level test has run on the gate-level netlist in reasonable time (only the
+  reset test, `make pnr-gate`).
+- Line and branch coverage (`make coverage`) is not part of CI yet.
+- A scrub access yields to commits and posted writes on its tile, so a steady stream of updates to one tile can hold
+  back that tile's scrubber for as long as it lasts. The scrub bounds in the specification hold with no update
   waiting.
-- Line and branch coverage, formal proofs and test-plan cover points are not run yet, and `make pnr` (place and
-  route, equivalence of the routed netlist, gate-level reset test) does not exist yet.
-- Timing at 400 MHz has little margin, and it has not been through place and route. By the layout estimate the
-  tightest path is a memory level's crossbar and correction cycle, from a tile's read data to the uncorrectable and
-  corrected flags (+56 ps). By ideal clocks it is the write from a level's posted queue into a tile (+11 ps). A longer
-  path list of the same synthesis puts that crossbar and correction cycle (+215 ps) and om_leaf's first decode cycle,
-  header to aligned key (+239 ps), within a tenth of the period by ideal clocks too.
-- The two mutants of om_top are not drawn yet.
-- The top-level tests have not yet run to completion under Verilator, which is needed for coverage: the first try
-  (`top_default_only`) passed its 300 s limit while building and running.
-- The top-level tests run on the simulation geometry only; the full geometry goes through lint, the elaboration
-  check and synthesis.
-- A node-write command cut by a fetch error, a ring reset or a CMD_CONS write keeps the targets written before the
-  cut (see the specification, Errors on the ring) instead of being performed whole or not at all.
-- The rows of the mutant table were run once before the table was committed.
+- The short-prefix and VRF-default entries share one commit queue, so a commit group holds at most one of them.
+- The top-level tests run on the simulation geometry (two rows on the place-and-route geometry); the full geometry
+  goes through lint, the elaboration check and synthesis.
+- The update engine's proof is bounded (depth 24), not complete.
