@@ -83,19 +83,46 @@ module om_mem_level #(
       .count    (posted_count)
   );
 
+  // The commit queue is stored as two halves that move together, because one array of its full
+  // size is over the flow's memory limit for an inferred RAM.
+  localparam COMMIT_LOW_BITS = ENTRY_BITS / 2;
+  localparam COMMIT_HIGH_BITS = ENTRY_BITS - COMMIT_LOW_BITS;
+
+  // the second half's flags repeat the first's
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                       commit_low_full;
+  wire                       commit_low_empty;
+  wire [COMMIT_DEPTH_BITS:0] commit_low_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   om_fifo #(
-      .WIDTH     (ENTRY_BITS),
+      .WIDTH     (COMMIT_HIGH_BITS),
       .DEPTH_BITS(COMMIT_DEPTH_BITS)
   ) u_commit_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (level_push_commit),
-      .push_data(push_entry),
+      .push_data(push_entry[ENTRY_BITS-1:COMMIT_LOW_BITS]),
       .full     (level_commit_full),
       .pop      (commit_write),
-      .pop_data (commit_head),
+      .pop_data (commit_head[ENTRY_BITS-1:COMMIT_LOW_BITS]),
       .empty    (commit_empty),
       .count    (commit_count)
+  );
+
+  om_fifo #(
+      .WIDTH     (COMMIT_LOW_BITS),
+      .DEPTH_BITS(COMMIT_DEPTH_BITS)
+  ) u_commit_low_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (level_push_commit),
+      .push_data(push_entry[COMMIT_LOW_BITS-1:0]),
+      .full     (commit_low_full),
+      .pop      (commit_write),
+      .pop_data (commit_head[COMMIT_LOW_BITS-1:0]),
+      .empty    (commit_low_empty),
+      .count    (commit_low_count)
   );
 
   wire scrub_waiting;
