@@ -5,8 +5,9 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
-from mem_model import (CODE_BITS, ENGINES, ERR_INFO_BITS, ERRK_CORRECTED, ERRK_UNCORRECTABLE, EVENT_DELAY, LEVELS,
-                       PTR_WORD_BITS, MemModel, decode_word, encode_word, make_ptr, slot, split_info)
+from mem_model import (CODE_BITS, COMMIT_DEPTH, ENGINES, ERR_INFO_BITS, ERRK_CORRECTED, ERRK_UNCORRECTABLE,
+                       EVENT_DELAY, LEVELS, PTR_WORD_BITS, MemModel, decode_word, encode_word, make_ptr, slot,
+                       split_info)
 
 TILE_BITS = int(os.environ.get("MEM_TILE_BITS", "4"))
 WORD_BITS = int(os.environ.get("MEM_WORD_BITS", "8"))
@@ -647,12 +648,12 @@ async def write_bursts(dut):
     assert refused == 4 and len(bench.model.posted[level]) == 8
     await bench.drain()
 
-    # the commit queue holds four
+    # the commit queue holds COMMIT_DEPTH
     accepted = 0
-    for index in range(6):
+    for index in range(COMMIT_DEPTH + 2):
         _, accept, _ = await bench.cycle({"wr": (7, 1, index, rng.getrandbits(256), True)})
         accepted += accept
-    assert accepted == 4
+    assert accepted == COMMIT_DEPTH
     await bench.drain()
 
 
