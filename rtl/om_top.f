@@ -14,6 +14,7 @@ rtl/eng/om_tnode.v
 rtl/eng/om_leaf.v
 rtl/eng/om_eng.v
 rtl/mem/om_mem_ecc.v
+rtl/mem/om_mem_syndrome.v
 rtl/mem/om_mem_tile.v
 rtl/mem/om_mem_sched.v
 rtl/mem/om_mem_scrub.v

@@ -10,7 +10,7 @@ module om_mem_level #(
     input  wire [          3:0] level_req_valid,
     input  wire [         55:0] level_req_ptr,
     output reg  [       1023:0] level_resp_data,
-    output reg  [          3:0] level_resp_ue,
+    output wire [          3:0] level_resp_ue,
     output reg  [          3:0] level_resp_fault,
     input  wire                 level_tok_node,
     input  wire                 level_tok_map,
@@ -277,14 +277,19 @@ module om_mem_level #(
     end
   end
 
-  // Correction and response. The codeword and syndrome that the log reports are picked after the
-  // register, because the pick would otherwise follow the syndromes in the crossbar's cycle.
+  // Correction and response. The crossbar's cycle corrects the data and registers the syndromes,
+  // and the uncorrectable and corrected flags are decoded from those after the register, because
+  // the wide OR of the single-error match would otherwise end the crossbar's cycle.
   localparam CODEWORDS = OM_ENGINES * OM_WORD_CODEWORDS;
 
   wire [OM_ENGINES*OM_WORD_BITS-1:0] dec_data;
+  wire [           CODEWORDS*8-1:0] dec_syndrome;
+
+  // the flags are decoded again from the registered syndromes
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [             CODEWORDS-1:0] dec_single;
   wire [             CODEWORDS-1:0] dec_double;
-  wire [           CODEWORDS*8-1:0] dec_syndrome;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   genvar engine_index;
   genvar codeword_index;
@@ -308,42 +313,47 @@ module om_mem_level #(
     end
   endgenerate
 
-  wire [OM_ENGINES-1:0] dec_ue;
-  wire [OM_ENGINES-1:0] dec_corrected;
-
-  generate
-    for (engine_index = 0; engine_index < OM_ENGINES; engine_index = engine_index + 1) begin : g_flags
-      assign dec_ue[engine_index] = |dec_double[OM_WORD_CODEWORDS*engine_index+:OM_WORD_CODEWORDS];
-      assign dec_corrected[engine_index] = |dec_single[OM_WORD_CODEWORDS*engine_index+:OM_WORD_CODEWORDS];
-    end
-  endgenerate
-
-  reg [OM_ENGINES-1:0] corrected_resp;
-  reg [CODEWORDS-1:0] single_resp;
-  reg [CODEWORDS-1:0] double_resp;
-  reg [CODEWORDS*8-1:0] syndrome_resp;
+  reg [           CODEWORDS*8-1:0] syndrome_resp;
   reg [OM_ENGINES*OM_PTR_BITS-1:0] ptr_resp;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      level_resp_ue    <= {OM_ENGINES{1'b0}};
       level_resp_fault <= {OM_ENGINES{1'b0}};
-      corrected_resp   <= {OM_ENGINES{1'b0}};
+      syndrome_resp    <= {(CODEWORDS * 8) {1'b0}};
     end else begin
-      level_resp_ue    <= dec_ue;
       level_resp_fault <= fault_ram;
-      corrected_resp   <= dec_corrected;
+      syndrome_resp    <= dec_syndrome;
     end
   end
 
-  // data and log fields follow the reset codeword, so they need no reset of their own
+  // data and log fields follow the reset syndromes, so they need no reset of their own
   always @(posedge clk) begin
     level_resp_data <= dec_data;
-    single_resp <= dec_single;
-    double_resp <= dec_double;
-    syndrome_resp <= dec_syndrome;
     ptr_resp <= ptr_ram;
   end
+
+  wire [CODEWORDS-1:0] single_resp;
+  wire [CODEWORDS-1:0] double_resp;
+  wire [OM_ENGINES-1:0] corrected_resp;
+
+  generate
+    for (engine_index = 0; engine_index < OM_ENGINES; engine_index = engine_index + 1) begin : g_flags
+      for (
+          codeword_index = 0; codeword_index < OM_WORD_CODEWORDS; codeword_index = codeword_index + 1
+      ) begin : g_codeword
+        localparam CODEWORD = OM_WORD_CODEWORDS * engine_index + codeword_index;
+
+        om_mem_syndrome u_flags (
+            .syndrome_value (syndrome_resp[8*CODEWORD+:8]),
+            .syndrome_single(single_resp[CODEWORD]),
+            .syndrome_double(double_resp[CODEWORD])
+        );
+      end
+
+      assign level_resp_ue[engine_index] = |double_resp[OM_WORD_CODEWORDS*engine_index+:OM_WORD_CODEWORDS];
+      assign corrected_resp[engine_index] = |single_resp[OM_WORD_CODEWORDS*engine_index+:OM_WORD_CODEWORDS];
+    end
+  endgenerate
 
   // codeword and syndrome of the lowest uncorrectable codeword, else of the lowest corrected one
   function [9:0] pick_codeword;
