@@ -68,6 +68,14 @@ module om_mem_sched_formal #(
       assert (!(tile_read[tile] && (tile_commit[tile] || tile_posted[tile] || tile_scrub[tile])));
       assert (2'(tile_commit[tile]) + 2'(tile_posted[tile]) + 2'(tile_scrub[tile]) <= 2'd1);
 
+      // a tile takes its write word and code by the writers' targets alone, so a posted write
+      // must find no commit target on its tile, and a scrub access neither a commit nor the posted head
+      if (tile_posted[tile]) assert (!(commit_write && commit_tile == tile));
+      if (tile_scrub[tile]) begin
+        assert (!(commit_write && commit_tile == tile));
+        assert (!(posted_valid && posted_tile == tile));
+      end
+
       // one reader per tile, the engine the map gives it to
       readers = 0;
       for (engine = 0; engine < 4; engine = engine + 1) begin

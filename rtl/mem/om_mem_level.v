@@ -40,6 +40,7 @@ module om_mem_level #(
   localparam ENTRY_BITS = TILE_BITS + WORD_BITS + OM_STORED_WORD_BITS;
   localparam MAP_ENTRY_BITS = TILE_BITS + OM_ENGINE_BITS;
   localparam POSTED_DEPTH_BITS = 3;
+  localparam [POSTED_DEPTH_BITS:0] POSTED_LAST = (1 << POSTED_DEPTH_BITS) - 1;
   // A level-7 commit waits about 50 cycles for its token to reach the level, so one commit every
   // 4 cycles to one level needs 13 entries.
   localparam COMMIT_DEPTH_BITS = 4;
@@ -68,20 +69,55 @@ module om_mem_level #(
   wire [          WORD_BITS-1:0] commit_word = commit_head[OM_STORED_WORD_BITS+:WORD_BITS];
   wire [OM_STORED_WORD_BITS-1:0] commit_code = commit_head[OM_STORED_WORD_BITS-1:0];
 
+  // The posted head waits in a register of its own, so its tile, word and code reach the tiles
+  // straight from flops. The queue behind it holds the rest, and the two keep the depth of
+  // 2^POSTED_DEPTH_BITS entries together.
+  reg                      posted_head_valid;
+  reg [    ENTRY_BITS-1:0] posted_head_entry;
+  wire                     posted_rest_empty;
+  wire [   ENTRY_BITS-1:0] posted_rest_head;
+  wire [POSTED_DEPTH_BITS:0] posted_rest_count;
+  // the rest never fills, as the head holds one of the entries
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                     posted_rest_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire posted_head_load = (~posted_head_valid | posted_land) & (~posted_rest_empty | level_push_posted);
+  wire posted_bypass = posted_head_load & posted_rest_empty;
+
   om_fifo #(
       .WIDTH     (ENTRY_BITS),
       .DEPTH_BITS(POSTED_DEPTH_BITS)
   ) u_posted_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (level_push_posted),
+      .push     (level_push_posted & ~posted_bypass),
       .push_data(push_entry),
-      .full     (level_posted_full),
-      .pop      (posted_land),
-      .pop_data (posted_head),
-      .empty    (posted_empty),
-      .count    (posted_count)
+      .full     (posted_rest_full),
+      .pop      (posted_head_load & ~posted_rest_empty),
+      .pop_data (posted_rest_head),
+      .empty    (posted_rest_empty),
+      .count    (posted_rest_count)
   );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      posted_head_valid <= 1'b0;
+    end else if (posted_head_load | posted_land) begin
+      posted_head_valid <= posted_head_load;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (posted_head_load) begin
+      posted_head_entry <= posted_rest_empty ? push_entry : posted_rest_head;
+    end
+  end
+
+  assign posted_head = posted_head_entry;
+  assign posted_empty = ~posted_head_valid;
+  assign posted_count = posted_rest_count + {{POSTED_DEPTH_BITS{1'b0}}, posted_head_valid};
+  assign level_posted_full = posted_head_valid & (posted_rest_count == POSTED_LAST);
 
   // The commit queue is stored as two halves that move together, because one array of its full
   // size is over the flow's memory limit for an inferred RAM.
@@ -219,6 +255,9 @@ module om_mem_level #(
   genvar tile_index;
   generate
     for (tile_index = 0; tile_index < TILES; tile_index = tile_index + 1) begin : g_tile
+      wire commit_target = commit_write & (commit_tile == tile_index);
+      wire posted_target = ~posted_empty & (posted_tile == tile_index);
+
       om_mem_tile #(
           .WORD_BITS(WORD_BITS)
       ) u_tile (
@@ -227,9 +266,11 @@ module om_mem_level #(
           .tile_sweep_word (level_sweep_word),
           .tile_read       (tile_read[tile_index]),
           .tile_read_word  (tile_read_word[WORD_BITS*tile_index+:WORD_BITS]),
+          .tile_commit_target(commit_target),
           .tile_commit     (tile_commit[tile_index]),
           .tile_commit_word(commit_word),
           .tile_commit_code(commit_code),
+          .tile_posted_target(posted_target),
           .tile_posted     (tile_posted[tile_index]),
           .tile_posted_word(posted_word),
           .tile_posted_code(posted_code),

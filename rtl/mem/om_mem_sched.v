@@ -91,25 +91,31 @@ module om_mem_sched #(
 
       assign sched_tile_read[tile] = |hit;
       assign sched_tile_read_word[WORD_BITS*tile+:WORD_BITS] = word;
-      assign sched_tile_commit[tile] = sched_commit_write & (sched_commit_tile == tile) &
-          ~sched_tile_read[tile];
-      assign sched_tile_posted[tile] = sched_posted_land & (sched_posted_tile == tile);
-      assign sched_tile_scrub[tile] = sched_scrub_grant & (sched_scrub_tile == tile);
     end
   endgenerate
 
-  // write slots, lookups first, then the commit, the posted head and the scrubber
-  wire [TILES-1:0] posted_busy = sched_tile_read | sched_tile_commit;
-  // gated by valid so that a never-written queue head cannot block the scrubber
-  wire [TILES-1:0] posted_head_tile =
-      sched_posted_valid ? ({{(TILES - 1) {1'b0}}, 1'b1} << sched_posted_tile) : {TILES{1'b0}};
+  // Write slots, lookups first, then the commit, the posted head and the scrubber. Each tile
+  // decides its own write, so a lookup's tile decode reaches the RAM through a few gates instead
+  // of a choice by the writer's tile and a fan-out back to every tile.
+  generate
+    for (tile = 0; tile < TILES; tile = tile + 1) begin : g_slot
+      wire posted_here = sched_posted_valid & (sched_posted_tile == tile);
+      wire scrub_here = sched_scrub_valid & (sched_scrub_tile == tile);
 
-  // The scrubber yields to the posted head's tile even when the head cannot land, which keeps
-  // the landing decision off the scrubber's path.
-  wire [TILES-1:0] scrub_busy = posted_busy | posted_head_tile;
+      assign sched_tile_commit[tile] = sched_commit_write & (sched_commit_tile == tile) &
+          ~sched_tile_read[tile];
+      assign sched_tile_posted[tile] = sched_init_done & posted_here & ~sched_tile_read[tile] &
+          ~sched_tile_commit[tile];
+
+      // The scrubber yields to the posted head's tile even when the head cannot land, which keeps
+      // the landing decision off the scrubber's path.
+      assign sched_tile_scrub[tile] = sched_init_done & scrub_here & ~sched_tile_read[tile] &
+          ~sched_tile_commit[tile] & ~posted_here;
+    end
+  endgenerate
 
   assign sched_commit_write = sched_tok_node & sched_commit_valid;
-  assign sched_posted_land = sched_posted_valid & sched_init_done & ~posted_busy[sched_posted_tile];
-  assign sched_scrub_grant = sched_scrub_valid & sched_init_done & ~scrub_busy[sched_scrub_tile];
+  assign sched_posted_land = |sched_tile_posted;
+  assign sched_scrub_grant = |sched_tile_scrub;
 
 endmodule

@@ -6,9 +6,11 @@ module om_mem_tile #(
     input  wire [WORD_BITS-1:0] tile_sweep_word,
     input  wire                 tile_read,
     input  wire [WORD_BITS-1:0] tile_read_word,
+    input  wire                 tile_commit_target,
     input  wire                 tile_commit,
     input  wire [WORD_BITS-1:0] tile_commit_word,
     input  wire [        287:0] tile_commit_code,
+    input  wire                 tile_posted_target,
     input  wire                 tile_posted,
     input  wire [WORD_BITS-1:0] tile_posted_word,
     input  wire [        287:0] tile_posted_code,
@@ -21,37 +23,24 @@ module om_mem_tile #(
 
   `include "om_defs.vh"
 
-  reg                           ram_en;
-  reg                           ram_we;
-  reg [          WORD_BITS-1:0] ram_addr;
-  reg [OM_STORED_WORD_BITS-1:0] ram_wdata;
+  wire                           ram_en;
+  wire                           ram_we;
+  wire [          WORD_BITS-1:0] ram_addr;
+  wire [OM_STORED_WORD_BITS-1:0] ram_wdata;
 
-  // port mux, the scheduler never enables two sources at once
-  always @(*) begin
-    ram_en = 1'b1;
-    ram_we = 1'b1;
-    ram_addr = tile_sweep_word;
-    ram_wdata = {OM_STORED_WORD_BITS{1'b0}};
-    if (tile_sweep) begin
-      ram_addr = tile_sweep_word;
-    end else if (tile_read) begin
-      ram_we   = 1'b0;
-      ram_addr = tile_read_word;
-    end else if (tile_commit) begin
-      ram_addr  = tile_commit_word;
-      ram_wdata = tile_commit_code;
-    end else if (tile_posted) begin
-      ram_addr  = tile_posted_word;
-      ram_wdata = tile_posted_code;
-    end else if (tile_scrub_read || tile_scrub_write) begin
-      ram_we    = tile_scrub_write;
-      ram_addr  = tile_scrub_word;
-      ram_wdata = tile_scrub_code;
-    end else begin
-      ram_en = 1'b0;
-      ram_we = 1'b0;
-    end
-  end
+  // The write word and code are chosen by the writers' targets alone, which are known early in
+  // the cycle. The scheduler gives a tile one access at a time, and a commit or posted target
+  // keeps the scrubber off the tile, so the choice is right whenever the tile is written.
+  wire [          WORD_BITS-1:0] write_word = tile_commit_target ? tile_commit_word :
+                                              tile_posted_target ? tile_posted_word : tile_scrub_word;
+  wire [OM_STORED_WORD_BITS-1:0] write_code = tile_commit_target ? tile_commit_code :
+                                              tile_posted_target ? tile_posted_code : tile_scrub_code;
+
+  // port mux, the sweep writes zero alone
+  assign ram_en = tile_sweep | tile_read | tile_commit | tile_posted | tile_scrub_read | tile_scrub_write;
+  assign ram_we = tile_sweep | tile_commit | tile_posted | tile_scrub_write;
+  assign ram_addr = tile_sweep ? tile_sweep_word : tile_read ? tile_read_word : write_word;
+  assign ram_wdata = tile_sweep ? {OM_STORED_WORD_BITS{1'b0}} : write_code;
 
   om_ram_sp #(
       .ADDR_BITS(WORD_BITS),
