@@ -1,6 +1,10 @@
 module om_ram_sp #(
     parameter ADDR_BITS = 8,
-    parameter DATA_BITS = 32
+    parameter DATA_BITS = 32,
+    // only the macro build holds its read data
+    /* verilator lint_off UNUSEDPARAM */
+    parameter HOLD = 1
+    /* verilator lint_on UNUSEDPARAM */
 ) (
     input                  clk,
     input                  ram_en,
@@ -59,13 +63,14 @@ module om_ram_sp #(
       end
 
       // The macro output is undefined after a write or an idle cycle, so the last word read
-      // is held here.
+      // is held here. A user that takes the data only in the cycle after its read sets HOLD to 0
+      // and keeps the hold's choice off its read path.
       always @(posedge clk) begin
         read_q <= ram_en & ~ram_we;
         if (read_q) hold_q <= macro_rdata;
       end
 
-      assign ram_rdata = read_q ? macro_rdata : hold_q;
+      assign ram_rdata = (HOLD == 0 || read_q) ? macro_rdata : hold_q;
     end else begin : flops
       reg [DATA_BITS-1:0] mem[0:WORDS-1];
       reg [DATA_BITS-1:0] rdata_q;

@@ -42,9 +42,11 @@ module om_mem_tile #(
   assign ram_addr = tile_sweep ? tile_sweep_word : tile_read ? tile_read_word : write_word;
   assign ram_wdata = tile_sweep ? {OM_STORED_WORD_BITS{1'b0}} : write_code;
 
+  // the crossbar and the scrubber take the data only in the cycle after their read
   om_ram_sp #(
       .ADDR_BITS(WORD_BITS),
-      .DATA_BITS(OM_STORED_WORD_BITS)
+      .DATA_BITS(OM_STORED_WORD_BITS),
+      .HOLD     (0)
   ) u_ram (
       .clk      (clk),
       .ram_en   (ram_en),
