@@ -44,6 +44,7 @@ module om_mem_level #(
   // A level-7 commit waits about 50 cycles for its token to reach the level, so one commit every
   // 4 cycles to one level needs 13 entries.
   localparam COMMIT_DEPTH_BITS = 4;
+  localparam [COMMIT_DEPTH_BITS:0] COMMIT_LAST = (1 << COMMIT_DEPTH_BITS) - 1;
   localparam MAP_DEPTH_BITS = 2;
 
   // write queues
@@ -119,17 +120,29 @@ module om_mem_level #(
   assign posted_count = posted_rest_count + {{POSTED_DEPTH_BITS{1'b0}}, posted_head_valid};
   assign level_posted_full = posted_head_valid & (posted_rest_count == POSTED_LAST);
 
-  // The commit queue is stored as two halves that move together, because one array of its full
-  // size is over the flow's memory limit for an inferred RAM.
+  // The commit head waits in a register of its own as well, so the commit's tile reaches the
+  // slot decisions from flops. The queue behind it is stored as two halves that move together,
+  // because one array of its full size is over the flow's memory limit for an inferred RAM.
   localparam COMMIT_LOW_BITS = ENTRY_BITS / 2;
   localparam COMMIT_HIGH_BITS = ENTRY_BITS - COMMIT_LOW_BITS;
 
-  // the second half's flags repeat the first's
+  reg                        commit_head_valid;
+  reg  [     ENTRY_BITS-1:0] commit_head_entry;
+  wire                       commit_rest_empty;
+  wire [     ENTRY_BITS-1:0] commit_rest_head;
+  wire [COMMIT_DEPTH_BITS:0] commit_rest_count;
+  // the rest never fills, and the second half's flags repeat the first's
   /* verilator lint_off UNUSEDSIGNAL */
+  wire                       commit_rest_full;
   wire                       commit_low_full;
   wire                       commit_low_empty;
   wire [COMMIT_DEPTH_BITS:0] commit_low_count;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  wire commit_head_load = (~commit_head_valid | commit_write) & (~commit_rest_empty | level_push_commit);
+  wire commit_bypass = commit_head_load & commit_rest_empty;
+  wire commit_rest_push = level_push_commit & ~commit_bypass;
+  wire commit_rest_pop = commit_head_load & ~commit_rest_empty;
 
   om_fifo #(
       .WIDTH     (COMMIT_HIGH_BITS),
@@ -137,13 +150,13 @@ module om_mem_level #(
   ) u_commit_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (level_push_commit),
+      .push     (commit_rest_push),
       .push_data(push_entry[ENTRY_BITS-1:COMMIT_LOW_BITS]),
-      .full     (level_commit_full),
-      .pop      (commit_write),
-      .pop_data (commit_head[ENTRY_BITS-1:COMMIT_LOW_BITS]),
-      .empty    (commit_empty),
-      .count    (commit_count)
+      .full     (commit_rest_full),
+      .pop      (commit_rest_pop),
+      .pop_data (commit_rest_head[ENTRY_BITS-1:COMMIT_LOW_BITS]),
+      .empty    (commit_rest_empty),
+      .count    (commit_rest_count)
   );
 
   om_fifo #(
@@ -152,14 +165,33 @@ module om_mem_level #(
   ) u_commit_low_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (level_push_commit),
+      .push     (commit_rest_push),
       .push_data(push_entry[COMMIT_LOW_BITS-1:0]),
       .full     (commit_low_full),
-      .pop      (commit_write),
-      .pop_data (commit_head[COMMIT_LOW_BITS-1:0]),
+      .pop      (commit_rest_pop),
+      .pop_data (commit_rest_head[COMMIT_LOW_BITS-1:0]),
       .empty    (commit_low_empty),
       .count    (commit_low_count)
   );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_head_valid <= 1'b0;
+    end else if (commit_head_load | commit_write) begin
+      commit_head_valid <= commit_head_load;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (commit_head_load) begin
+      commit_head_entry <= commit_rest_empty ? push_entry : commit_rest_head;
+    end
+  end
+
+  assign commit_head = commit_head_entry;
+  assign commit_empty = ~commit_head_valid;
+  assign commit_count = commit_rest_count + {{COMMIT_DEPTH_BITS{1'b0}}, commit_head_valid};
+  assign level_commit_full = commit_head_valid & (commit_rest_count == COMMIT_LAST);
 
   wire scrub_waiting;
 
