@@ -46,9 +46,9 @@ credits, the forced-bubble rule and the enables. A key accepted at an edge is in
      - Short-prefix entries sampled and the VRF default read at 5, parallel match and longest select by 8
    * - 8 to 48
      - om_eng
-     - Per level *l*: request at 8 + 5\ *l*, RAM data at 9 + 5\ *l*, ECC-corrected word at 10 + 5\ *l* (crossbar
-       and correction in one cycle), decode registers at 11 and 12 + 5\ *l*, walk state for the next level at
-       13 + 5\ *l*
+     - Per level *l*: request at 8 + 5\ *l*, RAM data at 9 + 5\ *l*, ECC-corrected word at 10 + 5\ *l* (the
+       crossbar and the syndromes in the RAM data cycle, the correction and the error flags after their register),
+       decode registers at 11 and 12 + 5\ *l*, walk state for the next level at 13 + 5\ *l*
    * - 48 to 51
      - om_res
      - Best engine (49), resolution and status (50), output register or FIFO (51)

@@ -9,7 +9,7 @@ module om_mem_level #(
     input  wire [WORD_BITS-1:0] level_sweep_word,
     input  wire [          3:0] level_req_valid,
     input  wire [         55:0] level_req_ptr,
-    output reg  [       1023:0] level_resp_data,
+    output wire [       1023:0] level_resp_data,
     output wire [          3:0] level_resp_ue,
     output reg  [          3:0] level_resp_fault,
     input  wire                 level_tok_node,
@@ -350,12 +350,13 @@ module om_mem_level #(
     end
   end
 
-  // Correction and response. The crossbar's cycle corrects the data and registers the syndromes,
-  // and the uncorrectable and corrected flags are decoded from those after the register, because
-  // the wide OR of the single-error match would otherwise end the crossbar's cycle.
+  // Correction and response. The crossbar's cycle ends with the syndromes and the bits that they
+  // flip, and the response cycle applies the flips and decodes the error flags, because the
+  // crossbar, the syndromes and the correction together filled the crossbar's cycle.
   localparam CODEWORDS = OM_ENGINES * OM_WORD_CODEWORDS;
 
   wire [OM_ENGINES*OM_WORD_BITS-1:0] dec_data;
+  wire [OM_ENGINES*OM_WORD_BITS-1:0] xbar_data;
   wire [           CODEWORDS*8-1:0] dec_syndrome;
 
   // the flags are decoded again from the registered syndromes
@@ -374,19 +375,25 @@ module om_mem_level #(
           codeword_index = 0; codeword_index < OM_WORD_CODEWORDS; codeword_index = codeword_index + 1
       ) begin : g_codeword
         localparam CODEWORD = OM_WORD_CODEWORDS * engine_index + codeword_index;
+        localparam CODE_LSB = OM_STORED_WORD_BITS * engine_index + OM_CODE_BITS * codeword_index;
+        localparam DATA_LSB = OM_WORD_BITS * engine_index + OM_DATA64 * codeword_index;
 
         om_secded_dec72 u_dec (
-            .code    (xbar_code[OM_STORED_WORD_BITS*engine_index+OM_CODE_BITS*codeword_index+:OM_CODE_BITS]),
-            .data    (dec_data[OM_WORD_BITS*engine_index+OM_DATA64*codeword_index+:OM_DATA64]),
+            .code    (xbar_code[CODE_LSB+:OM_CODE_BITS]),
+            .data    (dec_data[DATA_LSB+:OM_DATA64]),
             .single  (dec_single[CODEWORD]),
             .double  (dec_double[CODEWORD]),
             .syndrome(dec_syndrome[8*CODEWORD+:8])
         );
+
+        assign xbar_data[DATA_LSB+:OM_DATA64] = xbar_code[CODE_LSB+:OM_DATA64];
       end
     end
   endgenerate
 
   reg [           CODEWORDS*8-1:0] syndrome_resp;
+  reg [OM_ENGINES*OM_WORD_BITS-1:0] raw_resp;
+  reg [OM_ENGINES*OM_WORD_BITS-1:0] flip_resp;
   reg [OM_ENGINES*OM_PTR_BITS-1:0] ptr_resp;
 
   always @(posedge clk or negedge rst_n) begin
@@ -399,11 +406,16 @@ module om_mem_level #(
     end
   end
 
-  // data and log fields follow the reset syndromes, so they need no reset of their own
+  // The flips are the decoder's data against the raw data, which synthesis reduces to the
+  // syndrome match alone. Data and log fields follow the reset syndromes, so they need no reset
+  // of their own.
   always @(posedge clk) begin
-    level_resp_data <= dec_data;
+    raw_resp <= xbar_data;
+    flip_resp <= dec_data ^ xbar_data;
     ptr_resp <= ptr_ram;
   end
+
+  assign level_resp_data = raw_resp ^ flip_resp;
 
   wire [CODEWORDS-1:0] single_resp;
   wire [CODEWORDS-1:0] double_resp;
@@ -474,7 +486,18 @@ module om_mem_level #(
 
   wire                        scrub_event_valid;
   wire [OM_ERR_INFO_BITS-1:0] scrub_event_info;
-  wire                        scrub_event_taken = ~|lookup_error;
+  // Any nonzero syndrome is a corrected or uncorrectable event, which the scrubber's hand-off
+  // takes without waiting for the flags' decode.
+  wire [OM_ENGINES-1:0] syndrome_seen;
+
+  generate
+    for (engine_index = 0; engine_index < OM_ENGINES; engine_index = engine_index + 1) begin : g_seen
+      assign syndrome_seen[engine_index] =
+          |syndrome_resp[8*OM_WORD_CODEWORDS*engine_index+:8*OM_WORD_CODEWORDS];
+    end
+  endgenerate
+
+  wire                        scrub_event_taken = ~|(level_resp_fault | syndrome_seen);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
