@@ -69,8 +69,8 @@ checks. The tools and their versions are listed in `tools/README.rst`.
 | Key-to-result latency | at most 56 cycles, one value | 52 cycles for every result checked | `make test` (every top-level test checks each result) |
 | Bytes per prefix, 256k IPv6 + 64k IPv4 at full geometry | at most 14 | 11.90 | `make fit` |
 | No intake stall at 75% offered load with updates; node-word writes | none; at least one every 4 cycles | none; 0.535 per cycle, the whole offered rate | `make test` (`top_rate75`) |
-| Worst setup slack, full geometry, ASAP7 slow corner, 400 MHz | not negative | +11 ps by ideal clocks before buffering; +56 ps by the synthesis tool's layout estimate | `make synth` |
-| Cells after synthesis, full geometry | — | 971,795 | `make synth` |
+| Worst setup slack, full geometry, ASAP7 slow corner, 400 MHz | not negative | +26 ps by ideal clocks before buffering; +149 ps by the synthesis tool's layout estimate | `make synth` |
+| Cells after synthesis, full geometry | — | 1,042,247 | `make synth` |
 
 ## Known issues
 
@@ -82,11 +82,15 @@ targets not yet measured, and weaknesses found:
   waiting.
 - Line and branch coverage, formal proofs and test-plan cover points are not run yet, and `make pnr` (place and
   route, equivalence of the routed netlist, gate-level reset test) does not exist yet.
-- Timing at 400 MHz has little margin, and it has not been through place and route. By the layout estimate the
-  tightest path is a memory level's crossbar and correction cycle, from a tile's read data to the uncorrectable and
-  corrected flags (+56 ps). By ideal clocks it is the write from a level's posted queue into a tile (+11 ps). A longer
-  path list of the same synthesis puts that crossbar and correction cycle (+215 ps) and om_leaf's first decode cycle,
-  header to aligned key (+239 ps), within a tenth of the period by ideal clocks too.
+- Timing at 400 MHz has not been through place and route, and om_csr has little margin. By the layout estimate the
+  tightest path is the error log's overflow count in om_csr (+149 ps). By ideal clocks every path within a tenth of the
+  period in the list of `make synth` ends in om_csr: the 64-bit event counters, from the key port (+26 ps) and from the
+  memory levels' scrub-pass flags (+110 ps), and the error log's overflow count, from the AXI4-Lite write strobes
+  (+167 ps). These om_csr paths moved by several hundred picoseconds between syntheses of designs that differed only in
+  om_mem, and one such synthesis missed the clock on them by ideal clocks, so they need restructuring in om_csr. A
+  longer list of the same netlist, timed by hand with the synthesis tool, also puts om_leaf's second decode cycle, width
+  to first differing suffix bit (+171 ps), within a tenth of the period. No memory-level path is within a tenth of the
+  period in that list.
 - The two mutants of om_top are not drawn yet.
 - The top-level tests have not yet run to completion under Verilator, which is needed for coverage: the first try
   (`top_default_only`) passed its 300 s limit while building and running.
