@@ -86,8 +86,8 @@ om_spt, om_eng (one of four engines), om_mem_level (one of eight levels), om_res
 | Each tile gets a write slot at 75% load and above | at least once every 64 cycles | a forced bubble after at most 63 admitted keys while anything waits | `make test` (`kin_unit`, `top_latency`) |
 | Test-plan cover points | none at zero | 108 points, none at zero | `make cover` |
 | Proofs | proved, or bounded with the depth stated | 10 proved; the update engine bounded to depth 24 | `make formal` |
-| Worst setup slack, full geometry, ASAP7 slow corner, 400 MHz | not negative | +11 ps by ideal clocks before buffering; +56 ps by the synthesis tool's layout estimate | `make synth` |
-| Cells after synthesis, full geometry | — | 971,795 | `make synth` |
+| Worst setup slack, full geometry, ASAP7 slow corner, 400 MHz | not negative | +26 ps by ideal clocks before buffering; +149 ps by the synthesis tool's layout estimate | `make synth` |
+| Cells after synthesis, full geometry | — | 1,042,247 | `make synth` |
 | Layout at the place-and-route geometry, per unit: setup WNS at WC, hold WNS at BC, router DRC | no negative slack, no violation | met in 7 of 8 units (setup from +256 ps in om_csr, hold from +14 ps in om_eng, 0 violations); om_upd does not route clean | `make pnr` |
 
 ## Known issues
@@ -95,9 +95,19 @@ om_spt, om_eng (one of four engines), om_mem_level (one of eight levels), om_res
 Tests that fail on the current RTL are listed in `dv/known_issues.txt` (none at present). Features not yet built,
 targets not yet measured, and weaknesses found:
 
-- Timing at 400 MHz has little margin. By the layout estimate of `make synth` the tightest path is a memory level's
-  crossbar and correction cycle (+56 ps); by ideal clocks it is the write from a level's posted queue into a tile
-  (+11 ps). Both are within a tenth of the period, and the full geometry has not been through place and route.
+- Timing at 400 MHz has not been through place and route, and om_csr has little margin. By the layout estimate the
+  tightest path is the error log's overflow count in om_csr (+149 ps). By ideal clocks every path within a tenth of the
+  period in the list of `make synth` ends in om_csr: the 64-bit event counters, from the key port (+26 ps) and from the
+  memory levels' scrub-pass flags (+110 ps), and the error log's overflow count, from the AXI4-Lite write strobes
+  (+167 ps). These om_csr paths moved by several hundred picoseconds between syntheses of designs that differed only in
+  om_mem, and one such synthesis missed the clock on them by ideal clocks, so they need restructuring in om_csr. A
+  longer list of the same netlist, timed by hand with the synthesis tool, also puts om_leaf's second decode cycle, width
+  to first differing suffix bit (+171 ps), within a tenth of the period. No memory-level path is within a tenth of the
+  period in that list.
+- The two mutants of om_top are not drawn yet.
+- The top-level tests have not yet run to completion under Verilator, which is needed for coverage: the first try
+  (`top_default_only`) passed its 300 s limit while building and running.
+- The rows of the mutant table were run once before the table was committed.
 - `make pnr`: om_upd does not route clean (522 router violations at best, at the pin edges of its fakeregfile_128x64
   macros), so it has no corner figures. The layout figures were measured on the RTL before the commit groups, the
   scrubber bubbles and the leaf decode restructuring; they have not been measured again. The glue of `om_top` and
