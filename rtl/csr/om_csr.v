@@ -386,12 +386,21 @@ module om_csr #(
     end
   endgenerate
 
+  // Event steps are registered before the 64-bit adders, because some come straight from the key
+  // port and the scrubbers; a counter therefore shows an event one cycle later.
+  reg [3:0] cnt_step_q[0:OM_COUNTERS-1];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (i = 0; i < OM_COUNTERS; i = i + 1) cnt_q[i] <= {CNT_BITS{1'b0}};
+      for (i = 0; i < OM_COUNTERS; i = i + 1) begin
+        cnt_q[i] <= {CNT_BITS{1'b0}};
+        cnt_step_q[i] <= 4'd0;
+      end
     end else begin
-      for (i = 0; i < OM_COUNTERS; i = i + 1)
-      cnt_q[i] <= cnt_q[i] + {{(CNT_BITS - 4) {1'b0}}, cnt_step[i]};
+      for (i = 0; i < OM_COUNTERS; i = i + 1) begin
+        cnt_step_q[i] <= cnt_step[i];
+        cnt_q[i] <= cnt_q[i] + {{(CNT_BITS - 4) {1'b0}}, cnt_step_q[i]};
+      end
     end
   end
 

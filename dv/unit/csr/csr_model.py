@@ -91,6 +91,7 @@ class CsrModel:
         self.stored = {offset: value for offset, (value, _) in STORED.items()}
         self.int_status = 0
         self.counters = [0] * COUNTERS
+        self.counter_steps = [0] * COUNTERS
         self.hi_latch = 0
         self.log = deque()
         self.stage = {}
@@ -194,6 +195,12 @@ class CsrModel:
             return (self.data1(self.log[0]) if self.log else None), OKAY
         return None, OKAY
 
+    def apply_counter_steps(self):
+        """One clock edge of the counters: the steps registered at the edge before are added."""
+        for index, step in enumerate(self.counter_steps):
+            self.counters[index] = (self.counters[index] + step) % (1 << 64)
+        self.counter_steps = [0] * COUNTERS
+
     # error log
     @staticmethod
     def data0(entry):
@@ -220,10 +227,10 @@ class CsrModel:
         for event in sorted(events, key=lambda item: item["ram"]):
             kind = event["kind"]
             if kind == KIND_CORRECTED:
-                self.counters[CNT_CORRECTED] += 1
+                self.counter_steps[CNT_CORRECTED] += 1
                 self.raise_cause(INT_ECC_CORRECTED)
             if kind == KIND_UNCORRECTABLE:
-                self.counters[CNT_UNCORRECTABLE] += 1
+                self.counter_steps[CNT_UNCORRECTABLE] += 1
                 self.raise_cause(INT_ECC_UNCORRECTABLE)
                 if not self.ue_pending[event["ram"]]:
                     self.ue_pending[event["ram"]] = 1

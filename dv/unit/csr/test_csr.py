@@ -91,7 +91,9 @@ class CsrBench:
         if int(dut.csr_cmd_cons_wr.value):
             self.seen.append(("cmd_cons_wr", int(dut.csr_cmd_cons_wdata.value)))
 
-        # events and counts take effect at this edge, after any read it completes
+        # events take effect at this edge, after any read it completes; counter steps of the cycle
+        # before are added at this edge, and this cycle's steps at the next
+        self.deferred.append(self.model.apply_counter_steps)
         self.deferred.append(lambda errors=events.get("errors", ()): self.model.error_events(errors))
         for cause, name in ((regs.INT_RING_HALT, "halt"), (regs.INT_CPL_WRITE_ERROR, "cpl_write_error"),
                             (regs.INT_RING_RESET_DONE, "reset_done")):
@@ -109,11 +111,11 @@ class CsrBench:
     def add_counts(self, counts):
         for index in range(regs.COUNTERS):
             if counts >> index & 1 and index != regs.CNT_SCRUB_PASSES:
-                self.model.counters[index] += 1
+                self.model.counter_steps[index] += 1
 
     def add_passes(self, passes):
         # one count per RAM whose scrubber ended a pass in this cycle
-        self.model.counters[regs.CNT_SCRUB_PASSES] += bin(passes).count("1")
+        self.model.counter_steps[regs.CNT_SCRUB_PASSES] += bin(passes).count("1")
 
     async def idle(self, cycles=1):
         for _ in range(cycles):
