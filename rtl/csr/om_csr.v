@@ -386,9 +386,19 @@ module om_csr #(
     end
   endgenerate
 
-  // Event steps are registered before the 64-bit adders, because some come straight from the key
-  // port and the scrubbers; a counter therefore shows an event one cycle later.
+  // Event steps are registered before the adders, because some come straight from the key port and
+  // the scrubbers; a counter therefore shows an event one cycle later. The high half takes a
+  // carry-select increment, which keeps the carry chain to 32 bits.
   reg [3:0] cnt_step_q[0:OM_COUNTERS-1];
+  reg [32:0] cnt_low_sum[0:OM_COUNTERS-1];
+  reg [31:0] cnt_high_next[0:OM_COUNTERS-1];
+
+  always @(*) begin
+    for (i = 0; i < OM_COUNTERS; i = i + 1) begin
+      cnt_low_sum[i]   = {1'b0, cnt_q[i][31:0]} + {29'd0, cnt_step_q[i]};
+      cnt_high_next[i] = cnt_low_sum[i][32] ? cnt_q[i][63:32] + 32'd1 : cnt_q[i][63:32];
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -399,7 +409,7 @@ module om_csr #(
     end else begin
       for (i = 0; i < OM_COUNTERS; i = i + 1) begin
         cnt_step_q[i] <= cnt_step[i];
-        cnt_q[i] <= cnt_q[i] + {{(CNT_BITS - 4) {1'b0}}, cnt_step_q[i]};
+        cnt_q[i] <= {cnt_high_next[i], cnt_low_sum[i][31:0]};
       end
     end
   end
