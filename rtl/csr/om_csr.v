@@ -71,7 +71,6 @@ module om_csr #(
   localparam LOG_DEPTH_BITS = 4;
   localparam LOG_DEPTH = 16;
   localparam LOG_ENTRY_BITS = 4 + OM_ERR_INFO_BITS;
-  localparam CNT_BITS = 64;
 
   integer i;
 
@@ -367,9 +366,11 @@ module om_csr #(
   end
 
   // counters
-  reg  [CNT_BITS-1:0] cnt_q          [0:OM_COUNTERS-1];
-  reg  [        31:0] cnt_hi_latch_q;
-  wire [         3:0] cnt_step       [0:OM_COUNTERS-1];
+  reg  [31:0] cnt_low_q      [0:OM_COUNTERS-1];
+  reg  [31:0] cnt_high_q     [0:OM_COUNTERS-1];
+  reg         cnt_carry_q    [0:OM_COUNTERS-1];
+  reg  [31:0] cnt_hi_latch_q;
+  wire [ 3:0] cnt_step       [0:OM_COUNTERS-1];
 
   genvar c;
   generate
@@ -387,29 +388,32 @@ module om_csr #(
   endgenerate
 
   // Event steps are registered before the adders, because some come straight from the key port and
-  // the scrubbers; a counter therefore shows an event one cycle later. The high half takes a
-  // carry-select increment, which keeps the carry chain to 32 bits.
-  reg [3:0] cnt_step_q[0:OM_COUNTERS-1];
+  // the scrubbers, and a carry out of the low half reaches the high half a cycle later, to keep each
+  // adder to 32 bits. A counter therefore shows an event one cycle later. A read of LO latches the
+  // high half with its pending carry, so LO and HI always form one value.
+  reg [ 3:0] cnt_step_q [0:OM_COUNTERS-1];
   reg [32:0] cnt_low_sum[0:OM_COUNTERS-1];
-  reg [31:0] cnt_high_next[0:OM_COUNTERS-1];
 
   always @(*) begin
     for (i = 0; i < OM_COUNTERS; i = i + 1) begin
-      cnt_low_sum[i]   = {1'b0, cnt_q[i][31:0]} + {29'd0, cnt_step_q[i]};
-      cnt_high_next[i] = cnt_low_sum[i][32] ? cnt_q[i][63:32] + 32'd1 : cnt_q[i][63:32];
+      cnt_low_sum[i] = {1'b0, cnt_low_q[i]} + {29'd0, cnt_step_q[i]};
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (i = 0; i < OM_COUNTERS; i = i + 1) begin
-        cnt_q[i] <= {CNT_BITS{1'b0}};
-        cnt_step_q[i] <= 4'd0;
+        cnt_low_q[i]   <= 32'd0;
+        cnt_high_q[i]  <= 32'd0;
+        cnt_carry_q[i] <= 1'b0;
+        cnt_step_q[i]  <= 4'd0;
       end
     end else begin
       for (i = 0; i < OM_COUNTERS; i = i + 1) begin
-        cnt_step_q[i] <= cnt_step[i];
-        cnt_q[i] <= {cnt_high_next[i], cnt_low_sum[i][31:0]};
+        cnt_step_q[i]  <= cnt_step[i];
+        cnt_low_q[i]   <= cnt_low_sum[i][31:0];
+        cnt_carry_q[i] <= cnt_low_sum[i][32];
+        cnt_high_q[i]  <= cnt_high_q[i] + {31'd0, cnt_carry_q[i]};
       end
     end
   end
@@ -563,7 +567,7 @@ module om_csr #(
       OM_REG_UELOG_PENDING: rd_data_c = {{(32 - OM_RAMS) {1'b0}}, ue_pending_q};
       default: begin
         if (csr_rd_addr >= OM_REG_COUNTER_BASE && csr_rd_addr < OM_REG_COUNTER_BASE + 8 * OM_COUNTERS) begin
-          rd_data_c = cnt_offset[2] ? cnt_hi_latch_q : cnt_q[cnt_offset[6:3]][31:0];
+          rd_data_c = cnt_offset[2] ? cnt_hi_latch_q : cnt_low_q[cnt_offset[6:3]];
         end else if (csr_rd_addr >= OM_REG_UELOG_BASE && csr_rd_addr < OM_REG_UELOG_BASE + 4 * OM_RAMS) begin
           rd_data_c = {12'd0, ue_addr_q[ue_offset[5:2]]};
         end else begin
@@ -587,7 +591,7 @@ module om_csr #(
         csr_rresp_q  <= rd_err_c ? RESP_SLVERR : RESP_OKAY;
         if (csr_rd_addr >= OM_REG_COUNTER_BASE && csr_rd_addr < OM_REG_COUNTER_BASE + 8 * OM_COUNTERS &&
             !cnt_offset[2]) begin
-          cnt_hi_latch_q <= cnt_q[cnt_offset[6:3]][63:32];
+          cnt_hi_latch_q <= cnt_high_q[cnt_offset[6:3]] + {31'd0, cnt_carry_q[cnt_offset[6:3]]};
         end
       end
     end

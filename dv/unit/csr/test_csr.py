@@ -113,6 +113,12 @@ class CsrBench:
             if counts >> index & 1 and index != regs.CNT_SCRUB_PASSES:
                 self.model.counter_steps[index] += 1
 
+    def set_counter(self, index, value):
+        # backdoor: the low half, the high half and no carry pending
+        self.dut.cnt_low_q[index].value = value & 0xFFFFFFFF
+        self.dut.cnt_high_q[index].value = value >> 32
+        self.dut.cnt_carry_q[index].value = 0
+
     def add_passes(self, passes):
         # one count per RAM whose scrubber ended a pass in this cycle
         self.model.counter_steps[regs.CNT_SCRUB_PASSES] += bin(passes).count("1")
@@ -606,7 +612,7 @@ async def counters(dut):
         if not (COUNT_MASK | 1 << regs.CNT_SCRUB_PASSES) >> index & 1:
             continue
         start_value = (rng.getrandbits(31) << 32) | (0xFFFFFFFF - rng.randint(8, 40))
-        bench.dut.cnt_q[index].value = start_value
+        bench.set_counter(index, start_value)
         bench.model.counters[index] = start_value
         bench.count_source = lambda index=index: 1 << index
         if index == regs.CNT_SCRUB_PASSES:
@@ -621,7 +627,7 @@ async def counters(dut):
         await bench.idle(2)
 
     # HI wraps into zero at the top
-    bench.dut.cnt_q[0].value = (1 << 64) - 3
+    bench.set_counter(0, (1 << 64) - 3)
     bench.model.counters[0] = (1 << 64) - 3
     bench.count_source = lambda: 1
     await bench.idle(5)
