@@ -9,7 +9,7 @@ import xml.etree.ElementTree as ElementTree
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
-from draw import COLUMNS, LEFT_MARK, ROOT, SHARES, TABLE, read_table
+from draw import COLUMNS, ROOT, SHARES, TABLE, leave, locate, read_table
 
 HERE = Path(__file__).resolve().parent
 ENABLED = HERE / "enabled.txt"
@@ -97,28 +97,15 @@ def judge(out):
     return "unbuilt", detail
 
 
-def find_line(lines, row):
-    number = int(row["line"])
-    if 0 < number <= len(lines) and lines[number - 1].strip() == row["old"]:
-        return number, ""
-    matches = [index + 1 for index, line in enumerate(lines) if line.strip() == row["old"]]
-    if len(matches) == 1:
-        return matches[0], f"line moved to {matches[0]}, "
-    if matches:
-        return None, "old text found at lines " + ", ".join(map(str, matches))
-    return None, "old text not found"
-
-
 def plant(copy, row):
     """Apply the row's fault to a fresh copy. Returns the result and detail that end the run, or None."""
     make_copy(copy)
-    path = copy / row["file"]
-    if not path.is_file():
-        return "gone", f"{row['file']} is gone", ""
-    lines = path.read_text().splitlines(keepends=True)
-    number, note = find_line(lines, row)
+    number, reason = locate(row, copy)
     if number is None:
-        return "gone", note, ""
+        return "gone", reason, ""
+    note = f"line moved to {number}, " if number != int(row["line"]) else ""
+    path = copy / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
     original = lines[number - 1]
     indent = original[:len(original) - len(original.lstrip())]
     ending = "\n" if original.endswith("\n") else ""
@@ -164,14 +151,13 @@ def record(results):
         fields = line.split("\t")
         if line.startswith("#") or len(fields) != len(COLUMNS) or fields[0] not in results:
             continue
-        result, detail = results[fields[0]]
+        result, _ = results[fields[0]]
         waived = fields[-1].startswith("waived")
-        if result in ("unbuilt", "gone"):
-            reason = "does not build" if result == "unbuilt" else "line is gone"
-            lines[index] = LEFT_MARK + "\t".join(fields[:-1] + [f"{reason}: {detail}"])
-        elif result == "killed" or (result == "survived" and not waived):
+        if result == "killed" or (result == "survived" and not waived):
             lines[index] = "\t".join(fields[:-1] + [result])
     TABLE.write_text("\n".join(lines) + "\n")
+    leave({key: ("does not build: " if result == "unbuilt" else "line is gone: ") + detail
+           for key, (result, detail) in results.items() if result in ("unbuilt", "gone")})
 
 
 def main():
