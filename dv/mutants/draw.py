@@ -46,7 +46,7 @@ TESTS = {
     "om_kin": "kin_unit",
     "om_res": "res_unit",
     "om_csr": "csr_unit",
-    "om_top": "top_default_only",
+    "om_top": "top_short_prefix",
 }
 
 OPERATORS = ("eq_ne", "relational", "logic_and_or", "bit_and_or", "invert_condition", "drop_not",
