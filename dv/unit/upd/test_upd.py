@@ -116,6 +116,17 @@ async def test_stream(dut):
     check(sw.model.commands > (1 << env.cmd_size) // 8, "the ring did not wrap")
     check_counters(env)
 
+    # a target one past the last level halts the ring
+    beats = [model.node_header([(model.LEVELS, 0, 0, 1, 0)]), 1]
+    first = await sw.post(beats)
+    await expect_halt(env, model.ERR_LEVEL, 1, sw.index_of(first))
+    await write_cons(env, sw.index_of(first + len(beats)))
+    await restart(env, sw)
+    await sw.post(model.fence_command(3))
+    await env.settle()
+    check(not env.halted, "the ring halted after skipping the bad level")
+    check(env.cmd_cons == sw.prod, f"CMD_CONS {env.cmd_cons}, expected {sw.prod}")
+
 
 def malformed_cases(geometry):
     """(name, beats, code, opcode) of commands that must halt the ring."""
