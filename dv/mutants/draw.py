@@ -258,26 +258,27 @@ def op_index_off(text, start):
     return results
 
 
-def drop_term(text, start, operator, weaker):
+def drop_term(text, start, pattern, weaker):
+    """Drop the operator and the operand after it, where no tighter operator follows that operand."""
     results = []
-    pattern = r"\|\|" if operator == "||" else r"&&" if operator == "&&" else rf"(?<![{operator}])\{operator}(?![{operator}])"
     for match in re.finditer(pattern, text[start:]):
-        begin = start + match.start()
-        end = atom_end(text, begin + len(operator))
+        end = atom_end(text, start + match.end())
         if end is None:
             continue
         rest = text[end:].lstrip()
-        if rest[:1] in ("", ";", ")", ",", "}", "?", ":") or any(rest.startswith(op) for op in weaker):
-            results.append(text[:begin].rstrip() + text[end:])
+        if rest[:1] in ("", ";", ")", ",", "}", "?", ":") or rest.startswith(weaker):
+            results.append(text[:start + match.start()].rstrip() + text[end:])
     return results
 
 
 def op_drop_or_term(text, start):
-    return drop_term(text, start, "||", ("||",)) + drop_term(text, start, "|", ("|", "&&", "||"))
+    return (drop_term(text, start, r"\|\|", ("||",))
+            + drop_term(text, start, r"(?<!\|)\|(?!\|)", ("|", "&&", "||")))
 
 
 def op_drop_and_term(text, start):
-    return drop_term(text, start, "&&", ("&&", "||")) + drop_term(text, start, "&", ("&", "^", "|", "&&", "||"))
+    return (drop_term(text, start, r"&&", ("&&", "||"))
+            + drop_term(text, start, r"(?<!&)&(?!&)", ("&", "^", "|", "&&", "||")))
 
 
 def faults(text, start):
