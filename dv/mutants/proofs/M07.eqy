@@ -3,13 +3,13 @@
 # The submodules are read as black boxes: they are the same in both copies, and the fault is in om_mem_level.
 
 [gold]
-read_verilog -sv -lib -Igold/rtl/include -Igold/rtl/common gold/rtl/common/om_fifo.v gold/rtl/mem/om_mem_ecc.v gold/rtl/mem/om_mem_tile.v gold/rtl/mem/om_mem_sched.v gold/rtl/mem/om_mem_scrub.v
+read_verilog -sv -lib -Igold/rtl/include -Igold/rtl/common gold/rtl/common/om_fifo.v gold/rtl/common/om_secded_dec72.v gold/rtl/mem/om_mem_ecc.v gold/rtl/mem/om_mem_tile.v gold/rtl/mem/om_mem_sched.v gold/rtl/mem/om_mem_scrub.v
 read_verilog -sv -Igold/rtl/include -Igold/rtl/common gold/rtl/mem/om_mem_level.v gold/dv/mutants/proofs/om_mem_level_observed.v
 prep -top om_mem_level_observed
 flatten
 
 [gate]
-read_verilog -sv -lib -Igate/rtl/include -Igate/rtl/common gate/rtl/common/om_fifo.v gate/rtl/mem/om_mem_ecc.v gate/rtl/mem/om_mem_tile.v gate/rtl/mem/om_mem_sched.v gate/rtl/mem/om_mem_scrub.v
+read_verilog -sv -lib -Igate/rtl/include -Igate/rtl/common gate/rtl/common/om_fifo.v gate/rtl/common/om_secded_dec72.v gate/rtl/mem/om_mem_ecc.v gate/rtl/mem/om_mem_tile.v gate/rtl/mem/om_mem_sched.v gate/rtl/mem/om_mem_scrub.v
 read_verilog -sv -Igate/rtl/include -Igate/rtl/common gate/rtl/mem/om_mem_level.v gate/dv/mutants/proofs/om_mem_level_observed.v
 prep -top om_mem_level_observed
 flatten
