@@ -316,20 +316,26 @@ def read_table(path=None, left=False):
     return rows
 
 
+def spacing_free(text):
+    return re.sub(r"\s*([^\w\s'])\s*", r"\1", " ".join(text.split()))
+
+
 def locate(row, root=ROOT):
-    """The row's line number now, or None and why it is gone."""
+    """The row's line number now, or None and why it is gone. A line that was only respaced is found."""
     path = root / row["file"]
     if not path.is_file():
         return None, f"{row['file']} is gone"
-    lines = [line.strip() for line in path.read_text().splitlines()]
+    lines = path.read_text().splitlines()
     number = int(row["line"])
-    if 0 < number <= len(lines) and lines[number - 1] == row["old"]:
-        return number, ""
-    matches = [index + 1 for index, line in enumerate(lines) if line == row["old"]]
-    if len(matches) == 1:
-        return matches[0], ""
-    if matches:
-        return None, "old text found on lines " + ", ".join(map(str, matches))
+    for same in (str.strip, spacing_free):
+        old = same(row["old"])
+        if 0 < number <= len(lines) and same(lines[number - 1]) == old:
+            return number, ""
+        matches = [index + 1 for index, line in enumerate(lines) if same(line) == old]
+        if len(matches) == 1:
+            return matches[0], ""
+        if matches:
+            return None, "old text found on lines " + ", ".join(map(str, matches))
     return None, "old text not found"
 
 
