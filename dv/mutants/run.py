@@ -152,8 +152,9 @@ def record(results):
         if line.startswith("#") or len(fields) != len(COLUMNS) or fields[0] not in results:
             continue
         result, _ = results[fields[0]]
-        waived = fields[-1].startswith("waived")
-        if result == "killed" or (result == "survived" and not waived):
+        # a survivor's note stays until the row is killed or waived
+        kept = fields[-1].startswith(("waived", "survived"))
+        if result == "killed" or (result == "survived" and not kept):
             lines[index] = "\t".join(fields[:-1] + [result])
     TABLE.write_text("\n".join(lines) + "\n")
     leave({key: ("does not build: " if result == "unbuilt" else "line is gone: ") + detail
