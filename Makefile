@@ -111,7 +111,7 @@ fit:
 
 mutants:
 	$(if $(wildcard dv/mutants/run.py),,$(error dv/mutants/run.py is missing))
-	$(PYTHON) dv/mutants/run.py --out $(BUILD)/mutants
+	$(PYTHON) dv/mutants/run.py --out $(BUILD)/mutants $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS))
 
 versions:
 	@$(TOOL_VERSIONS); verilator --version; slang --version; rumur --version
