@@ -9,8 +9,8 @@ module om_mem_level #(
     input  wire [WORD_BITS-1:0] level_sweep_word,
     input  wire [          3:0] level_req_valid,
     input  wire [         55:0] level_req_ptr,
-    output reg  [       1023:0] level_resp_data,
-    output reg  [          3:0] level_resp_ue,
+    output wire [       1023:0] level_resp_data,
+    output wire [          3:0] level_resp_ue,
     output reg  [          3:0] level_resp_fault,
     input  wire                 level_tok_node,
     input  wire                 level_tok_map,
@@ -40,9 +40,11 @@ module om_mem_level #(
   localparam ENTRY_BITS = TILE_BITS + WORD_BITS + OM_STORED_WORD_BITS;
   localparam MAP_ENTRY_BITS = TILE_BITS + OM_ENGINE_BITS;
   localparam POSTED_DEPTH_BITS = 3;
+  localparam [POSTED_DEPTH_BITS:0] POSTED_LAST = (1 << POSTED_DEPTH_BITS) - 1;
   // A level-7 commit waits about 50 cycles for its token to reach the level, so one commit every
   // 4 cycles to one level needs 13 entries.
   localparam COMMIT_DEPTH_BITS = 4;
+  localparam [COMMIT_DEPTH_BITS:0] COMMIT_LAST = (1 << COMMIT_DEPTH_BITS) - 1;
   localparam MAP_DEPTH_BITS = 2;
 
   // write queues
@@ -68,35 +70,128 @@ module om_mem_level #(
   wire [          WORD_BITS-1:0] commit_word = commit_head[OM_STORED_WORD_BITS+:WORD_BITS];
   wire [OM_STORED_WORD_BITS-1:0] commit_code = commit_head[OM_STORED_WORD_BITS-1:0];
 
+  // The posted head waits in a register of its own, so its tile, word and code reach the tiles
+  // straight from flops. The queue behind it holds the rest, and the two keep the depth of
+  // 2^POSTED_DEPTH_BITS entries together.
+  reg                      posted_head_valid;
+  reg [    ENTRY_BITS-1:0] posted_head_entry;
+  wire                     posted_rest_empty;
+  wire [   ENTRY_BITS-1:0] posted_rest_head;
+  wire [POSTED_DEPTH_BITS:0] posted_rest_count;
+  // the rest never fills, as the head holds one of the entries
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                     posted_rest_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire posted_head_load = (~posted_head_valid | posted_land) & (~posted_rest_empty | level_push_posted);
+  wire posted_bypass = posted_head_load & posted_rest_empty;
+
   om_fifo #(
       .WIDTH     (ENTRY_BITS),
       .DEPTH_BITS(POSTED_DEPTH_BITS)
   ) u_posted_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (level_push_posted),
+      .push     (level_push_posted & ~posted_bypass),
       .push_data(push_entry),
-      .full     (level_posted_full),
-      .pop      (posted_land),
-      .pop_data (posted_head),
-      .empty    (posted_empty),
-      .count    (posted_count)
+      .full     (posted_rest_full),
+      .pop      (posted_head_load & ~posted_rest_empty),
+      .pop_data (posted_rest_head),
+      .empty    (posted_rest_empty),
+      .count    (posted_rest_count)
   );
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      posted_head_valid <= 1'b0;
+    end else if (posted_head_load | posted_land) begin
+      posted_head_valid <= posted_head_load;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (posted_head_load) begin
+      posted_head_entry <= posted_rest_empty ? push_entry : posted_rest_head;
+    end
+  end
+
+  assign posted_head = posted_head_entry;
+  assign posted_empty = ~posted_head_valid;
+  assign posted_count = posted_rest_count + {{POSTED_DEPTH_BITS{1'b0}}, posted_head_valid};
+  assign level_posted_full = posted_head_valid & (posted_rest_count == POSTED_LAST);
+
+  // The commit head waits in a register of its own as well, so the commit's tile reaches the
+  // slot decisions from flops. The queue behind it is stored as two halves that move together,
+  // because one array of its full size is over the flow's memory limit for an inferred RAM.
+  localparam COMMIT_LOW_BITS = ENTRY_BITS / 2;
+  localparam COMMIT_HIGH_BITS = ENTRY_BITS - COMMIT_LOW_BITS;
+
+  reg                        commit_head_valid;
+  reg  [     ENTRY_BITS-1:0] commit_head_entry;
+  wire                       commit_rest_empty;
+  wire [     ENTRY_BITS-1:0] commit_rest_head;
+  wire [COMMIT_DEPTH_BITS:0] commit_rest_count;
+  // the rest never fills, and the second half's flags repeat the first's
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                       commit_rest_full;
+  wire                       commit_low_full;
+  wire                       commit_low_empty;
+  wire [COMMIT_DEPTH_BITS:0] commit_low_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire commit_head_load = (~commit_head_valid | commit_write) & (~commit_rest_empty | level_push_commit);
+  wire commit_bypass = commit_head_load & commit_rest_empty;
+  wire commit_rest_push = level_push_commit & ~commit_bypass;
+  wire commit_rest_pop = commit_head_load & ~commit_rest_empty;
+
   om_fifo #(
-      .WIDTH     (ENTRY_BITS),
+      .WIDTH     (COMMIT_HIGH_BITS),
       .DEPTH_BITS(COMMIT_DEPTH_BITS)
   ) u_commit_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (level_push_commit),
-      .push_data(push_entry),
-      .full     (level_commit_full),
-      .pop      (commit_write),
-      .pop_data (commit_head),
-      .empty    (commit_empty),
-      .count    (commit_count)
+      .push     (commit_rest_push),
+      .push_data(push_entry[ENTRY_BITS-1:COMMIT_LOW_BITS]),
+      .full     (commit_rest_full),
+      .pop      (commit_rest_pop),
+      .pop_data (commit_rest_head[ENTRY_BITS-1:COMMIT_LOW_BITS]),
+      .empty    (commit_rest_empty),
+      .count    (commit_rest_count)
   );
+
+  om_fifo #(
+      .WIDTH     (COMMIT_LOW_BITS),
+      .DEPTH_BITS(COMMIT_DEPTH_BITS)
+  ) u_commit_low_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (commit_rest_push),
+      .push_data(push_entry[COMMIT_LOW_BITS-1:0]),
+      .full     (commit_low_full),
+      .pop      (commit_rest_pop),
+      .pop_data (commit_rest_head[COMMIT_LOW_BITS-1:0]),
+      .empty    (commit_low_empty),
+      .count    (commit_low_count)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_head_valid <= 1'b0;
+    end else if (commit_head_load | commit_write) begin
+      commit_head_valid <= commit_head_load;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (commit_head_load) begin
+      commit_head_entry <= commit_rest_empty ? push_entry : commit_rest_head;
+    end
+  end
+
+  assign commit_head = commit_head_entry;
+  assign commit_empty = ~commit_head_valid;
+  assign commit_count = commit_rest_count + {{COMMIT_DEPTH_BITS{1'b0}}, commit_head_valid};
+  assign level_commit_full = commit_head_valid & (commit_rest_count == COMMIT_LAST);
 
   wire scrub_waiting;
 
@@ -192,6 +287,9 @@ module om_mem_level #(
   genvar tile_index;
   generate
     for (tile_index = 0; tile_index < TILES; tile_index = tile_index + 1) begin : g_tile
+      wire commit_target = commit_write & (commit_tile == tile_index);
+      wire posted_target = ~posted_empty & (posted_tile == tile_index);
+
       om_mem_tile #(
           .WORD_BITS(WORD_BITS)
       ) u_tile (
@@ -200,9 +298,11 @@ module om_mem_level #(
           .tile_sweep_word (level_sweep_word),
           .tile_read       (tile_read[tile_index]),
           .tile_read_word  (tile_read_word[WORD_BITS*tile_index+:WORD_BITS]),
+          .tile_commit_target(commit_target),
           .tile_commit     (tile_commit[tile_index]),
           .tile_commit_word(commit_word),
           .tile_commit_code(commit_code),
+          .tile_posted_target(posted_target),
           .tile_posted     (tile_posted[tile_index]),
           .tile_posted_word(posted_word),
           .tile_posted_code(posted_code),
@@ -250,14 +350,20 @@ module om_mem_level #(
     end
   end
 
-  // Correction and response. The codeword and syndrome that the log reports are picked after the
-  // register, because the pick would otherwise follow the syndromes in the crossbar's cycle.
+  // Correction and response. The crossbar's cycle ends with the syndromes and the bits that they
+  // flip, and the response cycle applies the flips and decodes the error flags, because the
+  // crossbar, the syndromes and the correction together filled the crossbar's cycle.
   localparam CODEWORDS = OM_ENGINES * OM_WORD_CODEWORDS;
 
   wire [OM_ENGINES*OM_WORD_BITS-1:0] dec_data;
+  wire [OM_ENGINES*OM_WORD_BITS-1:0] xbar_data;
+  wire [           CODEWORDS*8-1:0] dec_syndrome;
+
+  // the flags are decoded again from the registered syndromes
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [             CODEWORDS-1:0] dec_single;
   wire [             CODEWORDS-1:0] dec_double;
-  wire [           CODEWORDS*8-1:0] dec_syndrome;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   genvar engine_index;
   genvar codeword_index;
@@ -269,54 +375,70 @@ module om_mem_level #(
           codeword_index = 0; codeword_index < OM_WORD_CODEWORDS; codeword_index = codeword_index + 1
       ) begin : g_codeword
         localparam CODEWORD = OM_WORD_CODEWORDS * engine_index + codeword_index;
+        localparam CODE_LSB = OM_STORED_WORD_BITS * engine_index + OM_CODE_BITS * codeword_index;
+        localparam DATA_LSB = OM_WORD_BITS * engine_index + OM_DATA64 * codeword_index;
 
         om_secded_dec72 u_dec (
-            .code    (xbar_code[OM_STORED_WORD_BITS*engine_index+OM_CODE_BITS*codeword_index+:OM_CODE_BITS]),
-            .data    (dec_data[OM_WORD_BITS*engine_index+OM_DATA64*codeword_index+:OM_DATA64]),
+            .code    (xbar_code[CODE_LSB+:OM_CODE_BITS]),
+            .data    (dec_data[DATA_LSB+:OM_DATA64]),
             .single  (dec_single[CODEWORD]),
             .double  (dec_double[CODEWORD]),
             .syndrome(dec_syndrome[8*CODEWORD+:8])
         );
+
+        assign xbar_data[DATA_LSB+:OM_DATA64] = xbar_code[CODE_LSB+:OM_DATA64];
       end
     end
   endgenerate
 
-  wire [OM_ENGINES-1:0] dec_ue;
-  wire [OM_ENGINES-1:0] dec_corrected;
-
-  generate
-    for (engine_index = 0; engine_index < OM_ENGINES; engine_index = engine_index + 1) begin : g_flags
-      assign dec_ue[engine_index] = |dec_double[OM_WORD_CODEWORDS*engine_index+:OM_WORD_CODEWORDS];
-      assign dec_corrected[engine_index] = |dec_single[OM_WORD_CODEWORDS*engine_index+:OM_WORD_CODEWORDS];
-    end
-  endgenerate
-
-  reg [OM_ENGINES-1:0] corrected_resp;
-  reg [CODEWORDS-1:0] single_resp;
-  reg [CODEWORDS-1:0] double_resp;
-  reg [CODEWORDS*8-1:0] syndrome_resp;
+  reg [           CODEWORDS*8-1:0] syndrome_resp;
+  reg [OM_ENGINES*OM_WORD_BITS-1:0] raw_resp;
+  reg [OM_ENGINES*OM_WORD_BITS-1:0] flip_resp;
   reg [OM_ENGINES*OM_PTR_BITS-1:0] ptr_resp;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      level_resp_ue    <= {OM_ENGINES{1'b0}};
       level_resp_fault <= {OM_ENGINES{1'b0}};
-      corrected_resp   <= {OM_ENGINES{1'b0}};
+      syndrome_resp    <= {(CODEWORDS * 8) {1'b0}};
     end else begin
-      level_resp_ue    <= dec_ue;
       level_resp_fault <= fault_ram;
-      corrected_resp   <= dec_corrected;
+      syndrome_resp    <= dec_syndrome;
     end
   end
 
-  // data and log fields follow the reset codeword, so they need no reset of their own
+  // The flips are the decoder's data against the raw data, which synthesis reduces to the
+  // syndrome match alone. Data and log fields follow the reset syndromes, so they need no reset
+  // of their own.
   always @(posedge clk) begin
-    level_resp_data <= dec_data;
-    single_resp <= dec_single;
-    double_resp <= dec_double;
-    syndrome_resp <= dec_syndrome;
+    raw_resp <= xbar_data;
+    flip_resp <= dec_data ^ xbar_data;
     ptr_resp <= ptr_ram;
   end
+
+  assign level_resp_data = raw_resp ^ flip_resp;
+
+  wire [CODEWORDS-1:0] single_resp;
+  wire [CODEWORDS-1:0] double_resp;
+  wire [OM_ENGINES-1:0] corrected_resp;
+
+  generate
+    for (engine_index = 0; engine_index < OM_ENGINES; engine_index = engine_index + 1) begin : g_flags
+      for (
+          codeword_index = 0; codeword_index < OM_WORD_CODEWORDS; codeword_index = codeword_index + 1
+      ) begin : g_codeword
+        localparam CODEWORD = OM_WORD_CODEWORDS * engine_index + codeword_index;
+
+        om_mem_syndrome u_flags (
+            .syndrome_value (syndrome_resp[8*CODEWORD+:8]),
+            .syndrome_single(single_resp[CODEWORD]),
+            .syndrome_double(double_resp[CODEWORD])
+        );
+      end
+
+      assign level_resp_ue[engine_index] = |double_resp[OM_WORD_CODEWORDS*engine_index+:OM_WORD_CODEWORDS];
+      assign corrected_resp[engine_index] = |single_resp[OM_WORD_CODEWORDS*engine_index+:OM_WORD_CODEWORDS];
+    end
+  endgenerate
 
   // codeword and syndrome of the lowest uncorrectable codeword, else of the lowest corrected one
   function [9:0] pick_codeword;
@@ -364,7 +486,18 @@ module om_mem_level #(
 
   wire                        scrub_event_valid;
   wire [OM_ERR_INFO_BITS-1:0] scrub_event_info;
-  wire                        scrub_event_taken = ~|lookup_error;
+  // Any nonzero syndrome is a corrected or uncorrectable event, which the scrubber's hand-off
+  // takes without waiting for the flags' decode.
+  wire [OM_ENGINES-1:0] syndrome_seen;
+
+  generate
+    for (engine_index = 0; engine_index < OM_ENGINES; engine_index = engine_index + 1) begin : g_seen
+      assign syndrome_seen[engine_index] =
+          |syndrome_resp[8*OM_WORD_CODEWORDS*engine_index+:8*OM_WORD_CODEWORDS];
+    end
+  endgenerate
+
+  wire                        scrub_event_taken = ~|(level_resp_fault | syndrome_seen);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
