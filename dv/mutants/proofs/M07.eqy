@@ -25,15 +25,9 @@ gate-nomatch u_level.level_err_valid
 gold-nomatch err_valid
 gate-nomatch err_valid
 
-# one partition per bus instead of one per bit, which cuts the run time several times over
+# one partition per net instead of one per bit, which cuts the run time several times over
 [collect om_mem_level_observed]
-join level_err_observed*
-join level_resp_data
-join u_level.push_entry
-join u_level.posted_code
-join u_level.level_push_code
-join u_level.commit_code
-join u_level.level_req_ptr
+join *
 
 [strategy sat]
 use sat
