@@ -25,8 +25,9 @@ gate-nomatch u_level.level_err_valid
 gold-nomatch err_valid
 gate-nomatch err_valid
 
+# one partition per net instead of one per bit, which cuts the run time several times over
 [collect om_mem_level_observed]
-join level_err_observed*
+join *
 
 [strategy sat]
 use sat
