@@ -18,6 +18,9 @@ module om_eng_sva #(
     input         eng_poison_s48,
     input [  8:0] walk_valid,
     input [  8:0] walk_poison,
+    input [  8:0] walk_hit,
+    input [ 71:0] walk_len,
+    input [179:0] walk_result,
     input [ 23:0] walk_kind,
     input [ 23:0] walk_start
 );
@@ -33,7 +36,10 @@ module om_eng_sva #(
 
   wire in_reset = !rst_n;
 
-  default disable iff (in_reset);
+  default disable iff (in_reset); last_answer_is_zero :
+  assert property (walk_valid[LEVELS] && !walk_hit[LEVELS] |-> walk_len[8*LEVELS+:8] == '0 &&
+                   walk_result[20*LEVELS+:20] == '0)
+  else $error("engine result carries a length or result without a hit");
 
   // result timing
   result_follows_lookup :
@@ -85,6 +91,16 @@ module om_eng_sva #(
       assert property (walk_valid[level] && walk_poison[level] |-> kind == WALK_DONE)
       else $error("poisoned walk still live at level %0d", level);
 
+      // poison and an answer only ride on a live walk, and no answer carries a length or result
+      poison_only_when_valid :
+      assert property (walk_poison[level] |-> walk_valid[level])
+      else $error("level %0d poison without a walk", level);
+
+      no_answer_is_zero :
+      assert property (walk_valid[level] && !walk_hit[level] |-> walk_len[8*level+:8] == '0 &&
+                       walk_result[20*level+:20] == '0)
+      else $error("level %0d carries a length or result without a hit", level);
+
       format_error_poisons :
       assert property (eng_fmt_err[level] |-> walk_valid[level+1] && walk_poison[level+1])
       else $error("level %0d format error did not poison the walk", level);
@@ -131,6 +147,9 @@ bind om_eng om_eng_sva #(
     .eng_poison_s48(eng_poison_s48),
     .walk_valid    (walk_valid),
     .walk_poison   (walk_poison),
+    .walk_hit      (walk_hit),
+    .walk_len      (walk_len),
+    .walk_result   (walk_result),
     .walk_kind     (walk_kind),
     .walk_start    (walk_start)
 );
