@@ -1,5 +1,8 @@
 #!/usr/bin/env python3
 import argparse
+import fcntl
+import hashlib
+import json
 import os
 import re
 import shlex
@@ -11,6 +14,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 DEFAULT_TIMEOUT = 900
+BUILD_TIMEOUT = 3600
 TIMESCALE = "1ns/1ps"
 
 
@@ -145,31 +149,104 @@ def poppy_commands(test, out_dir):
     return [command]
 
 
-def verilator_commands(test, out_dir, coverage):
+def list_sources(item, seen):
+    """Every file that a list or source names, with the folders it adds to the include path."""
+    path = ROOT / item
+    if path in seen:
+        return
+    seen.add(path)
+    if not item.endswith(".f"):
+        return
+    for line in path.read_text().splitlines():
+        word = line.split("//", 1)[0].strip()
+        if not word:
+            continue
+        if word.startswith("+incdir+"):
+            for folder in word[len("+incdir+"):].split("+"):
+                if folder:
+                    seen.update(file for file in (ROOT / folder).iterdir() if file.is_file())
+        elif word.startswith("-f "):
+            list_sources(word[3:].strip(), seen)
+        elif not word.startswith(("-", "+")):
+            list_sources(word, seen)
+
+
+def verilator_build(test, coverage):
     library_dir = cocotb_config("--lib-dir")
-    object_dir = out_dir / "verilator"
-    build = ["verilator", "--cc", "--exe", "--build", "-j", "2", "--vpi", "--public-flat-rw",
-             "--prefix", "Vtop", "-o", "Vtop", "-Mdir", str(object_dir),
+    jobs = len(os.sched_getaffinity(0))
+    build = ["verilator", "--cc", "--exe", "--build", "-j", str(jobs), "--vpi", "--public-flat-rw",
+             "--prefix", "Vtop", "-o", "Vtop",
              "--top-module", test["toplevel"], "--timescale", TIMESCALE,
-             "--timing", "--assert", "-Wno-fatal",
+             "--timing", "--assert", "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique",
              "-LDFLAGS", f"-Wl,-rpath,{library_dir} -L{library_dir} -lcocotbvpi_verilator"]
     if coverage:
         build += ["--coverage-line", "--coverage-user"]
-    if test["random_init"]:
-        build += ["--x-assign", "unique", "--x-initial", "unique"]
-    for parameter in test["parameters"]:
+    for parameter in sorted(test["parameters"]):
         build.append("-G" + parameter)
-    for define in test["defines"]:
+    for define in sorted(test["defines"]):
         build.append("+define+" + define)
     build += source_words(test)
     build.append(cocotb_config("--share") + "/lib/verilator/verilator.cpp")
+    return build
 
-    run = [str(object_dir / "Vtop"), f"+verilator+seed+{test['seed'] + 1}"]
+
+def model_key(test, coverage):
+    """Folder name of a Verilator model: tests that share toplevel, lists, parameters and defines share it."""
+    text = json.dumps([test["toplevel"], test["files"], sorted(test["parameters"]),
+                       sorted(test["defines"]), coverage])
+    return f"{test['toplevel']}-{hashlib.sha1(text.encode()).hexdigest()[:10]}"
+
+
+def model_fingerprint(command, test):
+    digest = hashlib.sha1(json.dumps(command).encode())
+    sources = set()
+    for item in test["files"]:
+        list_sources(item, sources)
+    for path in sorted(sources):
+        digest.update(str(path.relative_to(ROOT)).encode())
+        digest.update(path.read_bytes())
+    return digest.hexdigest()
+
+
+def build_model(test, model_root, coverage, log):
+    """Build the model once per key and fingerprint; a waiting test reuses what the first one built."""
+    model_dir = model_root / model_key(test, coverage)
+    model_dir.mkdir(parents=True, exist_ok=True)
+    command = verilator_build(test, coverage)
+    with open(model_dir / "lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        fingerprint = model_fingerprint(command, test)
+        stamp = model_dir / "stamp"
+        binary = model_dir / "obj" / "Vtop"
+        log.write(f"model {model_dir.relative_to(ROOT) if model_dir.is_relative_to(ROOT) else model_dir}\n")
+        if stamp.is_file():
+            state, _, recorded = stamp.read_text().partition(" ")
+            if recorded.strip() == fingerprint:
+                if state == "ok" and binary.is_file():
+                    log.write("model is up to date\n")
+                    return binary, None
+                if state == "failed":
+                    return None, "model failed to build (see its build.log)"
+        stamp.unlink(missing_ok=True)
+        with open(model_dir / "build.log", "w") as build_log:
+            status = run_logged(command + ["-Mdir", str(model_dir / "obj")], dict(os.environ), build_log,
+                                BUILD_TIMEOUT)
+        if status is None:
+            return None, f"model build timed out after {BUILD_TIMEOUT} s"
+        if status != 0 or not binary.is_file():
+            stamp.write_text(f"failed {fingerprint}\n")
+            return None, f"verilator exited with {status}" + first_error(model_dir / "build.log", 0)
+        stamp.write_text(f"ok {fingerprint}\n")
+        return binary, None
+
+
+def verilator_run(test, binary, out_dir, coverage):
+    run = [str(binary), f"+verilator+seed+{test['seed'] or 1}"]
     if test["random_init"]:
         run.append("+verilator+rand+reset+2")
     if coverage:
         run.append(f"+verilator+coverage+file+{out_dir / 'coverage.dat'}")
-    return [build, run]
+    return run
 
 
 ERROR_LINE = re.compile(r"^\s*(%?error|fatal)|\berror:", re.IGNORECASE)
@@ -219,17 +296,21 @@ def judge_results(path):
     return None
 
 
-def run_test(test, out_dir, simulator, coverage):
+def run_test(test, out_dir, simulator, coverage, model_root):
     out_dir.mkdir(parents=True, exist_ok=True)
     results = out_dir / "results.xml"
     results.unlink(missing_ok=True)
+    (out_dir / "coverage.dat").unlink(missing_ok=True)
     with open(out_dir / "sim.log", "w") as log:
         try:
             environment = test_environment(test, out_dir)
             if simulator == "poppy":
                 commands = poppy_commands(test, out_dir)
             else:
-                commands = verilator_commands(test, out_dir, coverage)
+                binary, problem = build_model(test, model_root, coverage, log)
+                if problem:
+                    return problem
+                commands = [verilator_run(test, binary, out_dir, coverage)]
         except (OSError, subprocess.CalledProcessError) as error:
             return f"cannot set up: {error}"
         for command in commands:
@@ -239,7 +320,10 @@ def run_test(test, out_dir, simulator, coverage):
                 return f"timed out after {test['timeout']} s"
             if status != 0:
                 return f"{Path(command[0]).name} exited with {status}" + first_error(log.name, start)
-    return judge_results(results)
+    problem = judge_results(results)
+    if problem is None and coverage and not (out_dir / "coverage.dat").is_file():
+        problem = "no coverage file"
+    return problem
 
 
 def summarize(tests, issues, out_root):
@@ -267,7 +351,8 @@ def main():
     parser.add_argument("--known-issues", default="dv/known_issues.txt")
     parser.add_argument("--out", default="build/test", help="one folder per test below this")
     parser.add_argument("--simulator", choices=("poppy", "verilator"), default="poppy")
-    parser.add_argument("--coverage", action="store_true", help="Verilator line and user coverage")
+    parser.add_argument("--coverage", action="store_true", help="Verilator line, branch and user coverage")
+    parser.add_argument("--models", default="build/models", help="Verilator models, one folder per build")
     parser.add_argument("--seed", type=int, help="replace the manifest's seed")
     action = parser.add_mutually_exclusive_group(required=True)
     action.add_argument("--list", action="store_true", help="print the test names")
@@ -276,6 +361,7 @@ def main():
     arguments = parser.parse_args()
 
     out_root = Path(arguments.out).resolve()
+    model_root = Path(arguments.models).resolve()
     try:
         tests = read_manifest(Path(arguments.manifest).resolve())
         issues = read_known_issues(Path(arguments.known_issues).resolve(), tests)
@@ -298,7 +384,8 @@ def main():
         test["seed"] = arguments.seed
     out_dir = out_root / test["name"]
     (out_dir / "verdict").unlink(missing_ok=True)
-    problem = run_test(test, out_dir, arguments.simulator, arguments.coverage)
+    problem = run_test(test, out_dir, arguments.simulator, arguments.coverage,
+                       model_root)
     verdict = "pass" if problem is None else f"fail {problem}"
     (out_dir / "verdict").write_text(verdict + "\n")
     print(("PASS " if problem is None else "FAIL ") + test["name"] + ("" if problem is None else f": {problem}"))
