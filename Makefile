@@ -9,6 +9,8 @@ WAIVERS := rtl/lint_waivers.vlt
 SDC := syn/om_top.sdc
 TEST_MANIFEST := dv/tests.txt
 KNOWN_ISSUES := dv/known_issues.txt
+COVERAGE_WAIVERS := dv/coverage_waivers.txt
+JOBS := $(shell nproc)
 MODEL_TIMEOUT := 300
 
 # PDK macros behind the RAM wrappers, and the models that declare them
@@ -40,7 +42,7 @@ check_build = @$(if $($(1)_TOP),,echo "$(1) is not a build"; exit 1;) \
 TEST_OPTIONS = --manifest $(TEST_MANIFEST) --known-issues $(KNOWN_ISSUES) --out $(BUILD)/test
 TESTS = $(shell $(SIM_TEST) $(TEST_OPTIONS) --list)
 
-.PHONY: lint elab test formal model model-test fit synth mutants versions clean print-lint-builds
+.PHONY: lint elab test coverage coverage-runs formal model model-test fit synth mutants versions clean print-lint-builds
 
 lint: $(addprefix lint-,$(LINT_BUILDS))
 	$(if $(LINT_BUILDS),,$(error no build to lint))
@@ -67,8 +69,20 @@ test-%:
 	@rm -f $(BUILD)/test/$*/verdict
 	@$(SIM_TEST) $(TEST_OPTIONS) --run $* || true
 
+# Every test runs on Verilator with coverage, the top-level tests first because
+# their model takes longest to build. The report fails on a failed test, a
+# missing coverage file or a unit under target.
+coverage:
+	@$(MAKE) --no-print-directory -j $(JOBS) coverage-runs
+	$(PYTHON) dv/coverage.py --manifest $(TEST_MANIFEST) --known-issues $(KNOWN_ISSUES) \
+	  --waivers $(COVERAGE_WAIVERS) --runs $(BUILD)/coverage
+
+coverage-runs: $$(addprefix coverage-,$$(filter top_%,$$(TESTS)) $$(filter-out top_%,$$(TESTS)))
+	@true
+
 coverage-%:
-	$(COVERAGE_TEST) $(TEST_OPTIONS) --out $(BUILD)/coverage --run $*
+	@rm -f $(BUILD)/coverage/$*/verdict
+	@$(COVERAGE_TEST) $(TEST_OPTIONS) --out $(BUILD)/coverage --run $* || true
 
 model:
 	$(if $(wildcard model/*.m),,$(error no model in model/))
@@ -116,4 +130,4 @@ print-lint-builds:
 	@echo $(LINT_BUILDS)
 
 clean:
-	rm -rf $(BUILD)/test $(BUILD)/synth $(BUILD)/model $(BUILD)/mutants $(BUILD)/formal
+	rm -rf $(BUILD)/test $(BUILD)/coverage $(BUILD)/models $(BUILD)/synth $(BUILD)/model $(BUILD)/mutants $(BUILD)/formal
