@@ -80,10 +80,22 @@ def read_waivers(path):
         if not text:
             continue
         words = text.split(None, 2)
-        if len(words) < 3 or not words[1].isdigit():
-            raise ValueError(f"{path}:{number}: need file, line and reason")
-        waivers[(words[0], int(words[1]))] = words[2]
+        span = re.fullmatch(r"(\d+)(?:-(\d+))?", words[1]) if len(words) == 3 else None
+        if not span:
+            raise ValueError(f"{path}:{number}: need file, line or first-last line, and reason")
+        first = int(span.group(1))
+        last = int(span.group(2) or first)
+        if last < first or not (ROOT / words[0]).is_file():
+            raise ValueError(f"{path}:{number}: no lines {words[1]} in {words[0]}")
+        waivers[(words[0], first, last)] = words[2]
     return waivers
+
+
+def waiver_of(waivers, file, line):
+    for key in waivers:
+        if key[0] == file and key[1] <= line <= key[2]:
+            return key
+    return None
 
 
 def measure(points, spans, waivers):
@@ -97,8 +109,9 @@ def measure(points, spans, waivers):
     uncovered = []
     used = set()
     for (file, line), counts in sorted(attached.items()):
-        if (file, line) in waivers:
-            used.add((file, line))
+        waiver = waiver_of(waivers, file, line)
+        if waiver:
+            used.add(waiver)
             continue
         unit = totals[unit_of(file)]
         unit[1] += 1
@@ -110,8 +123,9 @@ def measure(points, spans, waivers):
         file, line, column, kind, comment = key
         if kind != "branch":
             continue
-        if (file, line) in waivers:
-            used.add((file, line))
+        waiver = waiver_of(waivers, file, line)
+        if waiver:
+            used.add(waiver)
             continue
         unit = totals[unit_of(file)]
         unit[3] += 1
@@ -188,23 +202,27 @@ def main():
         print(f"error: {error}", file=sys.stderr)
         return 2
     totals, uncovered, used = measure(points, spans, waivers)
+    raw_totals = measure(points, spans, {})[0]
 
-    # report
-    lines = [f"{'unit':10} {'lines':>13} {'%':>6}  {'branches':>13} {'%':>6}"]
+    # report, after waivers and without them
+    lines = [f"{'unit':10} {'lines':>13} {'%':>6}  {'branches':>13} {'%':>6}   without waivers: lines, branches"]
     for unit in UNITS.values():
         line_hit, line_total, branch_hit, branch_total = totals.get(unit, (0, 0, 0, 0))
         line_percent = percent(line_hit, line_total)
         branch_percent = percent(branch_hit, branch_total)
+        raw = raw_totals.get(unit, (0, 0, 0, 0))
         lines.append(f"{unit:10} {line_hit:6}/{line_total:<6} {line_percent:6.1f}  "
-                     f"{branch_hit:6}/{branch_total:<6} {branch_percent:6.1f}")
+                     f"{branch_hit:6}/{branch_total:<6} {branch_percent:6.1f}   "
+                     f"{percent(raw[0], raw[1]):5.1f} {percent(raw[2], raw[3]):5.1f}")
         if not line_total or not branch_total:
             problems.append(f"{unit} has no coverage points")
         elif line_percent < arguments.target or branch_percent < arguments.target:
             problems.append(f"{unit} is under {arguments.target:g}% "
                             f"(lines {line_percent:.1f}%, branches {branch_percent:.1f}%)")
-    for (file, line), reason in sorted(waivers.items()):
-        state = "waived" if (file, line) in used else "waiver matches no point"
-        lines.append(f"{state}: {file}:{line} {reason}")
+    for (file, first, last), reason in sorted(waivers.items()):
+        state = "waived" if (file, first, last) in used else "waiver matches no point"
+        place = f"{file}:{first}" + (f"-{last}" if last > first else "")
+        lines.append(f"{state}: {place} {reason}")
     report = "\n".join(lines) + "\n"
     (runs / "coverage.txt").write_text(report)
     (runs / "uncovered.txt").write_text("".join(place + "\n" for place in uncovered))
