@@ -42,7 +42,7 @@ check_build = @$(if $($(1)_TOP),,echo "$(1) is not a build"; exit 1;) \
 TEST_OPTIONS = --manifest $(TEST_MANIFEST) --known-issues $(KNOWN_ISSUES) --out $(BUILD)/test
 TESTS = $(shell $(SIM_TEST) $(TEST_OPTIONS) --list)
 
-.PHONY: lint elab test coverage coverage-runs formal model model-test fit synth mutants versions clean print-lint-builds
+.PHONY: lint elab test cover coverage coverage-runs formal model model-test fit synth mutants versions clean print-lint-builds
 
 lint: $(addprefix lint-,$(LINT_BUILDS))
 	$(if $(LINT_BUILDS),,$(error no build to lint))
@@ -79,6 +79,10 @@ coverage:
 
 coverage-runs: $$(addprefix coverage-,$$(filter top_%,$$(TESTS)) $$(filter-out top_%,$$(TESTS)))
 	@true
+
+# test-plan cover points, merged from the reports of the top-level tests
+cover:
+	$(PYTHON) dv/cover_merge.py --manifest $(TEST_MANIFEST) --out $(BUILD)/test
 
 coverage-%:
 	@rm -f $(BUILD)/coverage/$*/verdict
