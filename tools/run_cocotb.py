@@ -171,10 +171,38 @@ def list_sources(item, seen):
             list_sources(word, seen)
 
 
-def verilator_build(test, coverage):
+PUBLIC_CONFIG = """`verilator_config
+public_flat_rd -module "*" -var "*"
+public_flat_rw -module "om_ram_sp" -var "mem"
+public_flat_rw -module "om_ram_dp" -var "mem"
+"""
+INPUT_PORT = re.compile(r"^\s*input\s+(?:wire\s+|reg\s+|logic\s+)?(?:signed\s+)?(?:\[[^\]]*\]\s*)?(\w+)", re.M)
+
+
+def public_config(test):
+    # Verilator evaluates the logic behind a writable signal on every call of the model, as for an input, so
+    # only the top level's inputs and the RAM arrays that the backdoor flips are writable.
+    sources = set()
+    for item in test["files"]:
+        list_sources(item, sources)
+    inputs = []
+    for path in sorted(sources):
+        if path.suffix in (".v", ".sv"):
+            text = path.read_text(errors="replace")
+            match = re.search(rf"^module\s+{test['toplevel']}\b(.*?)\);", text, re.M | re.S)
+            if match:
+                inputs = INPUT_PORT.findall(match.group(1))
+                break
+    if not inputs:
+        raise OSError(f"no input ports found for {test['toplevel']}")
+    return PUBLIC_CONFIG + "".join(
+        f'public_flat_rw -module "{test["toplevel"]}" -var "{name}"\n' for name in inputs)
+
+
+def verilator_build(test, coverage, public_config):
     library_dir = cocotb_config("--lib-dir")
     jobs = len(os.sched_getaffinity(0))
-    build = ["verilator", "--cc", "--exe", "--build", "-j", str(jobs), "--vpi", "--public-flat-rw",
+    build = ["verilator", "--cc", "--exe", "--build", "-j", str(jobs), "--vpi", str(public_config),
              "--prefix", "Vtop", "-o", "Vtop",
              "--top-module", test["toplevel"], "--timescale", TIMESCALE,
              "--timing", "--assert", "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique",
@@ -212,10 +240,13 @@ def build_model(test, model_root, coverage, log):
     """Build the model once per key and fingerprint; a waiting test reuses what the first one built."""
     model_dir = model_root / model_key(test, coverage)
     model_dir.mkdir(parents=True, exist_ok=True)
-    command = verilator_build(test, coverage)
+    config_path = model_dir / "public.vlt"
+    config_text = public_config(test)
+    command = verilator_build(test, coverage, config_path)
     with open(model_dir / "lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
-        fingerprint = model_fingerprint(command, test)
+        config_path.write_text(config_text)
+        fingerprint = model_fingerprint(command + [config_text], test)
         stamp = model_dir / "stamp"
         binary = model_dir / "obj" / "Vtop"
         log.write(f"model {model_dir.relative_to(ROOT) if model_dir.is_relative_to(ROOT) else model_dir}\n")
