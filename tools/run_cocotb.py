@@ -260,7 +260,11 @@ def build_model(test, model_root, coverage, log):
                     return None, "model failed to build (see its build.log)"
         stamp.unlink(missing_ok=True)
         with open(model_dir / "build.log", "w") as build_log:
-            status = run_logged(command + ["-Mdir", str(model_dir / "obj")], dict(os.environ), build_log,
+            # A build started under make -j would share the caller's job slots, which the waiting tests
+            # hold, and compile one file at a time.
+            environment = {key: value for key, value in os.environ.items()
+                           if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
+            status = run_logged(command + ["-Mdir", str(model_dir / "obj")], environment, build_log,
                                 BUILD_TIMEOUT)
         if status is None:
             return None, f"model build timed out after {BUILD_TIMEOUT} s"
