@@ -175,13 +175,15 @@ PUBLIC_CONFIG = """`verilator_config
 public_flat_rd -module "*" -var "*"
 public_flat_rw -module "om_ram_sp" -var "mem"
 public_flat_rw -module "om_ram_dp" -var "mem"
+public_flat_rw -module "om_csr" -var "cnt_q"
 """
 INPUT_PORT = re.compile(r"^\s*input\s+(?:wire\s+|reg\s+|logic\s+)?(?:signed\s+)?(?:\[[^\]]*\]\s*)?(\w+)", re.M)
 
 
 def public_config(test):
     # Verilator evaluates the logic behind a writable signal on every call of the model, as for an input, so
-    # only the top level's inputs and the RAM arrays that the backdoor flips are writable.
+    # only the top level's inputs, the RAM arrays that the backdoor flips and the counters that the register
+    # test presets are writable.
     sources = set()
     for item in test["files"]:
         list_sources(item, sources)
