@@ -63,6 +63,13 @@ fails on a point at zero or a missing report), `model-test` (reference model sel
 `synth` (full-geometry synthesis for ASAP7 at 400 MHz), `mutants`. `.ci/run` installs what it needs and runs the
 checks. The tools and their versions are listed in `tools/README.rst`.
 
+`make coverage` runs every test of `dv/tests.txt` on Verilator with line and branch coverage, in parallel, and reports
+the lines and branches covered in each unit (the simulation models of the RAM macros and the bound checkers are left
+out). It fails when a test fails, a coverage file is missing or a unit is under 90% of its lines or its branches after
+the waivers of `dv/coverage_waivers.txt`, each a file, a line range and a reason. The report also gives each unit's
+figures without the waivers, and `build/coverage` holds the list of uncovered places and the annotated sources.
+Verilator counts the statements and branches of procedural blocks only, so continuous assignments are not measured.
+
 ## Measured results
 
 | Figure | Target | Measured | Target of make |
@@ -81,16 +88,21 @@ targets not yet measured, and weaknesses found:
 - A scrub access yields to commits and posted writes on its tile, so a steady stream of updates to one tile can
   hold back that tile's scrubber for as long as it lasts. The scrub bounds in the specification hold with no update
   waiting.
-- Line and branch coverage, formal proofs and test-plan cover points are not run yet, and `make pnr` (place and
-  route, equivalence of the routed netlist, gate-level reset test) does not exist yet.
+- Formal proofs and test-plan cover points are not run yet, and `make pnr` (place and route, equivalence of the
+  routed netlist, gate-level reset test) does not exist yet.
+- `make coverage` is not part of `.ci/run`. It took 21 minutes on 8 cores shared with other work, building every
+  model afresh, which does not fit CI's half hour beside the other checks. It fails at present: eight top-level
+  tests fail on Verilator only, in the first nanosecond, because Verilator's random start (`+verilator+rand+reset+2`)
+  also draws the top level's inputs, so `rst_n` can start high and a bound checker disabled by `!rst_n` alone checks
+  random state before the testbench asserts reset. `mem_unit` and `mem_unit_pnr` fail on both simulators
+  (`write_bursts` expects a commit queue of four). Every unit reaches 90% of its lines and branches, `common` only
+  with the two proposed waivers (46% of its lines without them).
 - Timing at 400 MHz has little margin, and it has not been through place and route. By the layout estimate the
   tightest path is a memory level's crossbar and correction cycle, from a tile's read data to the uncorrectable and
   corrected flags (+56 ps). By ideal clocks it is the write from a level's posted queue into a tile (+11 ps). A longer
   path list of the same synthesis puts that crossbar and correction cycle (+215 ps) and om_leaf's first decode cycle,
   header to aligned key (+239 ps), within a tenth of the period by ideal clocks too.
 - The two mutants of om_top are not drawn yet.
-- The top-level tests have not yet run to completion under Verilator, which is needed for coverage: the first try
-  (`top_default_only`) passed its 300 s limit while building and running.
 - The top-level tests run on the simulation geometry only; the full geometry goes through lint, the elaboration
   check and synthesis.
 - A node-write command cut by a fetch error, a ring reset or a CMD_CONS write keeps the targets written before the
