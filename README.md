@@ -74,6 +74,13 @@ cells, so it is laid out unit by unit from one configuration and the constraints
 om_spt, om_eng (one of four engines), om_mem_level (one of eight levels), om_res, om_upd and om_csr. The glue of
 `om_top` and of `om_mem` around its levels is not laid out. Each routed unit is proved equal to its RTL.
 
+`make coverage` runs every test of `dv/tests.txt` on Verilator with line and branch coverage, in parallel, and reports
+the lines and branches covered in each unit (the simulation models of the RAM macros and the bound checkers are left
+out). It fails when a test fails, a coverage file is missing or a unit is under 90% of its lines or its branches after
+the waivers of `dv/coverage_waivers.txt`, each a file, a line range and a reason. The report also gives each unit's
+figures without the waivers, and `build/coverage` holds the list of uncovered places and the annotated sources.
+Verilator counts the statements and branches of procedural blocks only, so continuous assignments are not measured.
+
 ## Measured results
 
 | Figure | Target | Measured | Target of make |
@@ -95,6 +102,13 @@ om_spt, om_eng (one of four engines), om_mem_level (one of eight levels), om_res
 Tests that fail on the current RTL are listed in `dv/known_issues.txt` (none at present). Features not yet built,
 targets not yet measured, and weaknesses found:
 
+- `make coverage` is not part of `.ci/run`. It took 21 minutes on 8 cores shared with other work, building every
+  model afresh, which does not fit CI's half hour beside the other checks. It fails at present: eight top-level
+  tests fail on Verilator only, in the first nanosecond, because Verilator's random start (`+verilator+rand+reset+2`)
+  also draws the top level's inputs, so `rst_n` can start high and a bound checker disabled by `!rst_n` alone checks
+  random state before the testbench asserts reset. `mem_unit` and `mem_unit_pnr` fail on both simulators
+  (`write_bursts` expects a commit queue of four). Every unit reaches 90% of its lines and branches, `common` only
+  with the two proposed waivers (46% of its lines without them).
 - Timing at 400 MHz has not been through place and route, and om_csr has little margin. By the layout estimate the
   tightest path is the error log's overflow count in om_csr (+149 ps). By ideal clocks every path within a tenth of the
   period in the list of `make synth` ends in om_csr: the 64-bit event counters, from the key port (+26 ps) and from the
@@ -105,15 +119,12 @@ targets not yet measured, and weaknesses found:
   to first differing suffix bit (+171 ps), within a tenth of the period. No memory-level path is within a tenth of the
   period in that list.
 - The two mutants of om_top are not drawn yet.
-- The top-level tests have not yet run to completion under Verilator, which is needed for coverage: the first try
-  (`top_default_only`) passed its 300 s limit while building and running.
 - The rows of the mutant table were run once before the table was committed.
 - `make pnr`: om_upd does not route clean (522 router violations at best, at the pin edges of its fakeregfile_128x64
   macros), so it has no corner figures. The layout figures were measured on the RTL before the commit groups, the
   scrubber bubbles and the leaf decode restructuring; they have not been measured again. The glue of `om_top` and
   `om_mem` is not laid out, and no top-level test has run on the gate-level netlist in reasonable time (only the
   reset test, `make pnr-gate`).
-- Line and branch coverage (`make coverage`) is not part of CI yet.
 - A scrub access yields to commits and posted writes on its tile, so a steady stream of updates to one tile can hold
   back that tile's scrubber for as long as it lasts. The scrub bounds in the specification hold with no update
   waiting.
