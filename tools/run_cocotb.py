@@ -175,7 +175,9 @@ PUBLIC_CONFIG = """`verilator_config
 public_flat_rd -module "*" -var "*"
 public_flat_rw -module "om_ram_sp" -var "mem"
 public_flat_rw -module "om_ram_dp" -var "mem"
-public_flat_rw -module "om_csr" -var "cnt_q"
+public_flat_rw -module "om_csr" -var "cnt_low_q"
+public_flat_rw -module "om_csr" -var "cnt_high_q"
+public_flat_rw -module "om_csr" -var "cnt_carry_q"
 """
 INPUT_PORT = re.compile(r"^\s*input\s+(?:wire\s+|reg\s+|logic\s+)?(?:signed\s+)?(?:\[[^\]]*\]\s*)?(\w+)", re.M)
 
