@@ -42,10 +42,19 @@ check_build = @$(if $($(1)_TOP),,echo "$(1) is not a build"; exit 1;) \
 TEST_OPTIONS = --manifest $(TEST_MANIFEST) --known-issues $(KNOWN_ISSUES) --out $(BUILD)/test
 TESTS = $(shell $(SIM_TEST) $(TEST_OPTIONS) --list)
 
-.PHONY: lint elab test cover coverage coverage-runs formal model model-test fit synth pnr pnr-gate mutants versions clean print-lint-builds
+.PHONY: lint-format lint elab test cover coverage coverage-runs formal model model-test fit synth pnr pnr-gate mutants versions clean print-lint-builds
 
-lint: $(addprefix lint-,$(LINT_BUILDS))
+RTL_SOURCES = $(sort $(wildcard rtl/*/*.v rtl/*/*.sv rtl/*/*.vh rtl/*/sim/*.v))
+
+lint: lint-format $(addprefix lint-,$(LINT_BUILDS))
 	$(if $(LINT_BUILDS),,$(error no build to lint))
+
+# every RTL file in Verible's format
+lint-format:
+	$(if $(RTL_SOURCES),,$(error no RTL source found))
+	@status=0; for file in $(RTL_SOURCES); do \
+	  verible-verilog-format --verify $$file > /dev/null 2>&1 || { echo "$$file is not in Verible's format"; status=1; }; \
+	done; exit $$status
 
 lint-%:
 	$(call check_build,$*)

@@ -152,18 +152,18 @@ module om_leaf #(
   wire [KEY_WINDOW-1:0] key_window_d0 = key_shifted_d0[OM_KEY_BITS-1-:KEY_WINDOW];
 
   // header register
-  wire                      valid_d1;
-  reg  [    COUNT_BITS-1:0] count_d1;
-  reg  [    WIDTH_BITS-1:0] width_d1;
-  reg  [   OM_POS_BITS-1:0] offset_d1;
-  reg                       cont_d1;
-  reg  [   OM_PTR_BITS-1:0] cont_ptr_d1;
-  reg                       word_err_d1;
-  reg                       prior_hit_d1;
-  reg  [   OM_LEN_BITS-1:0] prior_len_d1;
-  reg  [OM_RESULT_BITS-1:0] prior_result_d1;
-  reg  [         SPACE-1:0] entries_d1;
-  reg  [    KEY_WINDOW-1:0] key_window_d1;
+  wire valid_d1;
+  reg [COUNT_BITS-1:0] count_d1;
+  reg [WIDTH_BITS-1:0] width_d1;
+  reg [OM_POS_BITS-1:0] offset_d1;
+  reg cont_d1;
+  reg [OM_PTR_BITS-1:0] cont_ptr_d1;
+  reg word_err_d1;
+  reg prior_hit_d1;
+  reg [OM_LEN_BITS-1:0] prior_len_d1;
+  reg [OM_RESULT_BITS-1:0] prior_result_d1;
+  reg [SPACE-1:0] entries_d1;
+  reg [KEY_WINDOW-1:0] key_window_d1;
 
   om_delay #(
       .WIDTH(1),

@@ -28,7 +28,9 @@ module om_leaf_sva (
 
   // the answer never gets shorter than the earlier words' answer
   prior_kept :
-  assert property (leaf_valid && leaf_prior_hit |=> ##1 leaf_hit && leaf_len >= $past(leaf_prior_len, 2))
+  assert property (leaf_valid && leaf_prior_hit |=> ##1 leaf_hit && leaf_len >= $past(
+      leaf_prior_len, 2
+  ))
   else $error("leaf answer shorter than the prior answer");
 
   controls_known :

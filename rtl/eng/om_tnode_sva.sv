@@ -41,13 +41,13 @@ module om_tnode_sva #(
   integer index_ref;
   integer packing;
   integer word_ref;
-  logic   field_ref;
+  logic field_ref;
   logic [1:0] pack_ref;
   logic [13:0] base_ref;
   logic error_ref;
 
   integer index_d1;
-  logic   field_d1;
+  logic field_d1;
   logic [1:0] pack_d1;
   logic [13:0] base_d1;
 
@@ -76,7 +76,13 @@ module om_tnode_sva #(
   child_matches_reference :
   assert property (tnode_out_valid && !error_ref |-> tnode_child_ptr == {base_ref[13:10], 10'(word_ref)} &&
                    tnode_child_slot == 2'(index_ref % packing) && tnode_child_pack == pack_ref)
-  else $error("child pointer %h slot %0d, reference index %0d", tnode_child_ptr, tnode_child_slot, index_ref);
+  else
+    $error(
+        "child pointer %h slot %0d, reference index %0d",
+        tnode_child_ptr,
+        tnode_child_slot,
+        index_ref
+    );
 
 endmodule
 

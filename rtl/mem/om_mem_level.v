@@ -50,37 +50,37 @@ module om_mem_level #(
   // write queues
   // occupancy is read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [    POSTED_DEPTH_BITS:0] posted_count;
-  wire [    COMMIT_DEPTH_BITS:0] commit_count;
-  wire [       MAP_DEPTH_BITS:0] map_count;
+  wire [POSTED_DEPTH_BITS:0] posted_count;
+  wire [COMMIT_DEPTH_BITS:0] commit_count;
+  wire [MAP_DEPTH_BITS:0] map_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire                           posted_empty;
-  wire [         ENTRY_BITS-1:0] posted_head;
-  wire                           posted_land;
-  wire                           commit_empty;
-  wire [         ENTRY_BITS-1:0] commit_head;
-  wire                           commit_write;
-  wire [         ENTRY_BITS-1:0] push_entry = {level_push_tile, level_push_word, level_push_code};
+  wire posted_empty;
+  wire [ENTRY_BITS-1:0] posted_head;
+  wire posted_land;
+  wire commit_empty;
+  wire [ENTRY_BITS-1:0] commit_head;
+  wire commit_write;
+  wire [ENTRY_BITS-1:0] push_entry = {level_push_tile, level_push_word, level_push_code};
 
-  wire [          TILE_BITS-1:0] posted_tile = posted_head[ENTRY_BITS-1-:TILE_BITS];
-  wire [          WORD_BITS-1:0] posted_word = posted_head[OM_STORED_WORD_BITS+:WORD_BITS];
+  wire [TILE_BITS-1:0] posted_tile = posted_head[ENTRY_BITS-1-:TILE_BITS];
+  wire [WORD_BITS-1:0] posted_word = posted_head[OM_STORED_WORD_BITS+:WORD_BITS];
   wire [OM_STORED_WORD_BITS-1:0] posted_code = posted_head[OM_STORED_WORD_BITS-1:0];
-  wire [          TILE_BITS-1:0] commit_tile = commit_head[ENTRY_BITS-1-:TILE_BITS];
-  wire [          WORD_BITS-1:0] commit_word = commit_head[OM_STORED_WORD_BITS+:WORD_BITS];
+  wire [TILE_BITS-1:0] commit_tile = commit_head[ENTRY_BITS-1-:TILE_BITS];
+  wire [WORD_BITS-1:0] commit_word = commit_head[OM_STORED_WORD_BITS+:WORD_BITS];
   wire [OM_STORED_WORD_BITS-1:0] commit_code = commit_head[OM_STORED_WORD_BITS-1:0];
 
   // The posted head waits in a register of its own, so its tile, word and code reach the tiles
   // straight from flops. The queue behind it holds the rest, and the two keep the depth of
   // 2^POSTED_DEPTH_BITS entries together.
-  reg                      posted_head_valid;
-  reg [    ENTRY_BITS-1:0] posted_head_entry;
-  wire                     posted_rest_empty;
-  wire [   ENTRY_BITS-1:0] posted_rest_head;
+  reg posted_head_valid;
+  reg [ENTRY_BITS-1:0] posted_head_entry;
+  wire posted_rest_empty;
+  wire [ENTRY_BITS-1:0] posted_rest_head;
   wire [POSTED_DEPTH_BITS:0] posted_rest_count;
   // the rest never fills, as the head holds one of the entries
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                     posted_rest_full;
+  wire posted_rest_full;
   /* verilator lint_on UNUSEDSIGNAL */
 
   wire posted_head_load = (~posted_head_valid | posted_land) & (~posted_rest_empty | level_push_posted);
@@ -126,16 +126,16 @@ module om_mem_level #(
   localparam COMMIT_LOW_BITS = ENTRY_BITS / 2;
   localparam COMMIT_HIGH_BITS = ENTRY_BITS - COMMIT_LOW_BITS;
 
-  reg                        commit_head_valid;
-  reg  [     ENTRY_BITS-1:0] commit_head_entry;
-  wire                       commit_rest_empty;
-  wire [     ENTRY_BITS-1:0] commit_rest_head;
+  reg commit_head_valid;
+  reg [ENTRY_BITS-1:0] commit_head_entry;
+  wire commit_rest_empty;
+  wire [ENTRY_BITS-1:0] commit_rest_head;
   wire [COMMIT_DEPTH_BITS:0] commit_rest_count;
   // the rest never fills, and the second half's flags repeat the first's
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                       commit_rest_full;
-  wire                       commit_low_full;
-  wire                       commit_low_empty;
+  wire commit_rest_full;
+  wire commit_low_full;
+  wire commit_low_empty;
   wire [COMMIT_DEPTH_BITS:0] commit_low_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -293,24 +293,24 @@ module om_mem_level #(
       om_mem_tile #(
           .WORD_BITS(WORD_BITS)
       ) u_tile (
-          .clk             (clk),
-          .tile_sweep      (level_sweep),
-          .tile_sweep_word (level_sweep_word),
-          .tile_read       (tile_read[tile_index]),
-          .tile_read_word  (tile_read_word[WORD_BITS*tile_index+:WORD_BITS]),
+          .clk               (clk),
+          .tile_sweep        (level_sweep),
+          .tile_sweep_word   (level_sweep_word),
+          .tile_read         (tile_read[tile_index]),
+          .tile_read_word    (tile_read_word[WORD_BITS*tile_index+:WORD_BITS]),
           .tile_commit_target(commit_target),
-          .tile_commit     (tile_commit[tile_index]),
-          .tile_commit_word(commit_word),
-          .tile_commit_code(commit_code),
+          .tile_commit       (tile_commit[tile_index]),
+          .tile_commit_word  (commit_word),
+          .tile_commit_code  (commit_code),
           .tile_posted_target(posted_target),
-          .tile_posted     (tile_posted[tile_index]),
-          .tile_posted_word(posted_word),
-          .tile_posted_code(posted_code),
-          .tile_scrub_read (tile_scrub[tile_index] & ~scrub_req_write),
-          .tile_scrub_write(tile_scrub[tile_index] & scrub_req_write),
-          .tile_scrub_word (scrub_req_word),
-          .tile_scrub_code (scrub_req_code),
-          .tile_rdata      (tile_rdata[OM_STORED_WORD_BITS*tile_index+:OM_STORED_WORD_BITS])
+          .tile_posted       (tile_posted[tile_index]),
+          .tile_posted_word  (posted_word),
+          .tile_posted_code  (posted_code),
+          .tile_scrub_read   (tile_scrub[tile_index] & ~scrub_req_write),
+          .tile_scrub_write  (tile_scrub[tile_index] & scrub_req_write),
+          .tile_scrub_word   (scrub_req_word),
+          .tile_scrub_code   (scrub_req_code),
+          .tile_rdata        (tile_rdata[OM_STORED_WORD_BITS*tile_index+:OM_STORED_WORD_BITS])
       );
     end
   endgenerate
@@ -357,12 +357,12 @@ module om_mem_level #(
 
   wire [OM_ENGINES*OM_WORD_BITS-1:0] dec_data;
   wire [OM_ENGINES*OM_WORD_BITS-1:0] xbar_data;
-  wire [           CODEWORDS*8-1:0] dec_syndrome;
+  wire [            CODEWORDS*8-1:0] dec_syndrome;
 
   // the flags are decoded again from the registered syndromes
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [             CODEWORDS-1:0] dec_single;
-  wire [             CODEWORDS-1:0] dec_double;
+  wire [              CODEWORDS-1:0] dec_single;
+  wire [              CODEWORDS-1:0] dec_double;
   /* verilator lint_on UNUSEDSIGNAL */
 
   genvar engine_index;
@@ -372,7 +372,9 @@ module om_mem_level #(
         engine_index = 0; engine_index < OM_ENGINES; engine_index = engine_index + 1
     ) begin : g_engine
       for (
-          codeword_index = 0; codeword_index < OM_WORD_CODEWORDS; codeword_index = codeword_index + 1
+          codeword_index = 0;
+          codeword_index < OM_WORD_CODEWORDS;
+          codeword_index = codeword_index + 1
       ) begin : g_codeword
         localparam CODEWORD = OM_WORD_CODEWORDS * engine_index + codeword_index;
         localparam CODE_LSB = OM_STORED_WORD_BITS * engine_index + OM_CODE_BITS * codeword_index;
@@ -391,10 +393,10 @@ module om_mem_level #(
     end
   endgenerate
 
-  reg [           CODEWORDS*8-1:0] syndrome_resp;
+  reg [            CODEWORDS*8-1:0] syndrome_resp;
   reg [OM_ENGINES*OM_WORD_BITS-1:0] raw_resp;
   reg [OM_ENGINES*OM_WORD_BITS-1:0] flip_resp;
-  reg [OM_ENGINES*OM_PTR_BITS-1:0] ptr_resp;
+  reg [ OM_ENGINES*OM_PTR_BITS-1:0] ptr_resp;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -410,21 +412,25 @@ module om_mem_level #(
   // syndrome match alone. Data and log fields follow the reset syndromes, so they need no reset
   // of their own.
   always @(posedge clk) begin
-    raw_resp <= xbar_data;
+    raw_resp  <= xbar_data;
     flip_resp <= dec_data ^ xbar_data;
-    ptr_resp <= ptr_ram;
+    ptr_resp  <= ptr_ram;
   end
 
   assign level_resp_data = raw_resp ^ flip_resp;
 
-  wire [CODEWORDS-1:0] single_resp;
-  wire [CODEWORDS-1:0] double_resp;
+  wire [ CODEWORDS-1:0] single_resp;
+  wire [ CODEWORDS-1:0] double_resp;
   wire [OM_ENGINES-1:0] corrected_resp;
 
   generate
-    for (engine_index = 0; engine_index < OM_ENGINES; engine_index = engine_index + 1) begin : g_flags
+    for (
+        engine_index = 0; engine_index < OM_ENGINES; engine_index = engine_index + 1
+    ) begin : g_flags
       for (
-          codeword_index = 0; codeword_index < OM_WORD_CODEWORDS; codeword_index = codeword_index + 1
+          codeword_index = 0;
+          codeword_index < OM_WORD_CODEWORDS;
+          codeword_index = codeword_index + 1
       ) begin : g_codeword
         localparam CODEWORD = OM_WORD_CODEWORDS * engine_index + codeword_index;
 
@@ -449,7 +455,8 @@ module om_mem_level #(
     begin
       pick_codeword = 10'd0;
       for (position = OM_WORD_CODEWORDS - 1; position >= 0; position = position - 1) begin
-        if (single[position] && !(|double)) pick_codeword = {position[1:0], syndrome[8*position+:8]};
+        if (single[position] && !(|double))
+          pick_codeword = {position[1:0], syndrome[8*position+:8]};
       end
       for (position = OM_WORD_CODEWORDS - 1; position >= 0; position = position - 1) begin
         if (double[position]) pick_codeword = {position[1:0], syndrome[8*position+:8]};
@@ -467,9 +474,11 @@ module om_mem_level #(
     picked = 10'd0;
     for (engine = OM_ENGINES - 1; engine >= 0; engine = engine - 1) begin
       if (lookup_error[engine]) begin
-        picked = pick_codeword(single_resp[OM_WORD_CODEWORDS*engine+:OM_WORD_CODEWORDS],
-                               double_resp[OM_WORD_CODEWORDS*engine+:OM_WORD_CODEWORDS],
-                               syndrome_resp[8*OM_WORD_CODEWORDS*engine+:8*OM_WORD_CODEWORDS]);
+        picked = pick_codeword(
+          single_resp[OM_WORD_CODEWORDS*engine+:OM_WORD_CODEWORDS],
+          double_resp[OM_WORD_CODEWORDS*engine+:OM_WORD_CODEWORDS],
+          syndrome_resp[8*OM_WORD_CODEWORDS*engine+:8*OM_WORD_CODEWORDS]
+        );
         lookup_info = {OM_ERR_INFO_BITS{1'b0}};
         lookup_info[OM_ERRI_ADDR_LSB+:OM_PTR_BITS] = ptr_resp[OM_PTR_BITS*engine+:OM_PTR_BITS];
         if (level_resp_fault[engine]) begin
@@ -488,16 +497,18 @@ module om_mem_level #(
   wire [OM_ERR_INFO_BITS-1:0] scrub_event_info;
   // Any nonzero syndrome is a corrected or uncorrectable event, which the scrubber's hand-off
   // takes without waiting for the flags' decode.
-  wire [OM_ENGINES-1:0] syndrome_seen;
+  wire [      OM_ENGINES-1:0] syndrome_seen;
 
   generate
-    for (engine_index = 0; engine_index < OM_ENGINES; engine_index = engine_index + 1) begin : g_seen
+    for (
+        engine_index = 0; engine_index < OM_ENGINES; engine_index = engine_index + 1
+    ) begin : g_seen
       assign syndrome_seen[engine_index] =
           |syndrome_resp[8*OM_WORD_CODEWORDS*engine_index+:8*OM_WORD_CODEWORDS];
     end
   endgenerate
 
-  wire                        scrub_event_taken = ~|(level_resp_fault | syndrome_seen);
+  wire scrub_event_taken = ~|(level_resp_fault | syndrome_seen);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -115,7 +115,7 @@ module om_mem_sched #(
   endgenerate
 
   assign sched_commit_write = sched_tok_node & sched_commit_valid;
-  assign sched_posted_land = |sched_tile_posted;
-  assign sched_scrub_grant = |sched_tile_scrub;
+  assign sched_posted_land  = |sched_tile_posted;
+  assign sched_scrub_grant  = |sched_tile_scrub;
 
 endmodule

@@ -23,9 +23,9 @@ module om_mem_tile #(
 
   `include "om_defs.vh"
 
-  wire                           ram_en;
-  wire                           ram_we;
-  wire [          WORD_BITS-1:0] ram_addr;
+  wire ram_en;
+  wire ram_we;
+  wire [WORD_BITS-1:0] ram_addr;
   wire [OM_STORED_WORD_BITS-1:0] ram_wdata;
 
   // The write word and code are chosen by the writers' targets alone, which are known early in
