@@ -93,8 +93,10 @@ Verilator counts the statements and branches of procedural blocks only, so conti
 | Each tile gets a write slot at 75% load and above | at least once every 64 cycles | a forced bubble after at most 63 admitted keys while anything waits | `make test` (`kin_unit`, `top_latency`) |
 | Test-plan cover points | none at zero | 108 points, none at zero | `make cover` |
 | Proofs | proved, or bounded with the depth stated | 10 proved; the update engine bounded to depth 24 | `make formal` |
-| Worst setup slack, full geometry, ASAP7 slow corner, 400 MHz | not negative | +26 ps by ideal clocks before buffering; +149 ps by the synthesis tool's layout estimate | `make synth` |
-| Cells after synthesis, full geometry | — | 1,042,247 | `make synth` |
+| Worst setup slack, full geometry, ASAP7 slow corner, 400 MHz | not negative | −48 ps by ideal clocks before buffering (missed, see the known issues); +18.9 ps by the synthesis tool's layout estimate | `make synth` |
+| Cells after synthesis, full geometry | — | 1,044,101 | `make synth` |
+| Line and branch coverage per unit | at least 90% of lines and of branches | 99.0% to 100% of lines and 98.5% to 100% of branches in every unit, `common` with two proposed waivers; measured before the last changes to om_csr, om_eng's checker and the RTL format | `make coverage` |
+| Mutants (deliberate test bugs, `dv/mutants`) | every row killed, at most two waived with a proof | 28 killed, 2 waived with an equivalence proof (M07, M36) | `make mutants` |
 | Layout at the place-and-route geometry, per unit: setup WNS at WC, hold WNS at BC, router DRC | no negative slack, no violation | met in 7 of 8 units (setup from +256 ps in om_csr, hold from +14 ps in om_eng, 0 violations); om_upd does not route clean | `make pnr` |
 
 ## Known issues
@@ -102,24 +104,21 @@ Verilator counts the statements and branches of procedural blocks only, so conti
 Tests that fail on the current RTL are listed in `dv/known_issues.txt` (none at present). Features not yet built,
 targets not yet measured, and weaknesses found:
 
-- `make coverage` is not part of `.ci/run`. It took 21 minutes on 8 cores shared with other work, building every
-  model afresh, which does not fit CI's half hour beside the other checks. It fails at present: eight top-level
-  tests fail on Verilator only, in the first nanosecond, because Verilator's random start (`+verilator+rand+reset+2`)
-  also draws the top level's inputs, so `rst_n` can start high and a bound checker disabled by `!rst_n` alone checks
-  random state before the testbench asserts reset. `mem_unit` and `mem_unit_pnr` fail on both simulators
-  (`write_bursts` expects a commit queue of four). Every unit reaches 90% of its lines and branches, `common` only
-  with the two proposed waivers (46% of its lines without them).
-- Timing at 400 MHz has not been through place and route, and om_csr has little margin. By the layout estimate the
-  tightest path is the error log's overflow count in om_csr (+149 ps). By ideal clocks every path within a tenth of the
-  period in the list of `make synth` ends in om_csr: the 64-bit event counters, from the key port (+26 ps) and from the
-  memory levels' scrub-pass flags (+110 ps), and the error log's overflow count, from the AXI4-Lite write strobes
-  (+167 ps). These om_csr paths moved by several hundred picoseconds between syntheses of designs that differed only in
-  om_mem, and one such synthesis missed the clock on them by ideal clocks, so they need restructuring in om_csr. A
-  longer list of the same netlist, timed by hand with the synthesis tool, also puts om_leaf's second decode cycle, width
-  to first differing suffix bit (+171 ps), within a tenth of the period. No memory-level path is within a tenth of the
-  period in that list.
-- The two mutants of om_top are not drawn yet.
-- The rows of the mutant table were run once before the table was committed.
+- `make coverage` is not part of `.ci/run`. It took 21 minutes on 8 cores shared with other work, building every model
+  afresh, which does not fit CI's half hour beside the other checks. It fails at present: eight top-level tests fail
+  on Verilator only, in the first nanosecond, because Verilator's random start (`+verilator+rand+reset+2`) also draws
+  the top level's inputs, so `rst_n` can start high and a bound checker disabled by `!rst_n` alone checks random state
+  before the testbench asserts reset. In the last full run `mem_unit` and `mem_unit_pnr` also failed, on both
+  simulators, because their bench still expected a commit queue of four; the bench has been corrected since and passes
+  on the simulator of record. Every unit reaches 90% of its lines and branches, `common` only with the two proposed
+  waivers (46% of its lines without them). The waivers are proposals and stand only once accepted.
+- The clock is missed by ideal clocks in `make synth`: −48 ps on the error log's overflow count in om_csr, from the
+  AXI4-Lite write strobes (+18.9 ps by the layout estimate). Two restructurings of om_csr's counters, which were the
+  worst paths before (−272 ps in one synthesis), took them out of the list, after which the overflow count became the
+  worst path; the limit of two attempts was reached there, so this miss stands with that figure. The om_csr paths
+  have moved by hundreds of picoseconds between syntheses of designs that differed elsewhere. om_leaf's second
+  decode cycle (+171 ps by ideal clocks, from a hand-timed list of an earlier netlist) is within a tenth of the
+  period. The full geometry has not been through place and route.
 - `make pnr`: om_upd does not route clean (522 router violations at best, at the pin edges of its fakeregfile_128x64
   macros), so it has no corner figures. The layout figures were measured on the RTL before the commit groups, the
   scrubber bubbles and the leaf decode restructuring; they have not been measured again. The glue of `om_top` and
