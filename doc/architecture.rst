@@ -124,6 +124,16 @@ Verification
 ------------
 
 The Python reference model in ``dv/model`` holds a synthetic table generator, a builder that follows the document's
-algorithms and writes images and command streams, and a versioned brute-force LPM from which every expected result
-comes. Unit testbenches cover om_tnode, om_leaf, om_dir, om_mem and om_upd; the common modules have their own small
-tests. The update-ordering protocol is model-checked in Murphi (``make model``).
+algorithms and writes images and command streams (with knobs that force a table into a given shape), and a versioned
+brute-force LPM from which every expected result comes. Unit testbenches cover om_tnode, om_leaf, om_eng, om_dir,
+om_spt, om_mem, om_upd, om_csr, om_kin and om_res; the common modules have their own small tests. The top-level
+testbench checks every result against the versions that could have been in force while the key was in flight, and
+counts, for each checked lookup, the features that its walk used in the loaded image (the test-plan cover points,
+merged by ``make cover``).
+
+Bound SystemVerilog checkers run in every simulation. ``make formal`` proves, at small sizes, the FIFOs' order and
+occupancy, SECDED correction, the intake's admission and credits, the tile scheduling rules and the trie node's child
+index against a plain reference; the update engine is checked to a stated depth. The update-ordering protocol is
+model-checked in Murphi (``make model``), and runs of the superseded rules must find their counterexamples. Line
+and branch coverage comes from the same tests on Verilator (``make coverage``), and the mutant table in
+``dv/mutants`` holds deliberate one-line test bugs, each with the test that must catch it (``make mutants``).
