@@ -182,7 +182,12 @@ module om_csr #(
   wire wr_ok = csr_wr_fire && !wr_err_c;
   wire wr_int_status = wr_ok && (csr_wr_addr == OM_REG_INT_STATUS);
   wire wr_uelog_pending = wr_ok && (csr_wr_addr == OM_REG_UELOG_PENDING);
-  wire wr_log_pop = wr_ok && (csr_wr_addr == OM_REG_ERRLOG_POP) && s_axil_wstrb[0] && s_axil_wdata[0];
+
+  // A pop is registered and drops the head entry at the next edge, to keep the write strobes off the
+  // overflow count. No read is accepted in that cycle, so every read after the write sees the pop.
+  // Only one write is accepted per two cycles, so the log cannot empty before the pop acts.
+  reg log_pop_q;
+  wire wr_log_pop = csr_wr_fire && (csr_wr_addr == OM_REG_ERRLOG_POP) && s_axil_wstrb[0] && s_axil_wdata[0];
 
   // completion coalescing
   reg [7:0] coal_pending_q;
@@ -266,7 +271,7 @@ module om_csr #(
   end
 
   wire ev_suppress = ev_dup_c && (ev_info_c[OM_ERRI_KIND_MSB:OM_ERRI_KIND_LSB] == OM_ERRK_CORRECTED);
-  wire log_pop = wr_log_pop && (log_count_q != 0);
+  wire log_pop = log_pop_q;
   wire log_full = (log_count_q == LOG_DEPTH[LOG_DEPTH_BITS:0]);
   wire log_push = ev_valid_c && !ev_suppress && (!log_full || log_pop);
   wire ev_drain = ev_valid_c && (ev_suppress || log_push);
@@ -281,8 +286,10 @@ module om_csr #(
     end
   end
 
-  wire [3:0] log_lost = ev_lost_c;
-  wire [8:0] log_overflow_sum = {1'b0, log_overflow_q} + {5'd0, log_lost};
+  // Lost events reach the overflow count a cycle after they are found, to keep the staging and
+  // duplicate search off its adder.
+  reg  [3:0] log_lost_q;
+  wire [8:0] log_overflow_sum = {1'b0, log_overflow_q} + {5'd0, log_lost_q};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -312,11 +319,15 @@ module om_csr #(
       log_head_q <= {LOG_DEPTH_BITS{1'b0}};
       log_tail_q <= {LOG_DEPTH_BITS{1'b0}};
       log_overflow_q <= 8'd0;
+      log_pop_q <= 1'b0;
+      log_lost_q <= 4'd0;
     end else begin
       log_count_q <= log_count_q + {{LOG_DEPTH_BITS{1'b0}}, log_push} - {{LOG_DEPTH_BITS{1'b0}}, log_pop};
       if (log_push) log_tail_q <= log_tail_q + 1'b1;
       if (log_pop) log_head_q <= log_head_q + 1'b1;
       log_overflow_q <= log_overflow_sum[8] ? 8'hFF : log_overflow_sum[7:0];
+      log_pop_q <= wr_log_pop && (log_count_q != 0);
+      log_lost_q <= ev_lost_c;
     end
   end
 
@@ -350,7 +361,7 @@ module om_csr #(
   assign int_set[OM_INT_CPL_WRITE_ERROR] = csr_cpl_wr_error_event;
   assign int_set[OM_INT_ECC_CORRECTED] = (ev_corr_c != 4'd0);
   assign int_set[OM_INT_ECC_UNCORRECTABLE] = (ev_unc_c != 4'd0);
-  assign int_set[OM_INT_LOG_OVERFLOW] = (log_lost != 4'd0);
+  assign int_set[OM_INT_LOG_OVERFLOW] = (ev_lost_c != 4'd0);
   assign int_set[OM_INT_SHAPE_REFUSED] = csr_wr_fire && wr_shape_refused_c;
   assign int_set[OM_INT_RING_RESET_DONE] = csr_reset_done_event;
 
@@ -509,16 +520,16 @@ module om_csr #(
   end
 
   // read channel
-  reg                       csr_rvalid_q;
-  reg  [              31:0] csr_rdata_q;
-  reg  [               1:0] csr_rresp_q;
-  reg  [              31:0] rd_data_c;
-  reg                       rd_err_c;
-  wire [              11:0] csr_rd_addr = {s_axil_araddr[11:2], 2'b00};
-  wire                      csr_rd_fire = csr_live_q && s_axil_arvalid && !csr_rvalid_q;
+  reg csr_rvalid_q;
+  reg [31:0] csr_rdata_q;
+  reg [1:0] csr_rresp_q;
+  reg [31:0] rd_data_c;
+  reg rd_err_c;
+  wire [11:0] csr_rd_addr = {s_axil_araddr[11:2], 2'b00};
+  wire csr_rd_fire = csr_live_q && s_axil_arvalid && !csr_rvalid_q && !log_pop_q;
   wire [LOG_ENTRY_BITS-1:0] log_head_entry = log_mem[log_head_q];
-  wire [              11:0] cnt_offset = csr_rd_addr - OM_REG_COUNTER_BASE;
-  wire [              11:0] ue_offset = csr_rd_addr - OM_REG_UELOG_BASE;
+  wire [11:0] cnt_offset = csr_rd_addr - OM_REG_COUNTER_BASE;
+  wire [11:0] ue_offset = csr_rd_addr - OM_REG_UELOG_BASE;
 
   always @(*) begin
     rd_data_c = 32'd0;

@@ -43,6 +43,7 @@ module om_csr_sva (
     input logic [  7:0] csr_int_enable_q,
     input logic [  7:0] int_set,
     input logic [  4:0] log_count_q,
+    input logic         log_pop_q,
     input logic [  7:0] log_overflow_q,
     input logic [ 10:0] ue_pending_q,
     input logic [219:0] ue_addr
@@ -348,6 +349,20 @@ module om_csr_sva (
   assert property (log_count_q <= 5'(LOG_DEPTH))
   else $error("error log holds %0d entries", log_count_q);
 
+  a_pop_registered :
+  assert property (live_q |-> log_pop_q == $past(
+      write_to && write_word == OM_REG_ERRLOG_POP && s_axil_wstrb[0] && s_axil_wdata[0] && log_count_q != 5'd0
+  ))
+  else $error("error log pop differs from an accepted ERRLOG_POP write");
+
+  a_pop_has_entry :
+  assert property (log_pop_q |-> log_count_q != 5'd0)
+  else $error("error log popped while empty");
+
+  a_pop_before_read :
+  assert property (log_pop_q |-> !s_axil_arready)
+  else $error("read accepted before the error log pop acted");
+
   a_overflow_saturates :
   assert property (1'b1 |=> log_overflow_q >= $past(log_overflow_q))
   else $error("overflow count went down without a reset");
@@ -449,6 +464,7 @@ bind om_csr om_csr_sva u_om_csr_sva (
     .csr_int_enable_q      (csr_int_enable_q),
     .int_set               (int_set),
     .log_count_q           (log_count_q),
+    .log_pop_q             (log_pop_q),
     .log_overflow_q        (log_overflow_q),
     .ue_pending_q          (ue_pending_q),
     .ue_addr               ({>>{ue_addr_q}})

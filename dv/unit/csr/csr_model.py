@@ -96,6 +96,7 @@ class CsrModel:
         self.log = deque()
         self.stage = {}
         self.overflow = 0
+        self.overflow_step = 0
         self.ue_pending = [0] * RAMS
         self.ue_addr = [0] * RAMS
         self.coalesced = 0
@@ -196,10 +197,13 @@ class CsrModel:
         return None, OKAY
 
     def apply_counter_steps(self):
-        """One clock edge of the counters: the steps registered at the edge before are added."""
+        """One clock edge of the counters and the overflow count: the steps registered at the edge before are
+        added."""
         for index, step in enumerate(self.counter_steps):
             self.counters[index] = (self.counters[index] + step) % (1 << 64)
         self.counter_steps = [0] * COUNTERS
+        self.overflow = min(OVERFLOW_MAX, self.overflow + self.overflow_step)
+        self.overflow_step = 0
 
     # error log
     @staticmethod
@@ -236,7 +240,7 @@ class CsrModel:
                     self.ue_pending[event["ram"]] = 1
                     self.ue_addr[event["ram"]] = event["addr"]
             if event["ram"] in self.stage:
-                self.overflow = min(OVERFLOW_MAX, self.overflow + 1)
+                self.overflow_step += 1
                 self.raise_cause(INT_LOG_OVERFLOW)
             else:
                 self.stage[event["ram"]] = dict(event)

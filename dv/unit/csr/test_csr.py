@@ -731,6 +731,61 @@ async def error_log_same_cycle(dut):
 
 
 @cocotb.test()
+async def pop_then_read(dut):
+    """A read taken with an ERRLOG_POP write sees the head before the pop; one offered later waits for the pop."""
+    bench = await start(dut, 13)
+    rng = bench.rng
+    model = bench.model
+    for ram in (2, 5, 7, 9):
+        bench.next_events = {"errors": [error_event(rng, ram, regs.KIND_FORMAT)]}
+        await bench.idle(2)
+    await bench.read(regs.ERRLOG_STATUS)
+    assert len(model.log) == 4
+
+    for together in (True, False, True, False):
+        dut.s_axil_awaddr.value = regs.ERRLOG_POP
+        dut.s_axil_wdata.value = 1
+        dut.s_axil_wstrb.value = 0xF
+        dut.s_axil_awvalid.value = 1
+        dut.s_axil_wvalid.value = 1
+        dut.s_axil_bready.value = 1
+        dut.s_axil_rready.value = 1
+        dut.s_axil_araddr.value = regs.ERRLOG_DATA0 if together else regs.ERRLOG_STATUS
+        dut.s_axil_arvalid.value = int(together)
+        sample = await bench.tick()
+        assert sample["awready"] and sample["wready"], "ERRLOG_POP write not taken at once"
+        head_before = model.data0(model.log[0])
+        model.write(regs.ERRLOG_POP, 1)
+        dut.s_axil_awvalid.value = 0
+        dut.s_axil_wvalid.value = 0
+        if together:
+            assert sample["arready"], "read offered with the write not taken"
+            dut.s_axil_arvalid.value = 0
+            sample = await bench.tick()
+            assert sample["bvalid"] and sample["bresp"] == OKAY
+            assert sample["rvalid"] and sample["rdata"] == head_before, \
+                f"read taken with the pop: {sample['rdata']:#010x}, expected the old head {head_before:#010x}"
+        else:
+            dut.s_axil_arvalid.value = 1
+            sample = await bench.tick()
+            assert sample["bvalid"] and sample["bresp"] == OKAY
+            assert not sample["arready"], "read taken in the cycle the pop acts"
+            sample = await bench.tick()
+            assert sample["arready"], "read not taken after the pop"
+            dut.s_axil_arvalid.value = 0
+            sample = await bench.tick()
+            expected = len(model.log) | model.overflow << 16
+            assert sample["rvalid"] and sample["rdata"] == expected, \
+                f"ERRLOG_STATUS after the pop: {sample['rdata']:#010x}, expected {expected:#010x}"
+        bench.drive_idle_axi()
+        await bench.idle(2)
+        await bench.read(regs.ERRLOG_DATA0)
+        await bench.read(regs.ERRLOG_DATA1)
+    assert not model.log
+    await bench.read(regs.ERRLOG_STATUS)
+
+
+@cocotb.test()
 async def unmapped_addresses(dut):
     """Unmapped offsets read 0 with SLVERR; writes to them change nothing and get SLVERR."""
     bench = await start(dut, 10)
