@@ -184,8 +184,7 @@ module om_csr #(
   wire wr_uelog_pending = wr_ok && (csr_wr_addr == OM_REG_UELOG_PENDING);
 
   // A pop is registered and drops the head entry at the next edge, to keep the write strobes off the
-  // overflow count. No read is accepted in that cycle, so every read after the write sees the pop.
-  // Only one write is accepted per two cycles, so the log cannot empty before the pop acts.
+  // overflow count. Only one write is accepted per two cycles, so the log cannot empty before the pop acts.
   reg log_pop_q;
   wire wr_log_pop = csr_wr_fire && (csr_wr_addr == OM_REG_ERRLOG_POP) && s_axil_wstrb[0] && s_axil_wdata[0];
 
@@ -526,7 +525,9 @@ module om_csr #(
   reg [31:0] rd_data_c;
   reg rd_err_c;
   wire [11:0] csr_rd_addr = {s_axil_araddr[11:2], 2'b00};
-  wire csr_rd_fire = csr_live_q && s_axil_arvalid && !csr_rvalid_q && !log_pop_q;
+  // Reads wait while a pop or a CMD_CONS write is still to land, so that a read after the write sees it.
+  wire rd_hold = log_pop_q || csr_cons_wr_q;
+  wire csr_rd_fire = csr_live_q && s_axil_arvalid && !csr_rvalid_q && !rd_hold;
   wire [LOG_ENTRY_BITS-1:0] log_head_entry = log_mem[log_head_q];
   wire [11:0] cnt_offset = csr_rd_addr - OM_REG_COUNTER_BASE;
   wire [11:0] ue_offset = csr_rd_addr - OM_REG_UELOG_BASE;

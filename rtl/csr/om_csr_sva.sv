@@ -363,6 +363,10 @@ module om_csr_sva (
   assert property (log_pop_q |-> !s_axil_arready)
   else $error("read accepted before the error log pop acted");
 
+  a_cons_before_read :
+  assert property (csr_cmd_cons_wr |-> !s_axil_arready)
+  else $error("read accepted before the CMD_CONS write reached the update engine");
+
   a_overflow_saturates :
   assert property (1'b1 |=> log_overflow_q >= $past(log_overflow_q))
   else $error("overflow count went down without a reset");

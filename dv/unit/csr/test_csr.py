@@ -786,6 +786,45 @@ async def pop_then_read(dut):
 
 
 @cocotb.test()
+async def cons_then_read(dut):
+    """A read offered after a CMD_CONS write waits until the write has left for the update engine."""
+    bench = await start(dut, 14)
+    model = bench.model
+    await bench.idle(1)
+    for data in (0x00077, 0xABCDE, 0x00000):
+        dut.s_axil_awaddr.value = regs.CMD_CONS
+        dut.s_axil_wdata.value = data
+        dut.s_axil_wstrb.value = 0xF
+        dut.s_axil_awvalid.value = 1
+        dut.s_axil_wvalid.value = 1
+        dut.s_axil_bready.value = 1
+        dut.s_axil_rready.value = 1
+        dut.s_axil_araddr.value = regs.CMD_CONS
+        sample = await bench.tick()
+        assert sample["awready"] and sample["wready"], "CMD_CONS write not taken at once"
+        assert model.write(regs.CMD_CONS, data) == OKAY
+        dut.s_axil_awvalid.value = 0
+        dut.s_axil_wvalid.value = 0
+        dut.s_axil_arvalid.value = 1
+        sample = await bench.tick()
+        assert sample["bvalid"] and sample["bresp"] == OKAY
+        assert bench.seen == model.pulses == [("cmd_cons_wr", data)], f"pulses {bench.seen}, expected {model.pulses}"
+        bench.seen, model.pulses = [], []
+        assert not sample["arready"], "read taken while the CMD_CONS write is still on its way"
+        # the update engine takes the index at this edge
+        model.inputs.cmd_cons = data
+        sample = await bench.tick()
+        assert sample["arready"], "read not taken after the CMD_CONS write"
+        dut.s_axil_arvalid.value = 0
+        sample = await bench.tick()
+        assert sample["rvalid"] and sample["rdata"] == data, \
+            f"CMD_CONS after the write: {sample['rdata']:#x}, expected {data:#x}"
+        bench.drive_idle_axi()
+        await bench.idle(2)
+        await bench.read(regs.CMD_CONS)
+
+
+@cocotb.test()
 async def unmapped_addresses(dut):
     """Unmapped offsets read 0 with SLVERR; writes to them change nothing and get SLVERR."""
     bench = await start(dut, 10)
