@@ -861,6 +861,12 @@ The AXI4-Lite port has a 12-bit byte address; registers are 32 bits at word-alig
 bytes. Reads of unmapped offsets return 0 with SLVERR, writes to them are ignored with SLVERR, and writes to
 read-only registers are ignored with OKAY.
 
+A write takes effect at the clock edge that accepts it, and a read accepted at the same edge returns the value from
+before the write. Writes to ERRLOG_POP and CMD_CONS land one edge later: the pop drops the head entry then, and the
+consumer index reaches the update engine then. No read is accepted in the cycle between, so every read accepted
+after the write sees it. An event reported in cycle *t* is included in the counters and in the overflow count from
+cycle *t* + 2, so a read accepted in cycle *t* + 2 or later returns it.
+
 .. list-table::
    :header-rows: 1
 
