@@ -380,6 +380,7 @@ module om_csr #(
   reg  [31:0] cnt_high_q     [0:OM_COUNTERS-1];
   reg         cnt_carry_q    [0:OM_COUNTERS-1];
   reg  [31:0] cnt_hi_latch_q;
+  reg         cnt_hi_carry_q;
   wire [ 3:0] cnt_step       [0:OM_COUNTERS-1];
 
   genvar c;
@@ -532,6 +533,10 @@ module om_csr #(
   wire [11:0] cnt_offset = csr_rd_addr - OM_REG_COUNTER_BASE;
   wire [11:0] ue_offset = csr_rd_addr - OM_REG_UELOG_BASE;
 
+  // The latched high half takes its pending carry when HI is read, so the adder works from
+  // registers and not from the read address.
+  wire [31:0] cnt_hi_value = cnt_hi_latch_q + {31'd0, cnt_hi_carry_q};
+
   always @(*) begin
     rd_data_c = 32'd0;
     rd_err_c  = 1'b0;
@@ -579,7 +584,7 @@ module om_csr #(
       OM_REG_UELOG_PENDING: rd_data_c = {{(32 - OM_RAMS) {1'b0}}, ue_pending_q};
       default: begin
         if (csr_rd_addr >= OM_REG_COUNTER_BASE && csr_rd_addr < OM_REG_COUNTER_BASE + 8 * OM_COUNTERS) begin
-          rd_data_c = cnt_offset[2] ? cnt_hi_latch_q : cnt_low_q[cnt_offset[6:3]];
+          rd_data_c = cnt_offset[2] ? cnt_hi_value : cnt_low_q[cnt_offset[6:3]];
         end else if (csr_rd_addr >= OM_REG_UELOG_BASE && csr_rd_addr < OM_REG_UELOG_BASE + 4 * OM_RAMS) begin
           rd_data_c = {12'd0, ue_addr_q[ue_offset[5:2]]};
         end else begin
@@ -595,6 +600,7 @@ module om_csr #(
       csr_rdata_q <= 32'd0;
       csr_rresp_q <= RESP_OKAY;
       cnt_hi_latch_q <= 32'd0;
+      cnt_hi_carry_q <= 1'b0;
     end else begin
       if (csr_rvalid_q && s_axil_rready) csr_rvalid_q <= 1'b0;
       if (csr_rd_fire) begin
@@ -603,7 +609,8 @@ module om_csr #(
         csr_rresp_q  <= rd_err_c ? RESP_SLVERR : RESP_OKAY;
         if (csr_rd_addr >= OM_REG_COUNTER_BASE && csr_rd_addr < OM_REG_COUNTER_BASE + 8 * OM_COUNTERS &&
             !cnt_offset[2]) begin
-          cnt_hi_latch_q <= cnt_high_q[cnt_offset[6:3]] + {31'd0, cnt_carry_q[cnt_offset[6:3]]};
+          cnt_hi_latch_q <= cnt_high_q[cnt_offset[6:3]];
+          cnt_hi_carry_q <= cnt_carry_q[cnt_offset[6:3]];
         end
       end
     end
