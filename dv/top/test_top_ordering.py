@@ -1,0 +1,707 @@
+"""Completion queue, commit groups over every RAM, commit-target counts at a fence, ring resets with completions
+queued, and completion write errors with later fences behind, all under lookups."""
+
+import cocotb
+
+from model.omodel import commands as cmd
+from model.omodel.commands import Command
+from model.omodel.hashing import hash_key
+from model.omodel.streams import _merge_commits, leaf_sites, single_commit
+
+from tb import defs
+from tb.env import LOOKUP_EN, RING_EN, RING_RESET, Top
+from tb.hostmem import BEAT_BYTES, DECERR, SLVERR
+from tb.ring import RECORD_BYTES
+from tb.stream import Lookup
+from tb.tables import Fib, Planner, generate_table, keys_in, plan
+
+RESERVED = 2
+COUNT = 6
+FETCH_SLVERR = 11
+FETCH_DECERR = 12
+HOLD_CYCLES = 1500
+
+
+async def bring_up(top, routes, bubble=None):
+    await top.start()
+    fib = Fib(routes, top.geometry, seed=top.seed)
+    await top.configure(shape=(fib.shape.width[0], fib.shape.width[1]), bubble=bubble,
+                        int_enable=1 << defs.OM_INT_RING_HALT)
+    await top.set_ctrl(LOOKUP_EN | RING_EN)
+    await top.load(fib, routes)
+    return fib
+
+
+def small_table(top):
+    return generate_table(ipv6=3000, ipv4=1000, vrfs=2, seed=top.seed)
+
+
+def route_of(fib, item, entry):
+    width = 32 if item.family == 0 else 128
+    value, length, _ = entry
+    return fib.routes.get((item.vrf, item.family, length, value >> (128 - width)))
+
+
+def leaf_changes(fib, rng, count, distinct_levels=True):
+    """Result changes of routes in distinct single-word leaves, in level order when the levels are distinct."""
+    sites = leaf_sites(fib)
+    rng.shuffle(sites)
+    chosen = []
+    levels = set()
+    leaves = set()
+    for level, _, item, leaf in sites:
+        if not leaf.entries or id(leaf) in leaves or (distinct_levels and level in levels):
+            continue
+        found = route_of(fib, item, leaf.entries[rng.randrange(len(leaf.entries))])
+        if found is None:
+            continue
+        levels.add(level)
+        leaves.add(id(leaf))
+        chosen.append((level, (True, found._replace(result=rng.randrange(1 << 20)))))
+        if len(chosen) == count:
+            break
+    if distinct_levels:
+        chosen.sort(key=lambda pair: pair[0])
+    return [change for _, change in chosen]
+
+
+def planned_commits(planner, versions, updates):
+    """One in-place commit command per change, each with its own version; the planner's closing fence is dropped."""
+    batches = plan(planner, versions, updates)
+    commands = [command for batch in batches for command in batch.commands if command.opcode != cmd.OP_FENCE]
+    for command in commands:
+        if single_commit(command) is None:
+            raise RuntimeError(f"a planned change gave {command.note!r}, not one in-place commit")
+    return commands
+
+
+def merged(commands):
+    """Fold one-commit node commands into commands of up to four commits at distinct levels."""
+    batch = cmd.Batch(commands=list(commands))
+    _merge_commits(batch)
+    return batch.commands
+
+
+def fence(rng, version, note):
+    return cmd.fence(rng.getrandbits(64), version=version, note=note)
+
+
+class AnswerWatch:
+    """Earliest transfer edge of a key whose result shows each watched answer."""
+
+    def __init__(self, top):
+        self.top = top
+        self.first = {}
+        self.watched = {}
+        self.keys = []
+        self.inner = top.sink.on_result
+        top.sink.on_result = self.result
+
+    def watch_changes(self, updates, first_version, per_change=24):
+        """Keys inside each changed route whose answer moves with that change's version."""
+        top = self.top
+        for number, (_, item) in enumerate(updates):
+            version = first_version + number
+            found = 0
+            for key in [(item.vrf, item.family, item.prefix)] + keys_in(item, top.rng, 8 * per_change):
+                new = top.versions.answer(*key, version)
+                if new != top.versions.answer(*key, version - 1):
+                    self.watched.setdefault(key, []).append((number, new))
+                    self.keys.append(key)
+                    found += 1
+                    if found == per_change:
+                        break
+            if not found:
+                key = (item.vrf, item.family, item.prefix)
+                top.log.info(f"change {number} of {item} shows at no key, longer routes cover it (the key of its "
+                             f"prefix answers {top.versions.answer(*key, version)})")
+        return sorted({name for entries in self.watched.values() for name, _ in entries})
+
+    def result(self, lookup, data, edge):
+        got = ((data >> 28) & 3, (data >> 20) & 0xFF, data & 0xFFFFF)
+        for name, answer in self.watched.get((lookup.vrf, lookup.family, lookup.address), ()):
+            if got == answer and name not in self.first:
+                self.first[name] = lookup.edge
+        self.inner(lookup, data, edge)
+
+    def look_up(self, extra=()):
+        rng = self.top.rng
+        keys = self.keys + list(extra)
+        self.top.keys.source = lambda: Lookup(*keys[rng.randrange(len(keys))])
+
+    def close(self):
+        self.top.sink.on_result = self.inner
+
+
+def check_completions(top, start, fences, what, chain=True):
+    """The completions written from start on begin with those of fences, in ring order, in consecutive slots with
+    the right phase, and host memory holds each record as written."""
+    bench = top.bench
+    ring = top.ring
+    got = ring.completions[start:start + len(fences)]
+    bench.check([record.cookie for record in got] == [entry.cookie for entry in fences],
+                f"{what}: completion cookies {[hex(record.cookie) for record in got]}, expected "
+                f"{[hex(entry.cookie) for entry in fences]}")
+    bench.check([record.index for record in got] == [entry.index for entry in fences],
+                f"{what}: completion ring indices {[record.index for record in got]}, expected "
+                f"{[entry.index for entry in fences]}")
+    bench.check(all(record.code == 0 and record.opcode == cmd.OP_FENCE for record in got),
+                f"{what}: fence completions with codes {[record.code for record in got]}")
+    if got and start and chain:
+        previous = ring.completions[start - 1]
+        slot = (previous.slot + 1) % ring.cpl_records
+        phase = previous.phase ^ (1 if slot == 0 else 0)
+        for record in got:
+            bench.check((record.slot, record.phase) == (slot, phase),
+                        f"{what}: completion in slot {record.slot} phase {record.phase}, expected slot {slot} "
+                        f"phase {phase}")
+            slot = (slot + 1) % ring.cpl_records
+            phase ^= 1 if slot == 0 else 0
+    for record in got[-ring.cpl_records:]:
+        value = top.host.data.get(ring.cpl_base + RECORD_BYTES * record.slot, 0)
+        bench.check(value & 0xFFFF_FFFF_FFFF_FFFF == record.cookie and (value >> 128) & 1 == record.phase,
+                    f"{what}: host memory slot {record.slot} holds {value:#x}")
+
+
+async def hold_consumer(top):
+    """Software stops advancing CPL_CONS once it has consumed every completion."""
+    ring = top.ring
+    await top.bench.until(lambda: ring.cpl_cons_written == ring.cpl_cons, 2000, "CPL_CONS to catch up")
+    ring.writer.cancel()
+    await top.bench.cycles(20)
+
+
+async def wait_status(top, bit, value, limit, what):
+    bench = top.bench
+    start = bench.edge
+    while ((await top.status()) >> bit & 1) != value:
+        if bench.edge - start > limit:
+            bench.fail(f"{what}: STATUS bit {bit} not {value} after {limit} cycles")
+
+
+@cocotb.test()
+async def completion_queue_full(dut):
+    """Ten in-place commits, each followed by a fence, with software holding CPL_CONS: three completions fill
+    the ring, four wait in the queue, and the eighth fence holds the commands behind it. Commits ahead of that
+    fence are seen, those behind it are not until software consumes, and every completion then comes in order."""
+    top = Top(dut, "completion_queue_full", 63, cpl_size=2)
+    bench = top.bench
+    rng = top.rng
+    ring = top.ring
+    fib = await bring_up(top, small_table(top), bubble=4)
+    planner = Planner(fib)
+    top.keys.rate = 1.0
+    ring.cpl_lag = (0, 4)
+
+    for round_number in range(2):
+        updates = leaf_changes(fib, rng, 10, distinct_levels=False)
+        bench.check(len(updates) == 10, f"only {len(updates)} single-word leaves")
+        first = top.versions.latest + 1
+        commits = planned_commits(planner, top.versions, updates)
+        watch = AnswerWatch(top)
+        changed = watch.watch_changes(updates, first)
+        room = ring.cpl_records - 1
+        bench.check(len(changed) * 2 >= len(updates) and max(changed, default=0) > room + 4,
+                    f"keys show only changes {changed}")
+        watch.look_up()
+        await bench.cycles(100)
+
+        commands = []
+        for number, command in enumerate(commits):
+            commands.append(command)
+            commands.append(fence(rng, first + number, f"fence {number}"))
+        await hold_consumer(top)
+        done = len(ring.completions)
+        prod_before = await top.csr.read(defs.OM_REG_CPL_PROD)
+        entries = await ring.post(commands)
+        fences = entries[1::2]
+        await bench.until(lambda: len(ring.completions) == done + room, 20_000, "the completion ring to fill")
+        await bench.cycles(HOLD_CYCLES)
+
+        # four pending, the fifth fence waits with the commands behind it
+        bench.check(len(ring.completions) == done + room,
+                    f"round {round_number}: {len(ring.completions) - done} completions written to a ring of "
+                    f"{room} free records")
+        cpl_prod = await top.csr.read(defs.OM_REG_CPL_PROD)
+        bench.check(cpl_prod == (prod_before + room) % ring.cpl_records,
+                    f"round {round_number}: CPL_PROD {cpl_prod} with the ring full, expected "
+                    f"{(prod_before + room) % ring.cpl_records}")
+        status = await top.status()
+        bench.check(not status >> defs.OM_STATUS_RING_IDLE & 1,
+                    f"round {round_number}: STATUS.RING_IDLE 1 with completions pending")
+        blocked = room + 4
+        ahead = [number for number in changed if number <= blocked and number not in watch.first]
+        behind = [number for number in changed if number > blocked and number in watch.first]
+        bench.check(not ahead, f"round {round_number}: commits {ahead} ahead of the waiting fence {blocked} "
+                               "were never seen")
+        bench.check(not behind, f"round {round_number}: commits {behind} behind the waiting fence {blocked} were "
+                                "seen while the completion queue was full")
+        cons = await top.csr.read(defs.OM_REG_CMD_CONS)
+        bench.check(cons in (fences[blocked].index, entries[2 * blocked + 2].index),
+                    f"round {round_number}: CMD_CONS {cons} while fence {blocked} (index {fences[blocked].index}) "
+                    "waits for the completion queue")
+        bench.notes.append(f"round {round_number}: CMD_CONS {cons} with fence {blocked} at index "
+                           f"{fences[blocked].index} waiting")
+
+        ring.start_writer()
+        await ring.wait_done(fences[-1])
+        await bench.cycles(100)
+        check_completions(top, done, fences, f"round {round_number}")
+        missing = [number for number in changed if number not in watch.first]
+        bench.check(not missing, f"round {round_number}: commits {missing} never seen after the release")
+        late = [number for number in changed
+                if number in watch.first and watch.first[number] >= fences[number].done_edge]
+        bench.check(not late, f"round {round_number}: commits {late} first seen after their fence's completion")
+        watch.close()
+    await top.quiesce()
+    await top.report_errors()
+    top.finish()
+
+
+def short_change(fib, planner, rng):
+    """A result change of a short prefix held in the short-prefix table."""
+    candidates = []
+    for item in fib.routes.values():
+        width = fib.shape.width[item.family]
+        if 0 < item.length < width:
+            bits = item.key_value() >> (128 - item.length)
+            if (item.vrf, item.family, item.length, bits) in planner.spt_index:
+                candidates.append(item)
+    if not candidates:
+        return None
+    chosen = candidates[rng.randrange(len(candidates))]
+    return True, chosen._replace(result=rng.randrange(1 << 20))
+
+
+@cocotb.test()
+async def group_over_every_ram(dut):
+    """In-place commits at all eight levels in two node commands of four, a short-prefix entry and the records it
+    changes, a reassign of a free tile at every level and a flip of a live bucket to its own entry, back to back
+    with no posted write between them, then a fence; keys of every change and of the bucket's bins are looked up
+    in every cycle, so the commits can go into force in one group."""
+    top = Top(dut, "group_over_every_ram", 64)
+    bench = top.bench
+    rng = top.rng
+    ring = top.ring
+    fib = await bring_up(top, small_table(top))
+    planner = Planner(fib)
+    top.keys.rate = 1.0
+    ring.cpl_lag = (0, 4)
+    width = {family: fib.shape.width[family] for family in (0, 1)}
+
+    for round_number in range(3):
+        updates = leaf_changes(fib, rng, 8)
+        bench.check(len(updates) == 8, f"leaf changes at only {len(updates)} levels")
+        short = short_change(fib, planner, rng)
+        bench.check(short is not None, "no short prefix in the short-prefix table")
+        if short is not None:
+            updates.append(short)
+        first = top.versions.latest + 1
+        batches = plan(planner, top.versions, updates)
+        planned = [command for batch in batches for command in batch.commands if command.opcode != cmd.OP_FENCE]
+        front = merged(planned[:8]) + planned[8:]
+        nodes = len([command for command in front if command.opcode == cmd.OP_NODE])
+        bench.check(nodes == 2, f"the eight level commits took {nodes} node commands")
+
+        # free tiles change hands, and a live bucket flips to its own entry
+        version = top.versions.latest
+        tail = []
+        for level in range(8):
+            tile = next(number for number in range(fib.geometry.tiles) if not fib.memory.claimed[level][number])
+            engine = (fib.memory.engine[level][tile] + 1 + round_number) % 4
+            fib.memory.engine[level][tile] = engine
+            tail.append(cmd.reassign(level, tile, engine, version=version, note="free tile"))
+        _, changed_route = updates[0]
+        item = fib.bins[hash_key(changed_route.vrf, changed_route.family,
+                                 fib.bin_bits(changed_route.family, changed_route.key_value()))]
+        bucket = fib.directory.bucket_of(item.key)
+        d0, d1 = fib.directory.displacement.get(bucket, (0, 0))
+        tail.append(cmd.flip([(bucket, d0, d1)], version=version, note="same entry"))
+        closing = fence(rng, version, "group end")
+        tail.append(closing)
+
+        watch = AnswerWatch(top)
+        changed = watch.watch_changes(updates, first)
+        bench.check(len(changed) == len(updates), f"keys show only changes {changed} of {len(updates)}")
+        host = (128 if item.family else 32) - width[item.family]
+        bucket_keys = [(item.vrf, item.family, (item.bits << host) | rng.getrandbits(host)) for _ in range(30)]
+        watch.look_up(bucket_keys)
+        await bench.cycles(100)
+        done = len(ring.completions)
+        entries = await ring.post(front)
+        entries += await ring.post(tail)
+        await ring.wait_done(entries[-1])
+        await bench.cycles(100)
+        check_completions(top, done, [entries[-1]], f"round {round_number}")
+        missing = [name for name in changed if name not in watch.first]
+        bench.check(not missing, f"round {round_number}: changes {missing} never seen")
+        late = [name for name in changed if name in watch.first and watch.first[name] >= entries[-1].done_edge]
+        bench.check(not late, f"round {round_number}: changes {late} first seen after the fence's completion")
+        bench.notes.append(f"round {round_number}: {sum(command.opcode != cmd.OP_FENCE for command in front + tail)} "
+                           f"commit commands ahead of one fence")
+        watch.close()
+    await top.quiesce()
+    await top.report_errors()
+    top.finish()
+
+
+def free_words(fib, count, rng, taken):
+    """Words of an unclaimed tile, free in every version."""
+    for level in range(8):
+        for tile in range(fib.geometry.tiles):
+            if fib.memory.claimed[level][tile]:
+                continue
+            words = [(level, tile, word) for word in range(fib.geometry.tile_words) if (level, tile, word) not in taken]
+            if len(words) >= count:
+                taken.update(words[:count])
+                return words[:count]
+    raise RuntimeError("no unclaimed tile")
+
+
+def commit_fields(commands):
+    return [single_commit(command) for command in commands]
+
+
+@cocotb.test()
+async def commit_targets_at_fence(dut):
+    """Node commands of four commit targets, alone and mixed with posted targets, between two fences; one of
+    five commit targets after a fence, which halts with COUNT and changes nothing; one of four commit targets
+    cut by SLVERR on its last beat after a fence, then applied whole after a restart."""
+    top = Top(dut, "commit_targets_at_fence", 65)
+    bench = top.bench
+    rng = top.rng
+    ring = top.ring
+    fib = await bring_up(top, small_table(top), bubble=3)
+    planner = Planner(fib)
+    top.keys.rate = 1.0
+    ring.cpl_lag = (0, 4)
+    taken = set()
+
+    # four commits, then four commits among four posted runs
+    for mixed in (False, True, False, True):
+        updates = leaf_changes(fib, rng, 4)
+        first = top.versions.latest + 1
+        fields = commit_fields(planned_commits(planner, top.versions, updates))
+        targets = []
+        for level, tile, word, data in fields:
+            targets.append((level, tile, word, [data], True))
+            if mixed:
+                run = free_words(fib, rng.randint(1, 4), rng, taken)
+                targets.append((run[0][0], run[0][1], run[0][2], [rng.getrandbits(256) for _ in run], False))
+        four = cmd.node_write(targets, version=top.versions.latest, note="four commits")
+        four.versions = list(range(first, first + 4))
+        watch = AnswerWatch(top)
+        changed = watch.watch_changes(updates, first)
+        bench.check(len(changed) == 4, f"keys show only changes {changed}")
+        watch.look_up()
+        await bench.cycles(80)
+        done = len(ring.completions)
+        entries = await ring.post([fence(rng, first - 1, "before"), four, fence(rng, first + 3, "after")])
+        await ring.wait_done(entries[-1])
+        await bench.cycles(100)
+        check_completions(top, done, [entries[0], entries[2]], f"four commits, mixed {mixed}")
+        missing = [name for name in changed if name not in watch.first]
+        bench.check(not missing, f"four commits (mixed {mixed}): changes {missing} never seen")
+        early = [name for name in changed if watch.first.get(name, 1 << 40) < entries[1].fetched_edge]
+        bench.check(not early, f"four commits (mixed {mixed}): changes {early} seen before the command's last beat")
+        late = [name for name in changed if watch.first.get(name, 0) >= entries[2].done_edge]
+        bench.check(not late, f"four commits (mixed {mixed}): changes {late} first seen after the fence's completion")
+        watch.close()
+
+    # five commit targets: COUNT, no change, the completion after the fence before it
+    for _ in range(2):
+        updates = leaf_changes(fib, rng, 5)
+        first = top.versions.latest + 1
+        fields = commit_fields(planned_commits(planner, top.versions, updates))
+        five = cmd.node_write([(level, tile, word, [data], True) for level, tile, word, data in fields],
+                              version=first - 1, note="five commits")
+        five.expect = COUNT
+        watch = AnswerWatch(top)
+        changed = watch.watch_changes(updates, first)
+        watch.look_up()
+        await bench.cycles(80)
+        done = len(ring.completions)
+        before = fence(rng, first - 1, "before five")
+        entries = await ring.post([before, five])
+        await top.expect_halt(entries[1], COUNT, "five commit targets")
+        bench.check([record.code for record in ring.completions[done:]] == [0, COUNT],
+                    f"five commit targets: completion codes {[record.code for record in ring.completions[done:]]}")
+        await bench.cycles(300)
+        bench.check(not watch.first, f"five commit targets: keys saw changes {sorted(watch.first)}")
+
+        # software skips it and posts the same changes as four commits and one
+        await top.restart(entries[1].index + len(five.beats), "after five commit targets")
+        split = merged([cmd.node_write([(level, tile, word, [data], True)], version=first + number)
+                        for number, (level, tile, word, data) in enumerate(fields)])
+        bench.check([len(command.beats) - 1 for command in split] == [4, 1],
+                    f"the five commits split into {[len(command.beats) - 1 for command in split]}")
+        after = await ring.post(split + [fence(rng, first + 4, "after five")])
+        await ring.wait_done(after[-1])
+        await bench.cycles(100)
+        missing = [name for name in changed if name not in watch.first]
+        bench.check(not missing, f"five commit targets, applied as four and one: changes {missing} never seen")
+        watch.close()
+
+    # four commit targets cut by SLVERR on the last beat, then applied whole
+    for _ in range(2):
+        updates = leaf_changes(fib, rng, 4)
+        first = top.versions.latest + 1
+        fields = commit_fields(planned_commits(planner, top.versions, updates))
+        bad = cmd.node_write([(level, tile, word, [data], True) for level, tile, word, data in fields],
+                             version=top.versions.latest, note="four commits cut")
+        bad.versions = list(range(first, first + 4))
+        bad.expect = FETCH_SLVERR
+        good = Command(bad.opcode, list(bad.beats), True, bad.version, "four commits again")
+        good.versions = bad.versions
+        watch = AnswerWatch(top)
+        changed = watch.watch_changes(updates, first)
+        watch.look_up()
+        await bench.cycles(80)
+        done = len(ring.completions)
+        last = ring.cmd_base + BEAT_BYTES * ((ring.prod + 1 + len(bad.beats) - 1) % ring.cmd_beats)
+        top.host.read_errors[last] = SLVERR
+        entries = await ring.post([fence(rng, first - 1, "before cut"), bad])
+        await top.expect_halt(entries[1], FETCH_SLVERR, "four commits cut")
+        bench.check([record.code for record in ring.completions[done:]] == [0, FETCH_SLVERR],
+                    f"four commits cut: completion codes {[record.code for record in ring.completions[done:]]}")
+        await bench.cycles(300)
+        bench.check(not watch.first, f"four commits cut: keys saw changes {sorted(watch.first)}")
+        top.host.read_errors.pop(last)
+        await ring.rewrite(entries[1], good)
+        await top.restart(entries[1].index, "restart at the cut command")
+        closing = await ring.post([fence(rng, first + 3, "after cut")])
+        await ring.wait_done(closing[0])
+        await bench.cycles(100)
+        missing = [name for name in changed if name not in watch.first]
+        bench.check(not missing, f"four commits cut, then applied: changes {missing} never seen")
+        watch.close()
+    await top.quiesce()
+    await top.report_errors()
+    top.finish()
+
+
+async def ring_reset(top, what):
+    """Software clears RING_EN, resets the ring and waits for RING_RESET_DONE; returns the edge it saw it."""
+    bench = top.bench
+    host = top.host
+    csr = top.csr
+    await top.set_ctrl(LOOKUP_EN)
+    host.reads_forbidden = "CTRL.RING_EN is 0"
+    await csr.write(defs.OM_REG_CTRL, LOOKUP_EN | RING_RESET)
+    host.reads_forbidden = "a ring reset is under way"
+    await wait_status(top, defs.OM_STATUS_RING_RESET_DONE, 1, 5000, what)
+    seen = bench.edge
+    bench.check(host.outstanding() == 0, f"{what}: RING_RESET_DONE with {host.outstanding()} transfers outstanding")
+    host.reads_forbidden = "CTRL.RING_EN is 0 after a ring reset"
+    cons = await csr.read(defs.OM_REG_CMD_CONS)
+    cpl_prod = await csr.read(defs.OM_REG_CPL_PROD)
+    status = await top.status()
+    bench.check(cons == 0 and cpl_prod == 0, f"{what}: after the ring reset CMD_CONS {cons} and CPL_PROD {cpl_prod}")
+    bench.check(not status >> defs.OM_STATUS_RING_HALTED & 1, f"{what}: STATUS.RING_HALTED 1 after the ring reset")
+    return seen
+
+
+async def replay(top, commands):
+    """Software starts both rings again from index 0 and posts the round's commands again."""
+    ring = top.ring
+    ring.restart_software()
+    await top.csr.write(defs.OM_REG_CPL_CONS, 0)
+    await top.csr.write(defs.OM_REG_INT_STATUS, (1 << defs.OM_INT_CAUSES) - 1)
+    start = len(ring.completions)
+    entries = await ring.post(commands, replay=True)
+    top.host.reads_forbidden = None
+    await top.set_ctrl(LOOKUP_EN | RING_EN)
+    ring.start_writer()
+    await ring.wait_done(entries[-1], 20_000)
+    fences = [entry for entry in entries if entry.command.opcode == cmd.OP_FENCE]
+    first = ring.completions[start]
+    top.bench.check((first.slot, first.phase) == (0, 1),
+                    f"first completion after the ring reset in slot {first.slot} phase {first.phase}")
+    check_completions(top, start, fences, "after the ring reset", chain=False)
+
+
+@cocotb.test()
+async def ring_reset_completions_queued(dut):
+    """Ring resets with completions pending: behind a full completion ring, behind a failed completion write,
+    and with fence tokens still draining. Pending completions that find the ring full or follow a failed write
+    are dropped, the others are written in order before RING_RESET_DONE, and nothing is written after it."""
+    top = Top(dut, "ring_reset_completions_queued", 66, cmd_size=9, cpl_size=2)
+    bench = top.bench
+    rng = top.rng
+    ring = top.ring
+    host = top.host
+    fib = await bring_up(top, small_table(top), bubble=8)
+    planner = Planner(fib)
+    top.keys.rate = 1.0
+    ring.cpl_lag = (0, 2)
+
+    for case in ("ring full", "failed write", "draining", "ring full", "failed write", "draining"):
+        updates = leaf_changes(fib, rng, 5)
+        first = top.versions.latest + 1
+        commits = planned_commits(planner, top.versions, updates)
+        commands = []
+        for number, command in enumerate(commits):
+            commands.append(command)
+            commands.append(fence(rng, first + number, f"fence {number}"))
+        watch = AnswerWatch(top)
+        changed = watch.watch_changes(updates, first)
+        bench.check(len(changed) * 2 >= len(updates), f"{case}: keys show only changes {changed}")
+        watch.look_up()
+        await bench.cycles(60)
+        await hold_consumer(top)
+        done = len(ring.completions)
+        failed = len(ring.failed_writes)
+        if case == "ring full":
+            entries = await ring.post(commands)
+            room = ring.cpl_records - 1
+            await bench.until(lambda: len(ring.completions) == done + room, 20_000, "the completion ring to fill")
+            await bench.cycles(600)
+            status = await top.status()
+            bench.check(not status >> defs.OM_STATUS_RING_IDLE & 1, f"{case}: RING_IDLE 1 with completions pending")
+            expected = room
+        elif case == "failed write":
+            address = ring.cpl_base + RECORD_BYTES * ring.cpl_index
+            host.write_errors[address] = SLVERR
+            entries = await ring.post(commands)
+            await bench.until(lambda: len(ring.failed_writes) > failed, 20_000, "the failed completion write")
+            await wait_status(top, defs.OM_STATUS_RING_HALTED, 1, 2000, case)
+            await bench.cycles(300)
+            expected = 0
+        else:
+            entries = await ring.post(commands)
+            fences = entries[1::2]
+            await bench.until(lambda: fences[1].fetched_edge is not None, 20_000, "the second fence's fetch")
+            expected = None
+        written_before = len(ring.completions) - done
+        seen = await ring_reset(top, case)
+        await bench.cycles(300)
+        written = len(ring.completions) - done
+        late = [record for record in ring.completions[done:] if record.edge > seen]
+        bench.check(not late, f"{case}: {len(late)} completions written after RING_RESET_DONE was seen")
+        if expected is not None:
+            bench.check(written == expected, f"{case}: {written} completions written, expected {expected}")
+        bench.check(len(ring.failed_writes) - failed == (1 if case == "failed write" else 0),
+                    f"{case}: {len(ring.failed_writes) - failed} failed completion writes")
+        bench.notes.append(f"{case}: {written_before} completions before the ring reset, {written} in all")
+        host.write_errors.clear()
+        await replay(top, commands)
+        await bench.cycles(100)
+        missing = [number for number in changed if number not in watch.first]
+        bench.check(not missing, f"{case}: changes {missing} never seen")
+        watch.close()
+    await top.quiesce()
+    await top.report_errors()
+    top.finish()
+
+
+@cocotb.test()
+async def completion_write_retry(dut):
+    """A fence completion answered with SLVERR or DECERR while later fences and commits follow it, once with a
+    malformed command behind it and once with five fences behind it, so that the fifth finds the completion queue
+    full behind the held completion: the completion stays pending, nothing behind it is written, the ring halts at
+    a command boundary, and a restart writes it again to the same slot, then the others in ring order."""
+    top = Top(dut, "completion_write_retry", 67, cpl_size=3)
+    bench = top.bench
+    rng = top.rng
+    ring = top.ring
+    host = top.host
+    csr = top.csr
+    fib = await bring_up(top, small_table(top), bubble=4)
+    planner = Planner(fib)
+    top.keys.rate = 1.0
+    ring.cpl_lag = (0, 4)
+    await csr.write(defs.OM_REG_INT_ENABLE, (1 << defs.OM_INT_RING_HALT) | (1 << defs.OM_INT_CPL_WRITE_ERROR))
+
+    for case, response in (("later fences", SLVERR), ("later fences", DECERR), ("malformed behind", SLVERR),
+                           ("later fences", SLVERR), ("queue full behind", SLVERR)):
+        code = FETCH_SLVERR if response == SLVERR else FETCH_DECERR
+        what = f"{case}, {'SLVERR' if response == SLVERR else 'DECERR'}"
+        count = {"later fences": 4, "malformed behind": 1, "queue full behind": 6}[case]
+        updates = leaf_changes(fib, rng, count)
+        first = top.versions.latest + 1
+        commits = planned_commits(planner, top.versions, updates)
+        commands = []
+        for number, command in enumerate(commits):
+            commands.append(command)
+            commands.append(fence(rng, first + number, f"fence {number}"))
+        bad = None
+        if case == "malformed behind":
+            bad = Command(cmd.OP_RECORD, [cmd.OP_RECORD | (1 << 40)], True, top.versions.latest, "reserved bit")
+            bad.expect = RESERVED
+            commands.append(bad)
+        watch = AnswerWatch(top)
+        changed = watch.watch_changes(updates, first)
+        bench.check(len(changed) * 2 >= len(updates), f"{what}: keys show only changes {changed}")
+        watch.look_up()
+        await bench.cycles(60)
+        await bench.until(lambda: ring.cpl_cons_written == ring.cpl_cons, 2000, "CPL_CONS to catch up")
+        await csr.write(defs.OM_REG_INT_STATUS, (1 << defs.OM_INT_CAUSES) - 1)
+        done = len(ring.completions)
+        failed = len(ring.failed_writes)
+        slot = ring.cpl_index
+        host.write_errors[ring.cpl_base + RECORD_BYTES * slot] = response
+        cpl_prod_before = await csr.read(defs.OM_REG_CPL_PROD)
+        entries = await ring.post(commands)
+        fences = [entry for entry in entries if entry.command.opcode == cmd.OP_FENCE]
+        await bench.until(lambda: len(ring.failed_writes) > failed, 20_000, "the failed completion write")
+        await wait_status(top, defs.OM_STATUS_RING_HALTED, 1, 2000, what)
+        await bench.cycles(400)
+
+        # held: nothing behind the failed completion is written
+        bench.check(len(ring.failed_writes) - failed == 1,
+                    f"{what}: {len(ring.failed_writes) - failed} writes of the held completion before the restart")
+        bench.check(len(ring.completions) == done,
+                    f"{what}: {len(ring.completions) - done} completions written behind the failed one")
+        failed_record = ring.failed_writes[-1]
+        bench.check((failed_record.slot, failed_record.cookie) == (slot, fences[0].cookie),
+                    f"{what}: the failed write went to slot {failed_record.slot} with cookie "
+                    f"{failed_record.cookie:#x}, expected slot {slot} and the first fence's cookie")
+        halt_info = await csr.read(defs.OM_REG_HALT_INFO)
+        cons = await csr.read(defs.OM_REG_CMD_CONS)
+        cpl_prod = await csr.read(defs.OM_REG_CPL_PROD)
+        causes = await csr.read(defs.OM_REG_INT_STATUS)
+        status = await top.status()
+        bench.check(halt_info & 0xFF == code, f"{what}: HALT_INFO {halt_info:#06x}, expected code {code}")
+        bench.check(causes >> defs.OM_INT_CPL_WRITE_ERROR & 1, f"{what}: INT_STATUS {causes:#x} without "
+                                                               "CPL_WRITE_ERROR")
+        bench.check(cpl_prod == cpl_prod_before, f"{what}: CPL_PROD moved from {cpl_prod_before} to {cpl_prod}")
+        bench.check(not status >> defs.OM_STATUS_RING_IDLE & 1, f"{what}: RING_IDLE 1 with a held completion")
+        boundaries = [entry.index for entry in entries] + [ring.prod]
+        bench.check(cons in boundaries, f"{what}: CMD_CONS {cons} is not a command boundary of {boundaries}")
+        if bad is not None:
+            bench.check(cons == entries[-1].index, f"{what}: CMD_CONS {cons}, the failing command is at "
+                                                   f"{entries[-1].index}")
+        started = boundaries.index(cons) if cons in boundaries else len(entries)
+        bench.check(started >= 2, f"{what}: CMD_CONS {cons} before the first fence's successor")
+        executed = [number for number in changed if 2 * number < started]
+        unseen = [number for number in executed if number not in watch.first]
+        seen_early = [number for number in changed if 2 * number >= started and number in watch.first]
+        bench.check(not unseen, f"{what}: commits {unseen} ahead of CMD_CONS {cons} never seen while halted")
+        bench.check(not seen_early, f"{what}: commits {seen_early} at or behind CMD_CONS {cons} seen while halted")
+        bench.notes.append(f"{what}: HALT_INFO {halt_info:#06x}, CMD_CONS at command {started} of {len(entries)}, "
+                           f"INT_STATUS {causes:#x}")
+
+        # the restart writes the held completion to the same slot, then the rest in order
+        host.write_errors.clear()
+        if bad is not None:
+            await top.restart(cons, what)
+            await top.expect_halt(entries[-1], RESERVED, f"{what}: the malformed command after the restart")
+            bench.check(ring.completions[done].slot == slot, f"{what}: the held completion was written again to "
+                                                             f"slot {ring.completions[done].slot}, not {slot}")
+            check_completions(top, done, fences, what)
+            bench.check(ring.completions[-1].code == RESERVED,
+                        f"{what}: last completion code {ring.completions[-1].code}, expected {RESERVED}")
+            await top.restart(entries[-1].index + 1, f"{what}: past the malformed command")
+        else:
+            await top.restart(cons, what)
+            await ring.wait_done(fences[-1])
+            bench.check(ring.completions[done].slot == slot, f"{what}: the held completion was written again to "
+                                                             f"slot {ring.completions[done].slot}, not {slot}")
+            check_completions(top, done, fences, what)
+        await bench.cycles(100)
+        missing = [number for number in changed if number not in watch.first]
+        bench.check(not missing, f"{what}: commits {missing} never seen after the restart")
+        watch.close()
+    await top.quiesce()
+    await top.report_errors()
+    top.finish()
