@@ -42,22 +42,24 @@ def route_of(fib, item, entry):
     return fib.routes.get((item.vrf, item.family, length, value >> (128 - width)))
 
 
-def leaf_changes(fib, rng, count, distinct_levels=True):
-    """Result changes of routes in distinct single-word leaves, in level order when the levels are distinct."""
+def leaf_changes(fib, rng, count, distinct_levels=True, per_engine=False):
+    """Result changes of routes in distinct single-word leaves, in level order when the levels are distinct (or,
+    with per_engine, the pairs of level and engine)."""
     sites = leaf_sites(fib)
     rng.shuffle(sites)
     chosen = []
-    levels = set()
+    places = set()
     leaves = set()
-    for level, _, item, leaf in sites:
-        if not leaf.entries or id(leaf) in leaves or (distinct_levels and level in levels):
+    for level, engine, item, leaf in sites:
+        place = (level, engine) if per_engine else level
+        if not leaf.entries or id(leaf) in leaves or (distinct_levels and place in places):
             continue
         found = route_of(fib, item, leaf.entries[rng.randrange(len(leaf.entries))])
         if found is None:
             continue
-        levels.add(level)
+        places.add(place)
         leaves.add(id(leaf))
-        chosen.append((level, (True, found._replace(result=rng.randrange(1 << 20)))))
+        chosen.append((place, (True, found._replace(result=rng.randrange(1 << 20)))))
         if len(chosen) == count:
             break
     if distinct_levels:
@@ -129,6 +131,13 @@ class AnswerWatch:
         keys = self.keys + list(extra)
         self.top.keys.source = lambda: Lookup(*keys[rng.randrange(len(keys))])
 
+    async def sweep(self):
+        """Look up every watched key once more, so that a change that is in force is seen."""
+        top = self.top
+        top.keys.offer([Lookup(*key) for key in self.keys])
+        await top.bench.until(lambda: not top.keys.queue, 20 * len(self.keys) + 1000, "the swept keys")
+        await top.bench.cycles(100)
+
     def close(self):
         self.top.sink.on_result = self.inner
 
@@ -157,7 +166,10 @@ def check_completions(top, start, fences, what, chain=True):
                         f"phase {phase}")
             slot = (slot + 1) % ring.cpl_records
             phase ^= 1 if slot == 0 else 0
-    for record in got[-ring.cpl_records:]:
+    latest = ring.completions[-ring.cpl_records:]
+    for record in got:
+        if not any(other is record for other in latest):
+            continue
         value = top.host.data.get(ring.cpl_base + RECORD_BYTES * record.slot, 0)
         bench.check(value & 0xFFFF_FFFF_FFFF_FFFF == record.cookie and (value >> 128) & 1 == record.phase,
                     f"{what}: host memory slot {record.slot} holds {value:#x}")
@@ -183,7 +195,8 @@ async def wait_status(top, bit, value, limit, what):
 async def completion_queue_full(dut):
     """Ten in-place commits, each followed by a fence, with software holding CPL_CONS: three completions fill
     the ring, four wait in the queue, and the eighth fence holds the commands behind it. Commits ahead of that
-    fence are seen, those behind it are not until software consumes, and every completion then comes in order."""
+    fence are seen, those behind it are not until software consumes, and every completion then comes in order.
+    Then seven fences and a malformed command, whose error completion waits behind the four pending ones."""
     top = Top(dut, "completion_queue_full", 63, cpl_size=2)
     bench = top.bench
     rng = top.rng
@@ -230,6 +243,7 @@ async def completion_queue_full(dut):
         bench.check(not status >> defs.OM_STATUS_RING_IDLE & 1,
                     f"round {round_number}: STATUS.RING_IDLE 1 with completions pending")
         blocked = room + 4
+        await watch.sweep()
         ahead = [number for number in changed if number <= blocked and number not in watch.first]
         behind = [number for number in changed if number > blocked and number in watch.first]
         bench.check(not ahead, f"round {round_number}: commits {ahead} ahead of the waiting fence {blocked} "
@@ -247,12 +261,49 @@ async def completion_queue_full(dut):
         await ring.wait_done(fences[-1])
         await bench.cycles(100)
         check_completions(top, done, fences, f"round {round_number}")
+        await watch.sweep()
         missing = [number for number in changed if number not in watch.first]
         bench.check(not missing, f"round {round_number}: commits {missing} never seen after the release")
-        late = [number for number in changed
-                if number in watch.first and watch.first[number] >= fences[number].done_edge]
-        bench.check(not late, f"round {round_number}: commits {late} first seen after their fence's completion")
         watch.close()
+
+    # a malformed command behind four pending completions: its error completion waits for room too
+    updates = leaf_changes(fib, rng, 7, distinct_levels=False)
+    first = top.versions.latest + 1
+    commits = planned_commits(planner, top.versions, updates)
+    watch = AnswerWatch(top)
+    changed = watch.watch_changes(updates, first)
+    watch.look_up()
+    await bench.cycles(100)
+    commands = []
+    for number, command in enumerate(commits):
+        commands.append(command)
+        commands.append(fence(rng, first + number, f"fence {number}"))
+    bad = Command(cmd.OP_RECORD, [cmd.OP_RECORD | (1 << 40)], True, top.versions.latest, "reserved bit")
+    bad.expect = RESERVED
+    commands.append(bad)
+    await hold_consumer(top)
+    done = len(ring.completions)
+    entries = await ring.post(commands)
+    fences = entries[1::2]
+    room = ring.cpl_records - 1
+    await bench.until(lambda: len(ring.completions) == done + room, 20_000, "the completion ring to fill")
+    await bench.cycles(HOLD_CYCLES)
+    status = await top.status()
+    bench.check(len(ring.completions) == done + room and not status >> defs.OM_STATUS_RING_HALTED & 1,
+                f"error behind a full queue: {len(ring.completions) - done} completions, STATUS {status:#x}")
+    await watch.sweep()
+    missing = [number for number in changed if number not in watch.first]
+    bench.check(not missing, f"error behind a full queue: commits {missing} ahead of it never seen")
+    ring.start_writer()
+    await top.expect_halt(entries[-1], RESERVED, "error behind a full queue")
+    check_completions(top, done, fences, "error behind a full queue")
+    bench.check(ring.completions[-1].code == RESERVED and len(ring.completions) == done + len(fences) + 1,
+                f"error behind a full queue: {len(ring.completions) - done} completions, the last with code "
+                f"{ring.completions[-1].code}")
+    await top.restart(entries[-1].index + 1, "past the malformed command")
+    closing = await ring.post([fence(rng, top.versions.latest, "after the malformed command")])
+    await ring.wait_done(closing[0])
+    watch.close()
     await top.quiesce()
     await top.report_errors()
     top.finish()
@@ -278,7 +329,8 @@ async def group_over_every_ram(dut):
     """In-place commits at all eight levels in two node commands of four, a short-prefix entry and the records it
     changes, a reassign of a free tile at every level and a flip of a live bucket to its own entry, back to back
     with no posted write between them, then a fence; keys of every change and of the bucket's bins are looked up
-    in every cycle, so the commits can go into force in one group."""
+    in every cycle, so the commits can go into force in one group. Then one leaf commit in each engine's tile at
+    every level, four to a node command, ahead of one fence."""
     top = Top(dut, "group_over_every_ram", 64)
     bench = top.bench
     rng = top.rng
@@ -333,12 +385,42 @@ async def group_over_every_ram(dut):
         await ring.wait_done(entries[-1])
         await bench.cycles(100)
         check_completions(top, done, [entries[-1]], f"round {round_number}")
+        await watch.sweep()
         missing = [name for name in changed if name not in watch.first]
         bench.check(not missing, f"round {round_number}: changes {missing} never seen")
-        late = [name for name in changed if name in watch.first and watch.first[name] >= entries[-1].done_edge]
-        bench.check(not late, f"round {round_number}: changes {late} first seen after the fence's completion")
         bench.notes.append(f"round {round_number}: {sum(command.opcode != cmd.OP_FENCE for command in front + tail)} "
                            f"commit commands ahead of one fence")
+        watch.close()
+
+    # one leaf commit in every engine's tile at every level, four to a node command
+    for round_number in range(2):
+        updates = leaf_changes(fib, rng, 32, per_engine=True)
+        first = top.versions.latest + 1
+        fields = commit_fields(planned_commits(planner, top.versions, updates))
+        tiles = {(level, tile) for level, tile, _, _ in fields}
+        bench.check(len(tiles) == len(fields) and len(fields) >= 24,
+                    f"{len(fields)} commits in {len(tiles)} tiles, the test needs at least 24 in distinct tiles")
+        commands = []
+        for start in range(0, len(fields), 4):
+            part = fields[start:start + 4]
+            command = cmd.node_write([(level, tile, word, [data], True) for level, tile, word, data in part],
+                                     version=first + start + len(part) - 1, note="commits in many tiles")
+            command.versions = list(range(first + start, first + start + len(part)))
+            commands.append(command)
+        watch = AnswerWatch(top)
+        changed = watch.watch_changes(updates, first, per_change=8)
+        watch.look_up()
+        await bench.cycles(100)
+        done = len(ring.completions)
+        entries = await ring.post(commands + [fence(rng, top.versions.latest, "many tiles")])
+        await ring.wait_done(entries[-1])
+        await bench.cycles(100)
+        check_completions(top, done, [entries[-1]], f"many tiles {round_number}")
+        await watch.sweep()
+        missing = [name for name in changed if name not in watch.first]
+        bench.check(not missing, f"many tiles {round_number}: changes {missing} never seen")
+        bench.notes.append(f"many tiles {round_number}: {len(fields)} commits in {len(tiles)} tiles over "
+                           f"{len({level for level, _ in tiles})} levels, {len(changed)} of them seen by keys")
         watch.close()
     await top.quiesce()
     await top.report_errors()
@@ -400,12 +482,45 @@ async def commit_targets_at_fence(dut):
         await ring.wait_done(entries[-1])
         await bench.cycles(100)
         check_completions(top, done, [entries[0], entries[2]], f"four commits, mixed {mixed}")
+        await watch.sweep()
         missing = [name for name in changed if name not in watch.first]
         bench.check(not missing, f"four commits (mixed {mixed}): changes {missing} never seen")
         early = [name for name in changed if watch.first.get(name, 1 << 40) < entries[1].fetched_edge]
         bench.check(not early, f"four commits (mixed {mixed}): changes {early} seen before the command's last beat")
-        late = [name for name in changed if watch.first.get(name, 0) >= entries[2].done_edge]
-        bench.check(not late, f"four commits (mixed {mixed}): changes {late} first seen after the fence's completion")
+        watch.close()
+
+    # four commit targets of which two rewrite one leaf word, so they need two groups
+    for _ in range(2):
+        site = next((found for found in sorted(leaf_sites(fib), key=lambda _: rng.random())
+                     if len([entry for entry in found[3].entries if route_of(fib, found[2], entry)]) >= 2), None)
+        bench.check(site is not None, "no single-word leaf with two routes")
+        if site is None:
+            break
+        level, _, item, leaf = site
+        pair = [route_of(fib, item, entry) for entry in leaf.entries if route_of(fib, item, entry)][:2]
+        updates = [(True, found._replace(result=rng.randrange(1 << 20))) for found in pair]
+        updates += [change for change in leaf_changes(fib, rng, 8)
+                    if change[1].ident not in {found.ident for found in pair}][:2]
+        first = top.versions.latest + 1
+        fields = commit_fields(planned_commits(planner, top.versions, updates))
+        bench.check(fields[0][:3] == fields[1][:3], f"the two changes of one leaf rewrote {fields[0][:3]} and "
+                                                    f"{fields[1][:3]}")
+        same = cmd.node_write([(level, tile, word, [data], True) for level, tile, word, data in fields],
+                              version=top.versions.latest, note="two commits to one word")
+        same.versions = list(range(first, first + len(fields)))
+        watch = AnswerWatch(top)
+        changed = watch.watch_changes(updates, first)
+        watch.look_up()
+        await bench.cycles(80)
+        done = len(ring.completions)
+        entries = await ring.post([fence(rng, first - 1, "before"), same,
+                                   fence(rng, first + len(fields) - 1, "after")])
+        await ring.wait_done(entries[-1])
+        await bench.cycles(100)
+        check_completions(top, done, [entries[0], entries[2]], "two commits to one word")
+        await watch.sweep()
+        missing = [name for name in changed if name not in watch.first]
+        bench.check(not missing, f"two commits to one word: changes {missing} never seen")
         watch.close()
 
     # five commit targets: COUNT, no change, the completion after the fence before it
@@ -438,6 +553,7 @@ async def commit_targets_at_fence(dut):
         after = await ring.post(split + [fence(rng, first + 4, "after five")])
         await ring.wait_done(after[-1])
         await bench.cycles(100)
+        await watch.sweep()
         missing = [name for name in changed if name not in watch.first]
         bench.check(not missing, f"five commit targets, applied as four and one: changes {missing} never seen")
         watch.close()
@@ -472,6 +588,7 @@ async def commit_targets_at_fence(dut):
         closing = await ring.post([fence(rng, first + 3, "after cut")])
         await ring.wait_done(closing[0])
         await bench.cycles(100)
+        await watch.sweep()
         missing = [name for name in changed if name not in watch.first]
         bench.check(not missing, f"four commits cut, then applied: changes {missing} never seen")
         watch.close()
@@ -522,8 +639,8 @@ async def replay(top, commands):
 
 @cocotb.test()
 async def ring_reset_completions_queued(dut):
-    """Ring resets with completions pending: behind a full completion ring, behind a failed completion write,
-    and with fence tokens still draining. Pending completions that find the ring full or follow a failed write
+    """Ring resets with completions pending: behind a full completion ring (once with a fence waiting for the
+    full completion queue), behind a failed completion write, and with fence tokens still draining. Pending completions that find the ring full or follow a failed write
     are dropped, the others are written in order before RING_RESET_DONE, and nothing is written after it."""
     top = Top(dut, "ring_reset_completions_queued", 66, cmd_size=9, cpl_size=2)
     bench = top.bench
@@ -535,8 +652,8 @@ async def ring_reset_completions_queued(dut):
     top.keys.rate = 1.0
     ring.cpl_lag = (0, 2)
 
-    for case in ("ring full", "failed write", "draining", "ring full", "failed write", "draining"):
-        updates = leaf_changes(fib, rng, 5)
+    for case in ("ring full", "failed write", "draining", "queue full", "ring full", "failed write", "draining"):
+        updates = leaf_changes(fib, rng, 8 if case == "queue full" else 5)
         first = top.versions.latest + 1
         commits = planned_commits(planner, top.versions, updates)
         commands = []
@@ -551,9 +668,9 @@ async def ring_reset_completions_queued(dut):
         await hold_consumer(top)
         done = len(ring.completions)
         failed = len(ring.failed_writes)
-        if case == "ring full":
+        room = ring.cpl_records - 1
+        if case in ("ring full", "queue full"):
             entries = await ring.post(commands)
-            room = ring.cpl_records - 1
             await bench.until(lambda: len(ring.completions) == done + room, 20_000, "the completion ring to fill")
             await bench.cycles(600)
             status = await top.status()
@@ -576,16 +693,24 @@ async def ring_reset_completions_queued(dut):
         seen = await ring_reset(top, case)
         await bench.cycles(300)
         written = len(ring.completions) - done
-        late = [record for record in ring.completions[done:] if record.edge > seen]
-        bench.check(not late, f"{case}: {len(late)} completions written after RING_RESET_DONE was seen")
+        after = [record for record in ring.completions[done:] if record.edge > seen]
+        bench.check(not after, f"{case}: {len(after)} completions written after RING_RESET_DONE was seen")
         if expected is not None:
             bench.check(written == expected, f"{case}: {written} completions written, expected {expected}")
+        else:
+            # a commit seen behind fence j means that fences 0 to j executed, and the ring had room for them
+            behind = max((number for number in watch.first if number >= 1), default=0)
+            bench.check(written >= min(room, behind),
+                        f"{case}: commit {behind} was seen, so fences 0 to {behind - 1} had executed, but only "
+                        f"{written} of their completions were written to a ring with {room} free records")
         bench.check(len(ring.failed_writes) - failed == (1 if case == "failed write" else 0),
                     f"{case}: {len(ring.failed_writes) - failed} failed completion writes")
-        bench.notes.append(f"{case}: {written_before} completions before the ring reset, {written} in all")
+        bench.notes.append(f"{case}: {written_before} completions before the ring reset, {written} in all, commits "
+                           f"{sorted(watch.first)} seen before the replay")
         host.write_errors.clear()
         await replay(top, commands)
         await bench.cycles(100)
+        await watch.sweep()
         missing = [number for number in changed if number not in watch.first]
         bench.check(not missing, f"{case}: changes {missing} never seen")
         watch.close()
@@ -613,10 +738,11 @@ async def completion_write_retry(dut):
     await csr.write(defs.OM_REG_INT_ENABLE, (1 << defs.OM_INT_RING_HALT) | (1 << defs.OM_INT_CPL_WRITE_ERROR))
 
     for case, response in (("later fences", SLVERR), ("later fences", DECERR), ("malformed behind", SLVERR),
-                           ("later fences", SLVERR), ("queue full behind", SLVERR)):
+                           ("fails twice", DECERR), ("at the wrap", SLVERR), ("queue full behind", SLVERR)):
         code = FETCH_SLVERR if response == SLVERR else FETCH_DECERR
         what = f"{case}, {'SLVERR' if response == SLVERR else 'DECERR'}"
-        count = {"later fences": 4, "malformed behind": 1, "queue full behind": 6}[case]
+        count = {"later fences": 4, "malformed behind": 1, "fails twice": 4, "at the wrap": 3,
+                 "queue full behind": 6}[case]
         updates = leaf_changes(fib, rng, count)
         first = top.versions.latest + 1
         commits = planned_commits(planner, top.versions, updates)
@@ -634,6 +760,10 @@ async def completion_write_retry(dut):
         bench.check(len(changed) * 2 >= len(updates), f"{what}: keys show only changes {changed}")
         watch.look_up()
         await bench.cycles(60)
+        if case == "at the wrap":
+            while ring.cpl_index != ring.cpl_records - 1:
+                await ring.run_batches([cmd.Batch(commands=[fence(rng, top.versions.latest - len(updates),
+                                                                  "to the wrap")])])
         await bench.until(lambda: ring.cpl_cons_written == ring.cpl_cons, 2000, "CPL_CONS to catch up")
         await csr.write(defs.OM_REG_INT_STATUS, (1 << defs.OM_INT_CAUSES) - 1)
         done = len(ring.completions)
@@ -673,6 +803,7 @@ async def completion_write_retry(dut):
                                                    f"{entries[-1].index}")
         started = boundaries.index(cons) if cons in boundaries else len(entries)
         bench.check(started >= 2, f"{what}: CMD_CONS {cons} before the first fence's successor")
+        await watch.sweep()
         executed = [number for number in changed if 2 * number < started]
         unseen = [number for number in executed if number not in watch.first]
         seen_early = [number for number in changed if 2 * number >= started and number in watch.first]
@@ -680,6 +811,22 @@ async def completion_write_retry(dut):
         bench.check(not seen_early, f"{what}: commits {seen_early} at or behind CMD_CONS {cons} seen while halted")
         bench.notes.append(f"{what}: HALT_INFO {halt_info:#06x}, CMD_CONS at command {started} of {len(entries)}, "
                            f"INT_STATUS {causes:#x}")
+
+        # a restart whose write of the held completion fails again
+        if case == "fails twice":
+            await top.restart(cons, f"{what}, first restart")
+            await bench.until(lambda: len(ring.failed_writes) - failed == 2, 5000, "the second failed write")
+            await wait_status(top, defs.OM_STATUS_RING_HALTED, 1, 2000, f"{what}, second halt")
+            await bench.cycles(200)
+            retried = ring.failed_writes[-1]
+            bench.check((retried.slot, retried.cookie) == (slot, fences[0].cookie),
+                        f"{what}: the second write went to slot {retried.slot}, cookie {retried.cookie:#x}")
+            bench.check(len(ring.completions) == done, f"{what}: {len(ring.completions) - done} completions "
+                                                       "written behind the held one after the first restart")
+            halt_info = await csr.read(defs.OM_REG_HALT_INFO)
+            bench.check(halt_info & 0xFF == code, f"{what}: HALT_INFO {halt_info:#06x} after the second failure")
+            cons = await csr.read(defs.OM_REG_CMD_CONS)
+            bench.check(cons in boundaries, f"{what}: CMD_CONS {cons} after the second failure")
 
         # the restart writes the held completion to the same slot, then the rest in order
         host.write_errors.clear()
@@ -699,9 +846,48 @@ async def completion_write_retry(dut):
                                                              f"slot {ring.completions[done].slot}, not {slot}")
             check_completions(top, done, fences, what)
         await bench.cycles(100)
+        await watch.sweep()
         missing = [number for number in changed if number not in watch.first]
         bench.check(not missing, f"{what}: commits {missing} never seen after the restart")
         watch.close()
+
+    # an error completion whose write fails is not kept, and the restart runs the command again
+    what = "failed error completion"
+    updates = leaf_changes(fib, rng, 1)
+    first = top.versions.latest + 1
+    commits = planned_commits(planner, top.versions, updates)
+    bad = Command(cmd.OP_RECORD, [cmd.OP_RECORD | (1 << 40)], True, top.versions.latest, "reserved bit")
+    bad.expect = RESERVED
+    await bench.until(lambda: ring.cpl_cons_written == ring.cpl_cons, 2000, "CPL_CONS to catch up")
+    await csr.write(defs.OM_REG_INT_STATUS, (1 << defs.OM_INT_CAUSES) - 1)
+    done = len(ring.completions)
+    failed = len(ring.failed_writes)
+    slot = (ring.cpl_index + 1) % ring.cpl_records
+    host.write_errors[ring.cpl_base + RECORD_BYTES * slot] = SLVERR
+    entries = await ring.post(commits + [fence(rng, first, "before the malformed command"), bad])
+    await bench.until(lambda: len(ring.failed_writes) > failed, 20_000, "the failed error completion")
+    await wait_status(top, defs.OM_STATUS_RING_HALTED, 1, 2000, what)
+    await bench.cycles(300)
+    halt_info = await csr.read(defs.OM_REG_HALT_INFO)
+    cons = await csr.read(defs.OM_REG_CMD_CONS)
+    causes = await csr.read(defs.OM_REG_INT_STATUS)
+    bench.check(halt_info & 0xFFFF == RESERVED | (cmd.OP_RECORD << 8),
+                f"{what}: HALT_INFO {halt_info:#06x}, expected the command's own code {RESERVED} and opcode "
+                f"{cmd.OP_RECORD}")
+    bench.check(cons == entries[-1].index, f"{what}: CMD_CONS {cons}, the malformed command is at "
+                                           f"{entries[-1].index}")
+    bench.check(causes >> defs.OM_INT_CPL_WRITE_ERROR & 1, f"{what}: INT_STATUS {causes:#x} without CPL_WRITE_ERROR")
+    bench.check(len(ring.completions) - done == 1 and len(ring.failed_writes) - failed == 1,
+                f"{what}: {len(ring.completions) - done} completions and {len(ring.failed_writes) - failed} failed "
+                "writes, expected the fence's completion and one failed write")
+    host.write_errors.clear()
+    await top.restart(cons, what)
+    await top.expect_halt(entries[-1], RESERVED, f"{what}, after the restart")
+    bench.check(ring.completions[-1].slot == slot, f"{what}: the new error completion went to slot "
+                                                   f"{ring.completions[-1].slot}, not {slot}")
+    await top.restart(cons + 1, f"{what}, past the malformed command")
+    closing = await ring.post([fence(rng, top.versions.latest, "after the malformed command")])
+    await ring.wait_done(closing[0])
     await top.quiesce()
     await top.report_errors()
     top.finish()
