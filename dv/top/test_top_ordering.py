@@ -640,7 +640,8 @@ async def replay(top, commands):
 @cocotb.test()
 async def ring_reset_completions_queued(dut):
     """Ring resets with completions pending: behind a full completion ring (once with a fence waiting for the
-    full completion queue), behind a failed completion write, and with fence tokens still draining. Pending completions that find the ring full or follow a failed write
+    full completion queue, once with a node command of four commits cut by the reset), behind a failed completion
+    write, and with fence tokens still draining. Pending completions that find the ring full or follow a failed write
     are dropped, the others are written in order before RING_RESET_DONE, and nothing is written after it."""
     top = Top(dut, "ring_reset_completions_queued", 66, cmd_size=9, cpl_size=2)
     bench = top.bench
@@ -652,14 +653,27 @@ async def ring_reset_completions_queued(dut):
     top.keys.rate = 1.0
     ring.cpl_lag = (0, 2)
 
-    for case in ("ring full", "failed write", "draining", "queue full", "ring full", "failed write", "draining"):
-        updates = leaf_changes(fib, rng, 8 if case == "queue full" else 5)
+    taken = set()
+    for case in ("ring full", "failed write", "draining", "queue full", "cut", "ring full", "failed write",
+                 "draining", "cut"):
+        updates = leaf_changes(fib, rng, 8 if case in ("queue full", "cut") else 5)
         first = top.versions.latest + 1
         commits = planned_commits(planner, top.versions, updates)
         commands = []
-        for number, command in enumerate(commits):
+        paired = 4 if case == "cut" else len(commits)
+        for number, command in enumerate(commits[:paired]):
             commands.append(command)
             commands.append(fence(rng, first + number, f"fence {number}"))
+        if case == "cut":
+            # four commits ahead of a long posted run, fetched slowly so that the reset cuts the command
+            fields = commit_fields(commits[paired:])
+            runs = [free_words(fib, 200, rng, taken) for _ in range(2)]
+            long = cmd.node_write([(level, tile, word, [data], True) for level, tile, word, data in fields] +
+                                  [(run[0][0], run[0][1], run[0][2], [rng.getrandbits(256) for _ in run], False)
+                                   for run in runs],
+                                  version=top.versions.latest, note="four commits and two long runs")
+            long.versions = list(range(first + paired, first + len(commits)))
+            commands += [long, fence(rng, top.versions.latest, "after the long command")]
         watch = AnswerWatch(top)
         changed = watch.watch_changes(updates, first)
         bench.check(len(changed) * 2 >= len(updates), f"{case}: keys show only changes {changed}")
@@ -684,6 +698,13 @@ async def ring_reset_completions_queued(dut):
             await wait_status(top, defs.OM_STATUS_RING_HALTED, 1, 2000, case)
             await bench.cycles(300)
             expected = 0
+        elif case == "cut":
+            host.read_latency = (150, 400)
+            entries = await ring.post(commands)
+            long_entry = entries[-2]
+            await bench.until(lambda: len(ring.completions) == done + room and len(long_entry.fetched) >= 8,
+                              40_000, "the completion ring to fill and the long command to start")
+            expected = room
         else:
             entries = await ring.post(commands)
             fences = entries[1::2]
@@ -692,6 +713,14 @@ async def ring_reset_completions_queued(dut):
         written_before = len(ring.completions) - done
         seen = await ring_reset(top, case)
         await bench.cycles(300)
+        if case == "cut":
+            host.read_latency = (1, 40)
+            await watch.sweep()
+            if long_entry.fetched_edge is None:
+                cut_seen = [number for number in watch.first if number >= paired]
+                bench.check(not cut_seen, f"{case}: changes {cut_seen} of the command cut by the ring reset were seen")
+            else:
+                bench.notes.append(f"{case}: the long command was fetched whole before the ring reset")
         written = len(ring.completions) - done
         after = [record for record in ring.completions[done:] if record.edge > seen]
         bench.check(not after, f"{case}: {len(after)} completions written after RING_RESET_DONE was seen")
