@@ -1,5 +1,5 @@
 """Completion queue, commit groups over every RAM, commit-target counts at a fence, ring resets with completions
-queued, and completion write errors with later fences behind, all under lookups."""
+queued, completion write errors with later fences behind, and a randomized mix of these, all under lookups."""
 
 import cocotb
 
@@ -654,8 +654,7 @@ async def ring_reset_completions_queued(dut):
     ring.cpl_lag = (0, 2)
 
     taken = set()
-    for case in ("ring full", "failed write", "draining", "queue full", "cut", "ring full", "failed write",
-                 "draining", "cut"):
+    for case in ("ring full", "failed write", "draining", "queue full", "cut", "draining"):
         updates = leaf_changes(fib, rng, 8 if case in ("queue full", "cut") else 5)
         first = top.versions.latest + 1
         commits = planned_commits(planner, top.versions, updates)
@@ -665,7 +664,7 @@ async def ring_reset_completions_queued(dut):
             commands.append(command)
             commands.append(fence(rng, first + number, f"fence {number}"))
         if case == "cut":
-            # four commits ahead of a long posted run, fetched slowly so that the reset cuts the command
+            # four commits ahead of long posted runs, fetched slowly so that the reset cuts the command
             fields = commit_fields(commits[paired:])
             runs = [free_words(fib, 200, rng, taken) for _ in range(2)]
             long = cmd.node_write([(level, tile, word, [data], True) for level, tile, word, data in fields] +
