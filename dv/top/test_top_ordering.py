@@ -330,7 +330,7 @@ async def group_over_every_ram(dut):
     changes, a reassign of a free tile at every level and a flip of a live bucket to its own entry, back to back
     with no posted write between them, then a fence; keys of every change and of the bucket's bins are looked up
     in every cycle, so the commits can go into force in one group. Then one leaf commit in each engine's tile at
-    every level, four to a node command, ahead of one fence."""
+    every level, four to a node command, ahead of one fence, and short-prefix and VRF-default entries in turn."""
     top = Top(dut, "group_over_every_ram", 64)
     bench = top.bench
     rng = top.rng
@@ -421,6 +421,33 @@ async def group_over_every_ram(dut):
         bench.check(not missing, f"many tiles {round_number}: changes {missing} never seen")
         bench.notes.append(f"many tiles {round_number}: {len(fields)} commits in {len(tiles)} tiles over "
                            f"{len({level for level, _ in tiles})} levels, {len(changed)} of them seen by keys")
+        watch.close()
+
+    # short-prefix and VRF-default entries alternate, so each needs a group of its own
+    default = next((item for item in fib.routes.values() if item.length == 0), None)
+    bench.check(default is not None, "no VRF default in the table")
+    for round_number in range(2 if default is not None else 0):
+        updates = []
+        for _ in range(2):
+            short = short_change(fib, planner, rng)
+            updates += [short, (True, default._replace(result=rng.randrange(1 << 20)))]
+        first = top.versions.latest + 1
+        batches = plan(planner, top.versions, updates)
+        commands = [command for batch in batches for command in batch.commands]
+        tables = [(command.beats[0] >> 8) & 1 for command in commands if command.opcode == cmd.OP_ENTRY]
+        bench.check(tables == [cmd.TABLE_SPT, cmd.TABLE_VRF_DEFAULT] * 2, f"entry writes to tables {tables}")
+        watch = AnswerWatch(top)
+        changed = watch.watch_changes(updates, first)
+        bench.check(len(changed) * 2 >= len(updates), f"entries {round_number}: keys show only changes {changed}")
+        watch.look_up()
+        await bench.cycles(100)
+        done = len(ring.completions)
+        entries = await ring.post(commands)
+        await ring.wait_done(entries[-1])
+        check_completions(top, done, [entries[-1]], f"entries {round_number}")
+        await watch.sweep()
+        missing = [name for name in changed if name not in watch.first]
+        bench.check(not missing, f"entries {round_number}: changes {missing} never seen")
         watch.close()
     await top.quiesce()
     await top.report_errors()
