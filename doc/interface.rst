@@ -710,20 +710,27 @@ Completions
 The completion ring holds 2^CPL_SIZE records of 32 bytes at ``CPL_BASE``. The block writes a record at index
 ``CPL_PROD`` and then advances it; software advances ``CPL_CONS`` as it consumes. The ring is full when
 ``CPL_PROD`` + 1 equals ``CPL_CONS`` modulo the size, and the block then waits before writing. The phase bit is 1 in
-records written in the first pass through the ring and is inverted in each later pass.
+records written in the first pass through the ring and is inverted in each later pass. Only the records below
+``CPL_PROD`` are valid, and software must not advance ``CPL_CONS`` past ``CPL_PROD``. A record at ``CPL_PROD`` can
+hold the current phase after a write answered with SLVERR or DECERR, because such a write may still have landed, so
+software that polls the phase bits must also stop at ``CPL_PROD``.
 
 Completions are written in ring order. The completion of a fence, and an error completion, wait in a queue of 4
 pending completions. The head of the queue is written once the token of its own command has passed the last memory
 read and the completion ring has room, and a record is written only after the write response of the one before it.
 A fence that finds the queue full waits, and so do the commands behind it, so a full completion ring holds command
-execution once 4 completions are pending.
+execution once 4 completions are pending. A fence that waits for room in the queue has not started, so
+``CMD_CONS`` points at it and a halt after a failed completion write (below) can stop the ring there. Only
+completions written with OKAY count toward INT_COALESCE.COUNT.
 
 A write response of SLVERR or DECERR to a fence's completion sets the CPL_WRITE_ERROR cause. ``CPL_PROD`` does not
 advance, the completion stays at the head of the queue, and nothing behind it is written. The ring halts at the next
 command boundary: a command already under execution finishes, ``CMD_CONS`` points at the first command not started,
-the halt code is 11 or 12 after the response and the opcode is 6. A restart writes the held completion again, to the
-same slot, before any later completion. Writing ``CMD_CONS`` while halted does not discard it. EXOKAY counts as
-OKAY.
+``HALT_INFO`` holds code 11 or 12 after the response and opcode 6, and ``STATUS.RING_HALTED`` and the RING_HALT cause
+are set. The halt can come well after the CPL_WRITE_ERROR cause, behind a long node command, and a restart before it
+is ignored, so software waits for RING_HALTED or the RING_HALT cause before it restarts. A restart writes the held
+completion again, to the same slot, before any later completion. Writing ``CMD_CONS`` while halted does not discard
+it. EXOKAY counts as OKAY.
 
 .. list-table::
    :header-rows: 1
@@ -820,7 +827,9 @@ fetching resumes at ``CMD_CONS``. A restart while not halted is ignored.
 An error completion whose write is answered with SLVERR or DECERR sets the CPL_WRITE_ERROR cause but is not kept, and
 the halt keeps the command's own code. A restart executes the failing command again, which posts a new error
 completion. For the same reason, when a failed fence completion halts the ring while an error completion waits
-behind it, that error completion is dropped and the ring halts with code 11 or 12 at the failing command.
+behind it, that error completion is dropped. The ring then halts as for the failed fence completion (``HALT_INFO``
+holds code 11 or 12 and opcode 6), with ``CMD_CONS`` at the failing command, so a restart writes the fence's
+completion and then executes the failing command again.
 
 The halt of an error completion is set once its write response has arrived, so the completion can be seen in host
 memory before ``STATUS.RING_HALTED`` is 1; software waits for RING_HALTED, or the RING_HALT cause, before it writes
