@@ -97,7 +97,25 @@ Verilator counts the statements and branches of procedural blocks only, so conti
 | Cells after synthesis, full geometry | — | 1,040,728 | `make synth` |
 | Line and branch coverage per unit | at least 90% of lines and of branches | 99.0% to 100% of lines and 98.5% to 100% of branches in every unit, `common` with two proposed waivers; measured before the last changes to om_csr, om_eng's checker and the RTL format | `make coverage` |
 | Mutants (deliberate test bugs, `dv/mutants`) | every row killed, at most two waived with a proof | 28 killed, 2 waived with an equivalence proof (M07, M36) | `make mutants` |
-| Layout at the place-and-route geometry, per unit: setup WNS at WC, hold WNS at BC, router DRC | no negative slack, no violation | met in 7 of 8 units (setup from +256 ps in om_csr, hold from +14 ps in om_eng, 0 violations); om_upd does not route clean | `make pnr` |
+| Layout at the place-and-route geometry, per unit: setup WNS at WC, hold WNS at BC, router DRC | no negative slack, no violation | met in 7 of 8 units (setup from +614 ps in om_mem_level, hold from +15.5 ps in om_dir, 0 violations, see the table below); om_upd does not route clean (586 violations, missed, see the known issues) | `make pnr` |
+
+The layout figures of each unit come from `make pnr` (or `make pnr-UNIT`) on the current RTL. Cells include the
+buffers of the clock tree and of timing repair, and the macros, but not the tap and filler cells. Every unit in the
+table routed with every net connected and was proved equal to its RTL by the equivalence check.
+
+| Unit | Cells (macros) | Area (um²) | Utilization | Setup WNS at WC | Hold WNS at BC | Router DRC |
+| --- | --- | --- | --- | --- | --- | --- |
+| om_kin | 1,933 (0) | 246 | 52% | +1,404 ps | +25.4 ps | 0 |
+| om_dir | 32,851 (38) | 18,272 | 42% | +834 ps | +15.5 ps | 0 |
+| om_spt | 91,536 (8) | 40,030 | 41% | +834 ps | +19.6 ps | 0 |
+| om_eng | 94,360 (0) | 11,314 | 50% | +654 ps | +17.2 ps | 0 |
+| om_mem_level | 59,151 (4) | 14,271 | 45% | +614 ps | +25.1 ps | 0 |
+| om_res | 12,674 (0) | 1,835 | 44% | +874 ps | +22.9 ps | 0 |
+| om_csr | 15,770 (0) | 2,286 | 47% | +992 ps | +19.5 ps | 0 |
+| om_upd | — | — | — | not timed | not timed | 586 |
+
+Place and route took between 2.5 and 13.5 minutes a unit on 4 threads, on a machine shared with other work, and an
+equivalence proof up to 4.5 minutes.
 
 ## Known issues
 
@@ -121,11 +139,13 @@ targets not yet measured, and weaknesses found:
   AXI4-Lite write strobes) is gone: the ERRLOG_POP write and the count of lost events are registered before they
   reach the count. om_leaf's second decode cycle is not among the twenty worst endpoints, which reach +214 ps.
   The full geometry has not been through place and route.
-- `make pnr`: om_upd does not route clean (522 router violations at best, at the pin edges of its fakeregfile_128x64
-  macros), so it has no corner figures. The layout figures were measured on the RTL before the commit groups, the
-  scrubber bubbles, the leaf decode restructuring and the registered error log pop in om_csr; they have not been
-  measured again. The glue of `om_top` and `om_mem` is not laid out, and no top-level test has run on the
-  gate-level netlist in reasonable time (only the reset test, `make pnr-gate`).
+- `make pnr` fails on om_upd, which does not route clean. On the current RTL the router leaves 586 violations after
+  its last round (metal and end-of-line spacing, almost all on M4, and 3 shorts) at the pin edges of the ten
+  fakeregfile_128x64 macros. The final report then stops, because parasitics are not extracted from a layout with
+  shorts, so om_upd has no corner figures and no equivalence proof. The fewest violations seen were 522, on an
+  earlier RTL, after four layout settings (utilization and macro halo among them). The glue of `om_top` and `om_mem`
+  is not laid out, and no top-level test has run on the gate-level netlist in reasonable time (only the reset test,
+  `make pnr-gate`).
 - A scrub access yields to commits and posted writes on its tile, so a steady stream of updates to one tile can hold
   back that tile's scrubber for as long as it lasts. The scrub bounds in the specification hold with no update
   waiting.
