@@ -69,7 +69,7 @@ reset test). The tools and their versions are listed in `tools/README.rst`.
 
 `make pnr` takes the place-and-route geometry of `om_top` (two 256-word tiles per level, RAM wrappers on the ASAP7
 fakeram and fakeregfile macros) through synthesis and the stock OpenROAD flow at 400 MHz, timed at the slow (WC) and
-fast (BC) corners with separate minimum and maximum delays on every port. After synthesis this build has 722,705
+fast (BC) corners with separate minimum and maximum delays on every port. After synthesis this build has 794,027
 cells, so it is laid out unit by unit from one configuration and the constraints of `syn/om_top.sdc`: om_kin, om_dir,
 om_spt, om_eng (one of four engines), om_mem_level (one of eight levels), om_res, om_upd and om_csr. The glue of
 `om_top` and of `om_mem` around its levels is not laid out. Each routed unit is proved equal to its RTL.
@@ -98,10 +98,11 @@ Verilator counts the statements and branches of procedural blocks only, so conti
 | Line and branch coverage per unit | at least 90% of lines and of branches | 99.0% to 100% of lines and 98.5% to 100% of branches in every unit, `common` with two proposed waivers; measured before the last changes to om_csr, om_eng's checker and the RTL format | `make coverage` |
 | Mutants (deliberate test bugs, `dv/mutants`) | every row killed, at most two waived with a proof | 28 killed, 2 waived with an equivalence proof (M07, M36) | `make mutants` |
 | Layout at the place-and-route geometry, per unit: setup WNS at WC, hold WNS at BC, router DRC | no negative slack, no violation | met in 7 of 8 units (setup from +614 ps in om_mem_level, hold from +15.5 ps in om_dir, 0 violations, see the table below); om_upd does not route clean (586 violations, missed, see the known issues) | `make pnr` |
+| Gate-level reset of the place-and-route build from unknown values | every control output known after reset | known from the third cycle of reset on and in the 8,300 cycles after it; the clearing sweep done and the key port open in the cycle after CTRL.LOOKUP_EN is written; synthesis 6.5 minutes, simulation 29 s | `make pnr-gate` |
 
 The layout figures of each unit come from `make pnr` (or `make pnr-UNIT`) on the current RTL. Cells include the
 buffers of the clock tree and of timing repair, and the macros, but not the tap and filler cells. Every unit in the
-table routed with every net connected and was proved equal to its RTL by the equivalence check.
+table but om_upd routed with every net connected and was proved equal to its RTL by the equivalence check.
 
 | Unit | Cells (macros) | Area (um²) | Utilization | Setup WNS at WC | Hold WNS at BC | Router DRC |
 | --- | --- | --- | --- | --- | --- | --- |
