@@ -98,7 +98,7 @@ Verilator counts the statements and branches of procedural blocks only, so conti
 | Line and branch coverage per unit | at least 90% of lines and of branches | 99.0% to 100% of lines and 98.5% to 100% of branches in every unit, `common` with two proposed waivers; measured before the last changes to om_csr, om_eng's checker and the RTL format | `make coverage` |
 | Mutants (deliberate test bugs, `dv/mutants`) | every row killed, at most two waived with a proof | 28 killed, 2 waived with an equivalence proof (M07, M36) | `make mutants` |
 | Layout at the place-and-route geometry, per unit: setup WNS at WC, hold WNS at BC, router DRC | no negative slack, no violation | met in 7 of 8 units (setup from +614 ps in om_mem_level, hold from +15.5 ps in om_dir, 0 violations, see the table below); om_upd does not route clean (586 violations, missed, see the known issues) | `make pnr` |
-| Gate-level reset of the place-and-route build from unknown values | every control output known after reset | known from the third cycle of reset on and in the 8,300 cycles after it; the clearing sweep done and the key port open in the cycle after CTRL.LOOKUP_EN is written; synthesis 6.5 minutes, simulation 29 s | `make pnr-gate` |
+| Gate-level reset of the place-and-route build from unknown values | every control output known after reset | known from the third cycle of reset on and in the 8,300 cycles after it; the clearing sweep done and the key port open as soon as the write of CTRL.LOOKUP_EN completes; synthesis 6.5 minutes, simulation 29 s | `make pnr-gate` |
 
 The layout figures of each unit come from `make pnr` (or `make pnr-UNIT`) on the current RTL. Cells include the
 buffers of the clock tree and of timing repair, and the macros, but not the tap and filler cells. Every unit in the
