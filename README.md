@@ -141,8 +141,8 @@ targets not yet measured, and weaknesses found:
   reach the count. om_leaf's second decode cycle is not among the twenty worst endpoints, which reach +214 ps.
   The full geometry has not been through place and route.
 - `make pnr` fails on om_upd, which does not route clean. On the current RTL the router leaves 586 violations after
-  its last round (metal and end-of-line spacing, almost all on M4, and 3 shorts) at the pin edges of the ten
-  fakeregfile_128x64 macros. The final report then stops, because parasitics are not extracted from a layout with
+  its last round (metal and end-of-line spacing, almost all on M4, and 3 shorts), every one within a micron of the
+  ten fakeregfile_128x64 macros of the fetch queue. The final report then stops, because parasitics are not extracted from a layout with
   shorts, so om_upd has no corner figures and no equivalence proof. The fewest violations seen were 522, on an
   earlier RTL, after four layout settings (utilization and macro halo among them). The glue of `om_top` and `om_mem`
   is not laid out, and no top-level test has run on the gate-level netlist in reasonable time (only the reset test,
