@@ -30,3 +30,6 @@ export CORE_MARGIN = 2
 # timed from clock tree synthesis on.
 export PRE_CTS_TCL = $(LAYOUT_DIR)/time_resets.tcl
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/corner_figures.tcl
+
+# settings of one unit alone
+-include $(LAYOUT_DIR)/$(DESIGN_NAME).mk
