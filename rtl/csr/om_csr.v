@@ -226,6 +226,7 @@ module om_csr #(
   reg [OM_ERR_INFO_BITS-1:0] ev_info_c;
   reg [                 3:0] ev_corr_c;
   reg [                 3:0] ev_unc_c;
+  reg [         OM_RAMS-1:0] ev_lost_ram_c;
   reg [                 3:0] ev_lost_c;
   reg                        ev_dup_c;
   reg [    LOG_DEPTH_BITS:0] k;
@@ -279,9 +280,8 @@ module om_csr #(
   always @(*) begin
     ev_lost_c = 4'd0;
     for (i = 0; i < OM_RAMS; i = i + 1) begin
-      if (csr_err_valid[i] && stage_valid_q[i] && !(ev_drain && (ev_ram_c == i[3:0]))) begin
-        ev_lost_c = ev_lost_c + 4'd1;
-      end
+      ev_lost_ram_c[i] = csr_err_valid[i] && stage_valid_q[i] && !(ev_drain && (ev_ram_c == i[3:0]));
+      ev_lost_c = ev_lost_c + {3'd0, ev_lost_ram_c[i]};
     end
   end
 
@@ -360,7 +360,7 @@ module om_csr #(
   assign int_set[OM_INT_CPL_WRITE_ERROR] = csr_cpl_wr_error_event;
   assign int_set[OM_INT_ECC_CORRECTED] = (ev_corr_c != 4'd0);
   assign int_set[OM_INT_ECC_UNCORRECTABLE] = (ev_unc_c != 4'd0);
-  assign int_set[OM_INT_LOG_OVERFLOW] = (ev_lost_c != 4'd0);
+  assign int_set[OM_INT_LOG_OVERFLOW] = |ev_lost_ram_c;
   assign int_set[OM_INT_SHAPE_REFUSED] = csr_wr_fire && wr_shape_refused_c;
   assign int_set[OM_INT_RING_RESET_DONE] = csr_reset_done_event;
 
