@@ -34,26 +34,50 @@ module om_res (
 
   localparam FIFO_DEPTH_BITS = 6;
 
-  integer                      e;
+  // stage 49: best engine by pairs, then the two winners
+  wire [   OM_LEN_BITS-1:0] eng_len   [0:OM_ENGINES-1];
+  wire [OM_RESULT_BITS-1:0] eng_result[0:OM_ENGINES-1];
 
-  // stage 49: best engine and the other candidates
-  reg                          res_best_hit_c;
-  reg     [   OM_LEN_BITS-1:0] res_best_len_c;
-  reg     [OM_RESULT_BITS-1:0] res_best_result_c;
-
-  always @(*) begin
-    res_best_hit_c = 1'b0;
-    res_best_len_c = {OM_LEN_BITS{1'b0}};
-    res_best_result_c = {OM_RESULT_BITS{1'b0}};
-    for (e = 0; e < OM_ENGINES; e = e + 1) begin
-      if (res_eng_hit_s48[e] &&
-          (!res_best_hit_c || (res_eng_len_s48[OM_LEN_BITS*e+:OM_LEN_BITS] > res_best_len_c))) begin
-        res_best_hit_c = 1'b1;
-        res_best_len_c = res_eng_len_s48[OM_LEN_BITS*e+:OM_LEN_BITS];
-        res_best_result_c = res_eng_result_s48[OM_RESULT_BITS*e+:OM_RESULT_BITS];
-      end
+  genvar e;
+  generate
+    for (e = 0; e < OM_ENGINES; e = e + 1) begin : g_eng
+      assign eng_len[e]    = res_eng_len_s48[OM_LEN_BITS*e+:OM_LEN_BITS];
+      assign eng_result[e] = res_eng_result_s48[OM_RESULT_BITS*e+:OM_RESULT_BITS];
     end
-  end
+  endgenerate
+
+  wire                      pair_low_take_1;
+  wire                      pair_low_hit;
+  wire [   OM_LEN_BITS-1:0] pair_low_len;
+  wire [OM_RESULT_BITS-1:0] pair_low_result;
+  wire                      pair_high_take_3;
+  wire                      pair_high_hit;
+  wire [   OM_LEN_BITS-1:0] pair_high_len;
+  wire [OM_RESULT_BITS-1:0] pair_high_result;
+  wire                      best_take_high;
+  wire                      res_best_hit_c;
+  wire [   OM_LEN_BITS-1:0] res_best_len_c;
+  wire [OM_RESULT_BITS-1:0] res_best_result_c;
+
+  // The higher engine of a pair wins only when strictly longer, so equal lengths go to the lower
+  // engine. Engine 0's answer is cleared when it misses, to leave zeros when no engine hits.
+  assign pair_low_take_1 = res_eng_hit_s48[1] && (!res_eng_hit_s48[0] || (eng_len[1] > eng_len[0]));
+  assign pair_low_hit = res_eng_hit_s48[0] || res_eng_hit_s48[1];
+  assign pair_low_len = pair_low_take_1 ? eng_len[1] :
+      res_eng_hit_s48[0] ? eng_len[0] : {OM_LEN_BITS{1'b0}};
+  assign pair_low_result = pair_low_take_1 ? eng_result[1] :
+      res_eng_hit_s48[0] ? eng_result[0] : {OM_RESULT_BITS{1'b0}};
+
+  assign pair_high_take_3 = res_eng_hit_s48[3] && (!res_eng_hit_s48[2] || (eng_len[3] > eng_len[2]));
+  assign pair_high_hit = res_eng_hit_s48[2] || res_eng_hit_s48[3];
+  assign pair_high_len = pair_high_take_3 ? eng_len[3] : eng_len[2];
+  assign pair_high_result = pair_high_take_3 ? eng_result[3] : eng_result[2];
+
+  // winners of the two pairs
+  assign best_take_high = pair_high_hit && (!pair_low_hit || (pair_high_len > pair_low_len));
+  assign res_best_hit_c = pair_low_hit || pair_high_hit;
+  assign res_best_len_c = best_take_high ? pair_high_len : pair_low_len;
+  assign res_best_result_c = best_take_high ? pair_high_result : pair_low_result;
 
   reg                      res_valid_s49;
   reg [   OM_TAG_BITS-1:0] res_tag_s49;
