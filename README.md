@@ -93,8 +93,8 @@ Verilator counts the statements and branches of procedural blocks only, so conti
 | Each tile gets a write slot at 75% load and above | at least once every 64 cycles | a forced bubble after at most 63 admitted keys while anything waits | `make test` (`kin_unit`, `top_latency`) |
 | Test-plan cover points | none at zero | 108 points, none at zero | `make cover` |
 | Proofs | proved, or bounded with the depth stated | 10 proved; the update engine bounded to depth 24 | `make formal` |
-| Worst setup slack, full geometry, ASAP7 slow corner, 400 MHz | not negative | +180 ps by ideal clocks before buffering; +56 ps by the synthesis tool's layout estimate (see the known issues) | `make synth` |
-| Cells after synthesis, full geometry | — | 1,040,728 | `make synth` |
+| Worst setup slack, full geometry, ASAP7 slow corner, 400 MHz | not negative | +125 ps by ideal clocks before buffering; +68 ps by the synthesis tool's layout estimate (see the known issues) | `make synth` |
+| Cells after synthesis, full geometry | — | 1,041,474 | `make synth` |
 | Line and branch coverage per unit | at least 90% of lines and of branches | 99.0% to 100% of lines and 98.5% to 100% of branches in every unit, `common` with two proposed waivers; measured before the last changes to om_csr, om_eng's checker and the RTL format | `make coverage` |
 | Mutants (deliberate test bugs, `dv/mutants`) | every row killed, at most two waived with a proof | 28 killed, 2 waived with an equivalence proof (M07, M36) | `make mutants` |
 | Layout at the place-and-route geometry, per unit: setup WNS at WC, hold WNS at BC, router DRC | no negative slack, no violation | met in 7 of 8 units (setup from +256 ps in om_csr, hold from +14 ps in om_eng, 0 violations); om_upd does not route clean | `make pnr` |
@@ -112,15 +112,19 @@ targets not yet measured, and weaknesses found:
   simulators, because their bench still expected a commit queue of four; the bench has been corrected since and passes
   on the simulator of record. Every unit reaches 90% of its lines and branches, `common` only with the two proposed
   waivers (46% of its lines without them). The waivers are proposals and stand only once accepted.
-- `make synth` meets the clock with little room. By ideal clocks the worst path (+180 ps) runs from om_csr's error
-  staging entries through the duplicate search to the LOG_OVERFLOW interrupt cause, and the next (+196 ps) is
-  om_res's choice of the best engine, from the last step of engine 0. By the synthesis tool's layout estimate the worst
-  path (+56 ps) runs from a RAM read in a memory level through the SECDED decoder to the correction flips in om_mem.
-  All three are within a tenth of the period. The estimate of the om_mem path moved from +72 ps to +56 ps between two
-  syntheses that differed only in om_csr. The earlier miss on the error log's overflow count (−48 ps, from the
-  AXI4-Lite write strobes) is gone: the ERRLOG_POP write and the count of lost events are registered before they
-  reach the count. om_leaf's second decode cycle is not among the twenty worst endpoints, which reach +214 ps.
-  The full geometry has not been through place and route.
+- `make synth` meets the clock with little room. By ideal clocks the six worst endpoints (+125 ps to +143 ps) are in
+  om_leaf's second decode cycle of one copy (engine 1, step 2, from `width_d1` to `lane_first_d2`), whose first net
+  has a fanout of 32 on the smallest inverter. The next (+158 ps to +192 ps) are in the first decode cycle of another
+  copy (engine 0, step 1, into `key_window_d1`). om_leaf has not changed since the synthesis before, in which it was
+  not among the twenty worst endpoints, which then reached +214 ps, and its other 30 copies are not among them now, so
+  these figures follow how single copies are mapped. om_csr's LOG_OVERFLOW cause, now an OR of the per-RAM lost
+  events, and om_res's choice of the best engine, now made in two pairs and then between their winners, have left the
+  twenty worst endpoints, which reach +203 ps. All twenty are within a tenth of the period. By the synthesis tool's
+  layout estimate the worst path (+68 ps) runs from a RAM read in a memory level through the SECDED decoder to the
+  correction flips in om_mem, and it has no simple cut. That estimate was +72 ps and +56 ps in earlier syntheses that
+  did not change om_mem either. The earlier miss on the error log's overflow count (−48 ps, from the AXI4-Lite write
+  strobes) is gone: the ERRLOG_POP write and the count of lost events are registered before they reach the count. The
+  full geometry has not been through place and route.
 - `make pnr`: om_upd does not route clean (522 router violations at best, at the pin edges of its fakeregfile_128x64
   macros), so it has no corner figures. The layout figures were measured on the RTL before the commit groups, the
   scrubber bubbles, the leaf decode restructuring and the registered error log pop in om_csr; they have not been
