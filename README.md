@@ -93,16 +93,18 @@ Verilator counts the statements and branches of procedural blocks only, so conti
 | Each tile gets a write slot at 75% load and above | at least once every 64 cycles | a forced bubble after at most 63 admitted keys while anything waits | `make test` (`kin_unit`, `top_latency`) |
 | Test-plan cover points | none at zero | 108 points, none at zero | `make cover` |
 | Proofs | proved, or bounded with the depth stated | 10 proved; the update engine bounded to depth 24 | `make formal` |
-| Worst setup slack, full geometry, ASAP7 slow corner, 400 MHz | not negative | +180 ps by ideal clocks before buffering; +56 ps by the synthesis tool's layout estimate (see the known issues) | `make synth` |
-| Cells after synthesis, full geometry | — | 1,040,728 | `make synth` |
+| Worst setup slack, full geometry, ASAP7 slow corner, 400 MHz | not negative | +125 ps by ideal clocks before buffering; +68 ps by the synthesis tool's layout estimate (see the known issues) | `make synth` |
+| Cells after synthesis, full geometry | — | 1,041,474 | `make synth` |
 | Line and branch coverage per unit | at least 90% of lines and of branches | 99.0% to 100% of lines and 98.5% to 100% of branches in every unit, `common` with two proposed waivers; measured before the last changes to om_csr, om_eng's checker and the RTL format | `make coverage` |
 | Mutants (deliberate test bugs, `dv/mutants`) | every row killed, at most two waived with a proof | 28 killed, 2 waived with an equivalence proof (M07, M36) | `make mutants` |
-| Layout at the place-and-route geometry, per unit: setup WNS at WC, hold WNS at BC, router DRC | no negative slack, no violation | met in 7 of 8 units (setup from +614 ps in om_mem_level, hold from +15.5 ps in om_dir, 0 violations, see the table below); om_upd does not route clean (586 violations, missed, see the known issues) | `make pnr` |
+| Layout at the place-and-route geometry, per unit: setup WNS at WC, hold WNS at BC, router DRC | no negative slack, no violation | met in every unit (setup from +425 ps in om_upd, hold from +15.5 ps in om_dir, 0 violations, see the table below) | `make pnr` |
 | Gate-level reset of the place-and-route build from unknown values | every control output known after reset | known from the third cycle of reset on and in the 8,300 cycles after it; the clearing sweep done and the key port open as soon as the write of CTRL.LOOKUP_EN completes; synthesis 6.5 minutes, simulation 29 s | `make pnr-gate` |
 
 The layout figures of each unit come from `make pnr` (or `make pnr-UNIT`) on the current RTL. Cells include the
 buffers of the clock tree and of timing repair, and the macros, but not the tap and filler cells. Every unit in the
-table but om_upd routed with every net connected and was proved equal to its RTL by the equivalence check.
+table routed with every net connected and was proved equal to its RTL by the equivalence check. om_upd's register
+file macros have their M4 pins one spacing away from their own supply straps, so its layout moves each macro off the
+M5 tracks and blocks M5 behind the pins (`syn/pnr/om_upd.mk`); without that the router left over 500 violations.
 
 | Unit | Cells (macros) | Area (um²) | Utilization | Setup WNS at WC | Hold WNS at BC | Router DRC |
 | --- | --- | --- | --- | --- | --- | --- |
@@ -113,7 +115,7 @@ table but om_upd routed with every net connected and was proved equal to its RTL
 | om_mem_level | 59,151 (4) | 14,271 | 45% | +614 ps | +25.1 ps | 0 |
 | om_res | 12,674 (0) | 1,835 | 44% | +874 ps | +22.9 ps | 0 |
 | om_csr | 15,770 (0) | 2,286 | 47% | +992 ps | +19.5 ps | 0 |
-| om_upd | — | — | — | not timed | not timed | 586 |
+| om_upd | 38,779 (10) | 7,982 | 48% | +425 ps | +22.3 ps | 0 |
 
 Place and route took between 2.5 and 13.5 minutes a unit on 4 threads, on a machine shared with other work, and an
 equivalence proof up to 4.5 minutes.
@@ -131,22 +133,21 @@ targets not yet measured, and weaknesses found:
   simulators, because their bench still expected a commit queue of four; the bench has been corrected since and passes
   on the simulator of record. Every unit reaches 90% of its lines and branches, `common` only with the two proposed
   waivers (46% of its lines without them). The waivers are proposals and stand only once accepted.
-- `make synth` meets the clock with little room. By ideal clocks the worst path (+180 ps) runs from om_csr's error
-  staging entries through the duplicate search to the LOG_OVERFLOW interrupt cause, and the next (+196 ps) is
-  om_res's choice of the best engine, from the last step of engine 0. By the synthesis tool's layout estimate the worst
-  path (+56 ps) runs from a RAM read in a memory level through the SECDED decoder to the correction flips in om_mem.
-  All three are within a tenth of the period. The estimate of the om_mem path moved from +72 ps to +56 ps between two
-  syntheses that differed only in om_csr. The earlier miss on the error log's overflow count (−48 ps, from the
-  AXI4-Lite write strobes) is gone: the ERRLOG_POP write and the count of lost events are registered before they
-  reach the count. om_leaf's second decode cycle is not among the twenty worst endpoints, which reach +214 ps.
-  The full geometry has not been through place and route.
-- `make pnr` fails on om_upd, which does not route clean. On the current RTL the router leaves 586 violations after
-  its last round (metal and end-of-line spacing, almost all on M4, and 3 shorts), every one within a micron of the
-  ten fakeregfile_128x64 macros of the fetch queue. The final report then stops, because parasitics are not extracted from a layout with
-  shorts, so om_upd has no corner figures and no equivalence proof. The fewest violations seen were 522, on an
-  earlier RTL, after four layout settings (utilization and macro halo among them). The glue of `om_top` and `om_mem`
-  is not laid out, and no top-level test has run on the gate-level netlist in reasonable time (only the reset test,
-  `make pnr-gate`).
+- `make synth` meets the clock with little room. By ideal clocks the six worst endpoints (+125 ps to +143 ps) are in
+  om_leaf's second decode cycle of one copy (engine 1, step 2, from `width_d1` to `lane_first_d2`), whose first net
+  has a fanout of 32 on the smallest inverter. The next (+158 ps to +192 ps) are in the first decode cycle of another
+  copy (engine 0, step 1, into `key_window_d1`). om_leaf has not changed since the synthesis before, in which it was
+  not among the twenty worst endpoints, which then reached +214 ps, and its other 30 copies are not among them now, so
+  these figures follow how single copies are mapped. om_csr's LOG_OVERFLOW cause, now an OR of the per-RAM lost
+  events, and om_res's choice of the best engine, now made in two pairs and then between their winners, have left the
+  twenty worst endpoints, which reach +203 ps. All twenty are within a tenth of the period. By the synthesis tool's
+  layout estimate the worst path (+68 ps) runs from a RAM read in a memory level through the SECDED decoder to the
+  correction flips in om_mem, and it has no simple cut. That estimate was +72 ps and +56 ps in earlier syntheses that
+  did not change om_mem either. The earlier miss on the error log's overflow count (−48 ps, from the AXI4-Lite write
+  strobes) is gone: the ERRLOG_POP write and the count of lost events are registered before they reach the count. The
+  full geometry has not been through place and route.
+- The glue of `om_top` and `om_mem` is not laid out, and no top-level test has run on the gate-level netlist in
+  reasonable time (only the reset test, `make pnr-gate`).
 - A scrub access yields to commits and posted writes on its tile, so a steady stream of updates to one tile can hold
   back that tile's scrubber for as long as it lasts. The scrub bounds in the specification hold with no update
   waiting.
