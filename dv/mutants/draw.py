@@ -316,6 +316,11 @@ def read_table(path=None, left=False):
     return rows
 
 
+def is_drawn(row):
+    """False for a hand-placed row, which counts in no unit's share."""
+    return not row["id"].startswith("H")
+
+
 def spacing_free(text):
     return re.sub(r"\s*([^\w\s'])\s*", r"\1", " ".join(text.split()))
 
@@ -351,7 +356,7 @@ def leave(results):
 
 def draw(unit, seed, rows, left):
     folders, share, control_share = SHARES[unit]
-    own = [row for row in rows if row["unit"] == unit]
+    own = [row for row in rows if row["unit"] == unit and is_drawn(row)]
     wanted = {"control": control_share - sum(row["kind"] == "control" for row in own)}
     wanted["data"] = share - control_share - sum(row["kind"] == "data" for row in own)
     taken = {(row["file"], row["old"]) for row in rows + left}

@@ -9,7 +9,7 @@ import xml.etree.ElementTree as ElementTree
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
-from draw import COLUMNS, ROOT, SHARES, TABLE, leave, locate, read_table
+from draw import COLUMNS, ROOT, SHARES, TABLE, is_drawn, leave, locate, read_table
 
 HERE = Path(__file__).resolve().parent
 ENABLED = HERE / "enabled.txt"
@@ -189,7 +189,7 @@ def main():
     if len(waivers) > MAXIMUM_WAIVERS:
         problems.append(f"{len(waivers)} rows waived ({', '.join(waivers)}), at most {MAXIMUM_WAIVERS} may be")
     for unit in units:
-        count = sum(row["unit"] == unit for row in read_table())
+        count = sum(row["unit"] == unit and is_drawn(row) for row in read_table())
         if count < SHARES[unit][1]:
             problems.append(f"{unit} has {count} of its {SHARES[unit][1]} rows, draw the rest")
     if not rows:
