@@ -11,6 +11,7 @@ from model.omodel.streams import incremental_stream, leaf_commit_stream, leaf_si
 from model.omodel.trie import Node
 
 from tb import defs
+from tb.bench import read
 from tb.env import LOOKUP_EN, RING_EN, Top
 from tb.hostmem import BEAT_BYTES, SLVERR
 from tb.stream import Lookup
@@ -18,6 +19,8 @@ from tb.tables import IPV6, Fib, KeyStream, Planner, generate_table, keys_in, pl
 
 FETCH_SLVERR = 11
 LONG_TARGET = 40
+# keys admitted between forced bubbles, so that a posted write to a tile that the keys read waits long
+BUSY_BUBBLE = 20
 
 
 async def bring_up(top, routes, bubble=None, **fib_options):
@@ -312,28 +315,82 @@ def level_padding(fib, level, count, rng):
     return words
 
 
+def tile_padding(fib, level, tile, count, used_before, taken, rng):
+    """Words of one claimed tile that are free before and after the planned change, outside its words."""
+    used = fib.memory.used[level][tile]
+    words = {}
+    for word in range(fib.geometry.tile_words):
+        if not used[word] and not used_before[level][tile][word] and (level, tile, word) not in taken:
+            words[(level, tile, word)] = rng.getrandbits(256)
+            if len(words) == count:
+                break
+    return words
+
+
+class TileReads:
+    """Lookup reads per level and tile, counted while enabled."""
+
+    def __init__(self, top):
+        self.levels = [top.bench.dut.u_mem.g_level[level].u_level.tile_read for level in range(8)]
+        self.tiles = top.geometry.tiles
+        self.enabled = False
+        self.cycles = 0
+        self.counts = {}
+
+    def drive(self):
+        pass
+
+    def sample(self, edge):
+        if not self.enabled:
+            return
+        self.cycles += 1
+        for level, handle in enumerate(self.levels):
+            value = read(handle)
+            for tile in range(self.tiles):
+                if (value >> tile) & 1:
+                    self.counts[(level, tile)] = self.counts.get((level, tile), 0) + 1
+
+    def start(self):
+        self.enabled = True
+        self.cycles = 0
+        self.counts = {}
+
+    def busiest(self, level):
+        """The tile of a level read in at least half of the counted cycles, or None."""
+        tiles = [(count, tile) for (at, tile), count in self.counts.items() if at == level]
+        if not tiles:
+            return None
+        count, tile = max(tiles)
+        return tile if 2 * count >= self.cycles else None
+
+
 @cocotb.test()
 async def posted_words_land_before_commit(dut):
-    """A commit that links words posted just before it, behind a long queue of posted writes at the same level:
-    the linked words are first filled with other data, and the keys of the change are looked up in every cycle,
-    so a lookup that read a linked word before it landed would answer wrongly."""
+    """A commit that links words posted just before it, behind a queue of posted writes at the same level that
+    goes to a tile the keys read, so that it drains only in the bubbles: the linked words are first filled with
+    other data, and the keys of the change are looked up in every cycle, so a lookup that read a linked word
+    before it landed would answer wrongly."""
     top = Top(dut, "posted_words_land_before_commit", 54)
     bench = top.bench
     rng = top.rng
     ring = top.ring
     routes = generate_table(ipv6=3000, ipv4=1000, vrfs=2, seed=top.seed)
-    fib = await bring_up(top, routes, bubble=3)
+    fib = await bring_up(top, routes, bubble=BUSY_BUBBLE)
     planner = Planner(fib)
     top.keys.rate = 1.0
     top.host.read_latency = (1, 8)
+    reads = bench.add(TileReads(top))
 
     cases = 0
+    busy_levels = 0
     attempts = 0
     while cases < 6 and attempts < 400:
         attempts += 1
         updates = [change for change in random_updates(top.versions.lpm, rng, 1, routes) if change[0]]
         if not updates:
             continue
+        # the planner frees the words that the change unlinks, which lookups still read until it lands
+        used_before = [[bytes(words) for words in tiles] for tiles in fib.memory.used]
         batches = plan(planner, top.versions, updates)
         commands = [command for batch in batches for command in batch.commands]
         notes = [command.note for command in commands]
@@ -343,7 +400,9 @@ async def posted_words_land_before_commit(dut):
         cases += 1
         keys = keys_in(updates[0][1], rng, 40)
         top.keys.source = lambda keys=keys: Lookup(*keys[rng.randrange(len(keys))])
+        reads.start()
         await bench.cycles(60)
+        reads.enabled = False
 
         # stale data in the words about to be linked
         posted = [command for command in commands if command.note == "changed part"]
@@ -364,10 +423,17 @@ async def posted_words_land_before_commit(dut):
             command.version = batches[0].base_version
         await ring.run_batches([prefill])
 
-        # a long posted queue at the same levels ahead of the linked words
+        # A long posted queue at the same levels ahead of the linked words. Where the keys read one tile
+        # of the level in most cycles, the queue goes to free words of that tile, so that its writes
+        # land only in the bubbles and the linked words are still queued when an early token would pass.
         queue = {}
         for level in levels:
-            queue.update(level_padding(fib, level, 150, rng))
+            tile = reads.busiest(level)
+            if tile is None:
+                queue.update(level_padding(fib, level, 150, rng))
+            else:
+                queue.update(tile_padding(fib, level, tile, 24, used_before, stale, rng))
+                busy_levels += 1
         ahead = [cmd.node_write(targets, version=batches[0].base_version, note="queue")
                  for targets in cmd.node_targets(queue)]
         first = commands.index(posted[0])
@@ -375,7 +441,9 @@ async def posted_words_land_before_commit(dut):
         await ring.run_batches(batches)
         await bench.cycles(150)
     bench.check(cases >= 3, f"only {cases} changes linked posted words through an in-place commit")
-    bench.notes.append(f"{cases} commits linking words posted behind a queue of 150 words per level")
+    bench.check(busy_levels >= 2, f"only {busy_levels} queues went to a tile that the keys read")
+    bench.notes.append(f"{cases} commits linking words posted behind a queue at each level, {busy_levels} of "
+                       "the queues in a tile that the keys read")
     await top.quiesce()
     await top.report_errors()
     top.finish()
