@@ -102,3 +102,28 @@ class FifoBench:
         dut.push_data.value = data
         self.queue.append(data)
         await self.traffic(3 * self.depth, 0.6, 0.6)
+
+    async def rate_mix(self, rates):
+        """Traffic at each (push, pop) rate in turn, then at least 100 words out."""
+        await self.start()
+        for push_rate, pop_rate in rates:
+            await self.traffic(40 * self.depth, push_rate, pop_rate)
+        await self.idle()
+        assert self.pops > 100, f"only {self.pops} words popped"
+
+    async def fill_and_drain(self):
+        await self.start()
+        for _ in range(3):
+            await self.traffic(self.depth + 2, 1.0, 0.0)
+            assert len(self.queue) == self.depth
+            await self.cycle(True, True)
+            await self.cycle(True, False)
+            await self.traffic(self.depth + 2, 0.0, 1.0)
+            assert not self.queue
+        await self.idle()
+
+    async def resets_in_traffic(self, count=4):
+        await self.start()
+        for _ in range(count):
+            await self.reset_in_traffic()
+        await self.idle()

@@ -7,30 +7,16 @@ the old word. ram_rdata keeps the last word read until the next read.
 import random
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
-CLOCK_NS = 10
+from ram_bench import RamBench
 
 
-class RamBench:
+class DualPortBench(RamBench):
     def __init__(self, dut):
-        self.dut = dut
-        self.words = 1 << len(dut.ram_rd_addr)
-        self.width = len(dut.ram_wdata)
-        self.contents = {}
-        self.last_read = None
+        super().__init__(dut, dut.ram_rd_addr,
+                         (dut.ram_rd_en, dut.ram_rd_addr, dut.ram_wr_en, dut.ram_wr_addr, dut.ram_wdata))
         self.collisions = 0
-
-    async def start(self):
-        dut = self.dut
-        dut.ram_rd_en.value = 0
-        dut.ram_rd_addr.value = 0
-        dut.ram_wr_en.value = 0
-        dut.ram_wr_addr.value = 0
-        dut.ram_wdata.value = 0
-        Clock(dut.clk, CLOCK_NS, unit="ns").start()
-        await FallingEdge(dut.clk)
 
     async def cycle(self, read_address, write_address):
         dut = self.dut
@@ -47,18 +33,15 @@ class RamBench:
         if write_address is not None:
             self.contents[write_address] = data
         await FallingEdge(dut.clk)
-        if self.last_read is not None:
-            got = int(dut.ram_rdata.value)
-            assert got == self.last_read, f"read {read_address}, write {write_address}: rdata {got:#x}, expected {self.last_read:#x}"
+        self.check_read(f"read {read_address}, write {write_address}")
 
-    async def sweep(self):
-        for address in range(self.words):
-            await self.cycle(None, address)
+    async def write(self, address):
+        await self.cycle(None, address)
 
 
 @cocotb.test()
 async def random_access(dut):
-    bench = RamBench(dut)
+    bench = DualPortBench(dut)
     await bench.start()
     await bench.sweep()
     for address in range(bench.words):
@@ -76,7 +59,7 @@ async def random_access(dut):
 @cocotb.test()
 async def fifo_pattern(dut):
     """Sequential writes with reads trailing by a few words, as in a FIFO."""
-    bench = RamBench(dut)
+    bench = DualPortBench(dut)
     await bench.start()
     await bench.sweep()
     write_pointer = 0

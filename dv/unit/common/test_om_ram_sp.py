@@ -7,29 +7,15 @@ the word of the last read and keep it through writes and idle cycles.
 import random
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
-CLOCK_NS = 10
+from ram_bench import RamBench
 
 
-class RamBench:
+class SinglePortBench(RamBench):
     def __init__(self, dut):
-        self.dut = dut
-        self.words = 1 << len(dut.ram_addr)
-        self.width = len(dut.ram_wdata)
-        self.contents = {}
-        self.last_read = None
+        super().__init__(dut, dut.ram_addr, (dut.ram_en, dut.ram_we, dut.ram_addr, dut.ram_wdata))
         self.reads = 0
-
-    async def start(self):
-        dut = self.dut
-        dut.ram_en.value = 0
-        dut.ram_we.value = 0
-        dut.ram_addr.value = 0
-        dut.ram_wdata.value = 0
-        Clock(dut.clk, CLOCK_NS, unit="ns").start()
-        await FallingEdge(dut.clk)
 
     async def access(self, kind, address=None, data=None):
         """Drive one cycle ('read', 'write' or 'idle'), then check ram_rdata."""
@@ -48,13 +34,10 @@ class RamBench:
             self.last_read = self.contents[address]
             self.reads += 1
         await FallingEdge(dut.clk)
-        if self.last_read is not None:
-            got = int(dut.ram_rdata.value)
-            assert got == self.last_read, f"after {kind} of {address:#x}: rdata {got:#x}, expected {self.last_read:#x}"
+        self.check_read(f"after {kind} of {address:#x}")
 
-    async def sweep(self):
-        for address in range(self.words):
-            await self.access("write", address)
+    async def write(self, address):
+        await self.access("write", address)
 
     async def random_accesses(self, cycles):
         for _ in range(cycles):
@@ -67,7 +50,7 @@ class RamBench:
 
 @cocotb.test()
 async def random_access(dut):
-    bench = RamBench(dut)
+    bench = SinglePortBench(dut)
     await bench.start()
     await bench.sweep()
     for address in range(bench.words):
@@ -79,7 +62,7 @@ async def random_access(dut):
 @cocotb.test()
 async def read_data_holds(dut):
     """A read followed by a burst of writes to the same word and idle cycles."""
-    bench = RamBench(dut)
+    bench = SinglePortBench(dut)
     await bench.start()
     await bench.sweep()
     for _ in range(50):
@@ -94,7 +77,7 @@ async def read_data_holds(dut):
 @cocotb.test()
 async def backdoor(dut):
     """Words put into `mem` are read at the port, and port writes land in `mem`."""
-    bench = RamBench(dut)
+    bench = SinglePortBench(dut)
     await bench.start()
     await bench.sweep()
     for _ in range(100):
