@@ -17,6 +17,8 @@ import cocotb.utils
 
 from collections import Counter
 
+from tb.full_load import IntakeGaps, ScrubWatch, full_load_policy
+
 from dir_model import (DirModel, ERRK_CORRECTED, bucket_of, disp_encode, disp_event, ghh, make_record,
                        record_encode, record_event, slot14)
 
@@ -810,36 +812,6 @@ DISP_STAGE = 2
 RECORD_STAGE = 5
 
 
-class IntakeGaps:
-    """The key port's bubble rule at 100% offered load, as slots at this unit's stage 1: a bubble
-    decided in cycle c, with a write or scrub access waiting and the run of keys at the limit, leaves
-    stage 1 empty in cycle c + 2."""
-
-    def __init__(self, bubble):
-        self.bubble = bubble
-        self.run = 63
-        self.decided = set()
-
-    def decide(self, cycle, waiting):
-        admitted = cycle - 1 not in self.decided
-        run_next = min(self.run + 1, 63) if admitted else 0
-        if run_next >= self.bubble and waiting:
-            self.decided.add(cycle)
-        self.run = run_next
-
-
-def full_load_policy(keys, gaps):
-    def choose(bench):
-        rng = bench.rng
-        if bench.cycle > 0:
-            gaps.decide(bench.cycle - 1, bench.last_waiting)
-        if bench.cycle - 2 in gaps.decided:
-            return (IDLE, None)
-        return (LOOKUP, rng.choice(keys))
-
-    return choose
-
-
 def scrubber_probe(dut):
     return {
         "rec": (int(dut.dir_rscrub_req.value), int(dut.dir_rscrub_grant.value), int(dut.dir_rscrub_write.value),
@@ -890,57 +862,23 @@ async def scrub_at_full_load(dut):
         bench.load_disp(bank, bucket, bench.model.disp[bank][bucket] ^ mask)
 
     gaps = IntakeGaps(bubble)
-    bench.slot_policy = full_load_policy(table.bins, gaps)
+    bench.slot_policy = full_load_policy(gaps, lambda bench: (LOOKUP, bench.rng.choice(table.bins)), (IDLE, None))
     bench.probe = lambda: scrubber_probe(dut)
     dut.dir_scrub_interval.value = interval
-    walkers = {"rec": (RECORD_STAGE, records, planted_rec, 0), "disp": (DISP_STAGE, disp_words, planted_disp, 1)}
-    state = {name: {"pending": None, "read_at": {}, "repaired": set(), "starts": [], "last_read": None,
-                    "pulses": 0, "longest": 0, "refused": 0} for name in walkers}
-    period = {name: interval + bubble + stage + 4 for name, (stage, _, _, _) in walkers.items()}
-    per_pass = {name: period[name] * (count + 4 * len(planted)) for name, (_, count, planted, _) in walkers.items()}
-    limit = passes * max(per_pass.values()) + 200
+    watches = {"rec": (ScrubWatch("rec", RECORD_STAGE, records, planted_rec, bubble, interval), 0),
+               "disp": (ScrubWatch("disp", DISP_STAGE, disp_words, planted_disp, bubble, interval), 1)}
+    limit = passes * max(watch.per_pass for watch, _ in watches.values()) + 200
     for _ in range(limit):
         await bench.step()
-        number = bench.cycle - 1
         seen = bench.probed
-        for name, (stage, count, planted, pass_bit) in walkers.items():
-            request, grant, write, address = seen[name]
-            track = state[name]
-            if request and track["pending"] is None:
-                track["pending"] = number
-            if not request:
-                track["pending"] = None
-            if request and not grant:
-                track["refused"] += 1
-            if grant:
-                wait = number - track["pending"]
-                track["longest"] = max(track["longest"], wait)
-                assert wait <= bubble + 1 + stage, f"{name} scrub access waited {wait} cycles"
-                track["pending"] = None
-                if write:
-                    assert address in planted and address in track["read_at"], f"{name} write-back of {address}"
-                    delay = number - track["read_at"][address]
-                    assert delay <= bubble + stage + 5, f"{name} {address}: write-back {delay} cycles after its read"
-                    track["repaired"].add(address)
-                else:
-                    if address in planted and address not in track["repaired"]:
-                        track["read_at"][address] = number
-                    if address == 0:
-                        track["starts"].append(number)
-                    if address == count - 1:
-                        track["last_read"] = number
-            if (seen["pass"] >> pass_bit) & 1:
-                track["pulses"] += 1
-                assert track["last_read"] == number - 3, f"{name} pass reported without its last read"
-                duration = number - track["starts"].pop(0)
-                assert duration <= per_pass[name], f"{name} pass took {duration} cycles, bound {per_pass[name]}"
-        if min(track["pulses"] for track in state.values()) >= passes:
+        for name, (watch, pass_bit) in watches.items():
+            watch.observe(bench.cycle - 1, *seen[name], (seen["pass"] >> pass_bit) & 1)
+        if min(watch.pulses for watch, _ in watches.values()) >= passes:
             break
     bench.probe = None
-    for name, track in state.items():
-        assert track["pulses"] >= passes, f"{name}: {track['pulses']} passes reported after {limit} cycles"
-        assert track["refused"] > 0, f"{name}: no scrub access ever found its RAM busy"
-        assert track["repaired"] == set(walkers[name][2]), f"{name}: repaired {track['repaired']}"
+    for name, (watch, _) in watches.items():
+        assert watch.pulses >= passes, f"{name}: {watch.pulses} passes reported after {limit} cycles"
+        watch.check_done()
     dut.dir_scrub_interval.value = 0
     await bench.run(12)
     for slot in planted_rec:
@@ -949,7 +887,7 @@ async def scrub_at_full_load(dut):
         bank, bucket = address >> BUCKET_BITS, address & ((1 << BUCKET_BITS) - 1)
         assert int(bench.disp_handle(bank, bucket).value) == bench.model.scrubbed(bench.model.disp[bank][bucket], 1)
     dut._log.info("bubbles %d, longest waits %s", len(gaps.decided),
-                  {name: track["longest"] for name, track in state.items()})
+                  {name: watch.longest for name, (watch, _) in watches.items()})
     bench.finish()
 
 

@@ -5,6 +5,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
+from tb.full_load import IntakeGaps
+
 from mem_model import (CODE_BITS, COMMIT_DEPTH, ENGINES, ERR_INFO_BITS, ERRK_CORRECTED, ERRK_UNCORRECTABLE,
                        EVENT_DELAY, LEVELS, PTR_WORD_BITS, MemModel, decode_word, encode_word, make_ptr, slot, split_info)
 
@@ -735,27 +737,6 @@ async def reset_in_traffic(dut):
 def level_stage(level):
     """Stage of the block's pipeline at which lookups read a memory level."""
     return 8 + 5 * level
-
-
-class IntakeGaps:
-    """The key port's bubble rule at 100% offered load: a key every cycle, and one cycle without a key
-    once the run of admitted keys reaches the limit while a write or scrub access waits."""
-
-    def __init__(self, bubble):
-        self.bubble = bubble
-        self.run = 63
-        self.decided = set()
-
-    def gap(self, cycle, stage):
-        # a bubble decided in cycle c leaves stage s without a lookup in cycle c + 1 + s
-        return cycle - 1 - stage in self.decided
-
-    def decide(self, cycle, waiting):
-        admitted = cycle - 1 not in self.decided
-        run_next = min(self.run + 1, 63) if admitted else 0
-        if run_next >= self.bubble and waiting:
-            self.decided.add(cycle)
-        self.run = run_next
 
 
 def full_load_stim(bench, gaps, words):

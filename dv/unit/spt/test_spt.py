@@ -15,6 +15,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import First, ReadOnly, RisingEdge, Timer
 
 from model import secded
+from tb.full_load import IntakeGaps, ScrubWatch, full_load_policy
 
 CLOCK_PS = 2500
 ENTRIES = 256
@@ -477,24 +478,6 @@ async def vdef_scrubbing(dut):
 VDEF_STAGE = 5
 
 
-class IntakeGaps:
-    """The key port's bubble rule at 100% offered load, as slots at this unit's stage 1: a bubble
-    decided in cycle c, with a write or scrub access waiting and the run of keys at the limit, leaves
-    stage 1 empty in cycle c + 2."""
-
-    def __init__(self, bubble):
-        self.bubble = bubble
-        self.run = 63
-        self.decided = set()
-
-    def decide(self, cycle, waiting):
-        admitted = cycle - 1 not in self.decided
-        run_next = min(self.run + 1, 63) if admitted else 0
-        if run_next >= self.bubble and waiting:
-            self.decided.add(cycle)
-        self.run = run_next
-
-
 @cocotb.test()
 async def vdef_scrub_at_full_load(dut):
     """Keys every cycle and no update: the bubbles forced for the waiting scrubber give it its slots,
@@ -516,64 +499,22 @@ async def vdef_scrub_at_full_load(dut):
         bench.load_vdef(index, bench.model.vdef[index] ^ mask)
 
     gaps = IntakeGaps(bubble)
-
-    def choose(bench):
-        if bench.cycle > 0:
-            gaps.decide(bench.cycle - 1, bench.last_waiting)
-        if bench.cycle - 2 in gaps.decided:
-            return (IDLE, None)
-        return (LOOKUP, traffic.key())
-
-    bench.policy = choose
+    bench.policy = full_load_policy(gaps, lambda bench: (LOOKUP, traffic.key()), (IDLE, None))
     bench.probe = lambda: (int(dut.spt_scrub_req.value), int(dut.spt_scrub_grant.value),
                            int(dut.spt_scrub_write.value), int(dut.spt_scrub_addr.value), int(dut.spt_scrub_pass.value))
     dut.spt_scrub_interval.value = interval
-    per_pass = (interval + bubble + VDEF_STAGE + 4) * (VDEF_ENTRIES + 4 * len(planted))
-    pending = None
-    read_at = {}
-    repaired_words = set()
-    first_read = None
-    last_read = None
-    longest = 0
-    refused = 0
-    pulses = 0
-    for _ in range(per_pass + 200):
+    watch = ScrubWatch("vdef", VDEF_STAGE, VDEF_ENTRIES, planted, bubble, interval)
+    for _ in range(watch.per_pass + 200):
         await bench.step()
-        number = bench.cycle - 1
-        request, grant, write, address, pass_bit = bench.probed
-        if request and pending is None:
-            pending = number
-        if not request:
-            pending = None
-        refused += request and not grant
-        if grant:
-            wait = number - pending
-            longest = max(longest, wait)
-            assert wait <= bubble + 1 + VDEF_STAGE, f"scrub access waited {wait} cycles"
-            pending = None
-            if write:
-                assert address in planted and address in read_at, f"write-back of {address}"
-                assert number - read_at[address] <= bubble + VDEF_STAGE + 5, f"{address}: write-back too late"
-                repaired_words.add(address)
-            else:
-                if address in planted:
-                    read_at[address] = number
-                if address == 0 and first_read is None:
-                    first_read = number
-                if address == VDEF_ENTRIES - 1:
-                    last_read = number
-        if pass_bit:
-            pulses += 1
-            assert last_read == number - 3, "pass reported without its last read"
-            assert number - first_read <= per_pass, f"pass took {number - first_read} cycles, bound {per_pass}"
+        watch.observe(bench.cycle - 1, *bench.probed)
+        if watch.pulses:
             break
     bench.probe = None
-    assert pulses == 1, f"no pass reported after {per_pass + 200} cycles"
-    assert refused > 0, "no scrub access ever found the RAM busy"
-    assert repaired_words == set(planted), repaired_words
+    assert watch.pulses == 1, f"no pass reported after {watch.per_pass + 200} cycles"
+    watch.check_done()
     dut.spt_scrub_interval.value = 0
     await bench.run(12)
     for index in planted:
         assert int(bench.vdef_handle(index).value) == repaired(bench.model.vdef[index]), index
-    dut._log.info("bubbles %d, longest wait %d", len(gaps.decided), longest)
+    dut._log.info("bubbles %d, longest wait %d", len(gaps.decided), watch.longest)
     bench.finish()
