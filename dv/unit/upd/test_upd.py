@@ -87,6 +87,29 @@ async def restart(env, sw):
     await env.wait_for(lambda: not env.halted, 50, "the restart to clear the halt")
 
 
+async def ring_reset(env, between=None):
+    """Pulse the ring reset and wait for RING_RESET_DONE to fall and rise; between runs once it has fallen."""
+    env.pulse("upd_ring_reset")
+    env.cmd_prod = 0
+    await env.wait_for(lambda: not env.reset_done, 10, "RING_RESET_DONE to clear")
+    if between:
+        between()
+    await env.wait_for(lambda: env.reset_done, 20000, "RING_RESET_DONE")
+
+
+def follow_reset(env):
+    """Software's side of a finished ring reset: the commands cut and the completion ring at its start."""
+    env.cut_at_reset()
+    env.cpl_prod = 0
+    env.cpl_phase = 1
+    env.cpl_cons = 0
+
+
+def check_consumed(env, sw):
+    check(env.cmd_cons == sw.prod, f"CMD_CONS {env.cmd_cons}, expected {sw.prod}")
+    check_counters(env)
+
+
 @cocotb.test()
 async def test_stream(dut):
     """Random commands over a small ring that wraps many times, with slow and busy units."""
@@ -260,8 +283,7 @@ async def test_malformed(dut):
     await sw.post(model.fence_command(2))
     await env.settle()
     check(not env.halted, "the ring halted after the last repair")
-    check(env.cmd_cons == sw.prod, f"CMD_CONS {env.cmd_cons}, expected {sw.prod}")
-    check_counters(env)
+    check_consumed(env, sw)
 
 
 @cocotb.test()
@@ -653,11 +675,7 @@ async def test_ring_reset(dut):
         dut._log.info("ring reset with %d bursts and %d writes in flight", len(env.read_bursts),
                       len(env.write_responses))
         reads = env.counts["ar"]
-        env.pulse("upd_ring_reset")
-        env.cmd_prod = 0
-        await env.wait_for(lambda: not env.reset_done, 10, "RING_RESET_DONE to clear")
-        env.pulse("upd_restart")
-        await env.wait_for(lambda: env.reset_done, 20000, "RING_RESET_DONE")
+        await ring_reset(env, between=lambda: env.pulse("upd_restart"))
         check(env.counts["ar"] <= reads + 1, "new read bursts during the ring reset")
         check(not env.read_bursts and env.r_beat is None and not env.write_responses and env.b_beat is None,
               "ring reset done with host transfers in flight")
@@ -665,10 +683,7 @@ async def test_ring_reset(dut):
               f"CMD_CONS {env.cmd_cons} CPL_PROD {env.dut_cpl_prod} halted {env.halted} after the reset")
         resets += 1
         check(env.counts["reset_event"] == resets, "no single RING_RESET_DONE event")
-        env.cut_at_reset()
-        env.cpl_prod = 0
-        env.cpl_phase = 1
-        env.cpl_cons = 0
+        follow_reset(env)
         await env.wait_for(lambda: env.units_empty(), 5000, "handed-over commands to finish")
 
         env.knobs.read_latency = (1, 500)
@@ -679,41 +694,28 @@ async def test_ring_reset(dut):
         if attempt == 1:
             first = await sw.post(model.node_command([(9, 0, 0, 1, 0)], [0]))
             await expect_halt(env, model.ERR_LEVEL, model.OP_NODE, sw.index_of(first))
-            env.pulse("upd_ring_reset")
-            env.cmd_prod = 0
-            await env.wait_for(lambda: not env.reset_done, 10, "RING_RESET_DONE to clear")
-            await env.wait_for(lambda: env.reset_done, 20000, "RING_RESET_DONE")
+            await ring_reset(env)
             resets += 1
             check(not env.halted and env.halt_code == 0, "the ring reset left the halt")
             check(env.counts["reset_event"] == resets, "no single RING_RESET_DONE event")
-            env.cut_at_reset()
-            env.cpl_prod = 0
-            env.cpl_phase = 1
-            env.cpl_cons = 0
+            follow_reset(env)
             sw = Software(env)
             for number in range(10):
                 await sw.post(random_command(rng, GEOMETRY))
         await sw.post(model.fence_command(0x5555))
         await env.settle()
-        check(env.cmd_cons == sw.prod, f"CMD_CONS {env.cmd_cons}, expected {sw.prod}")
-        check_counters(env)
+        check_consumed(env, sw)
 
     # a ring reset while the error completion is being written: the halt it brings is cleared
     env.knobs.write_latency = (200, 300)
     first = await sw.post(model.reassign_command(8, 0, 0))
     await env.wait_for(lambda: env.expect_empty() and env.write_responses, 20000,
                        "the error completion write")
-    env.pulse("upd_ring_reset")
-    env.cmd_prod = 0
-    await env.wait_for(lambda: not env.reset_done, 10, "RING_RESET_DONE to clear")
-    await env.wait_for(lambda: env.reset_done, 20000, "RING_RESET_DONE")
+    await ring_reset(env)
     await env.cycles(5)
     check(env.counts["halt_event"] == 2, "the error completion did not halt the ring")
     check(not env.halted and env.cmd_cons == 0, "the ring reset left the halt of its own drain")
-    env.cut_at_reset()
-    env.cpl_prod = 0
-    env.cpl_phase = 1
-    env.cpl_cons = 0
+    follow_reset(env)
     sw = Software(env)
     for number in range(10):
         await sw.post(random_command(rng, GEOMETRY))
@@ -737,8 +739,7 @@ async def test_doorbell_at_reset(dut):
     check(env.reset_done == 1, "RING_RESET_DONE is not set after reset")
     env.init_done = 1
     await env.settle()
-    check(env.cmd_cons == sw.prod, f"CMD_CONS {env.cmd_cons}, expected {sw.prod}")
-    check_counters(env)
+    check_consumed(env, sw)
 
 
 @cocotb.test()
@@ -778,8 +779,7 @@ async def test_consumer_rewrite(dut):
     env.ring_en = 1
     await sw.post(model.fence_command(0x99))
     await env.settle()
-    check(env.cmd_cons == sw.prod, f"CMD_CONS {env.cmd_cons}, expected {sw.prod}")
-    check_counters(env)
+    check_consumed(env, sw)
 
 
 @cocotb.test()
@@ -859,16 +859,10 @@ async def test_ring_reset_storm(dut):
                 await sw.post(model.reassign_command(8, 0, 0))
                 break
         await env.cycles(rng.randint(10, 1200))
-        env.pulse("upd_ring_reset")
-        env.cmd_prod = 0
-        await env.wait_for(lambda: not env.reset_done, 10, "RING_RESET_DONE to clear")
-        await env.wait_for(lambda: env.reset_done, 20000, "RING_RESET_DONE")
+        await ring_reset(env)
         check(env.cmd_cons == 0 and env.dut_cpl_prod == 0 and not env.halted,
               f"attempt {attempt}: ring state after the reset")
-        env.cut_at_reset()
-        env.cpl_prod = 0
-        env.cpl_phase = 1
-        env.cpl_cons = 0
+        follow_reset(env)
         env.tok_hold = 0
         env.auto_consume = True
         await env.wait_for(lambda: env.units_empty(), 5000, "handed-over commands to finish")
