@@ -7,7 +7,6 @@ the hardware. RAM contents are set and checked through the RAM wrappers' `mem` a
 """
 
 import os
-import random
 from collections import deque
 
 import cocotb
@@ -15,9 +14,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import First, ReadOnly, RisingEdge, Timer
 import cocotb.utils
 
-from collections import Counter
-
 from tb.full_load import IntakeGaps, ScrubWatch, full_load_policy
+from tb.slot_bench import SlotBench
 
 from dir_model import (DirModel, ERRK_CORRECTED, bucket_of, disp_encode, disp_event, ghh, make_record,
                        record_encode, record_event, slot14)
@@ -34,29 +32,18 @@ SCRUB_WINDOW = 64
 IDLE, LOOKUP, FLIP, RECORD = "idle", "lookup", "flip", "record"
 
 
-class Bench:
+class Bench(SlotBench):
     def __init__(self, dut, seed):
-        self.dut = dut
-        self.rng = random.Random(seed)
+        super().__init__(dut, seed)
         self.model = DirModel(RECORD_BITS, BUCKET_BITS)
-        self.cycle = 0
-        self.slots = {}
         self.pending = {}
-        self.expected = {}
         self.rec_queue = deque()
         self.flip_queue = deque()
         self.commits_accepted = 0
         self.record_tokens = 0
         self.flip_state = "idle"
         self.flip_token_sent_at = None
-        self.backdoor = []
-        self.stats = Counter()
         self.slot_policy = None
-        self.errors = []
-        self.scrub = False
-        self.last_waiting = 0
-        self.probe = None
-        self.probed = None
 
     # ----------------------------------------------------------------- reset and sweep
     async def reset(self, garbage=True, first_commit=None):
@@ -216,9 +203,7 @@ class Bench:
         else:
             dut.dir_flip_wr_valid.value = 0
 
-        for action in self.backdoor:
-            action()
-        self.backdoor.clear()
+        self.apply_backdoor()
 
         await ReadOnly()
         seen = {
@@ -353,16 +338,6 @@ class Bench:
         self.check(self.scrub and info in wanted,
                    f"{port} event {info:#x} without a lookup, expected one of {[hex(w) for w in wanted if w]}")
 
-    def check(self, condition, message):
-        if not condition:
-            self.errors.append(f"cycle {self.cycle}: {message}")
-            self.dut._log.error("cycle %d: %s", self.cycle, message)
-            assert len(self.errors) < 20, "too many mismatches"
-
-    async def run(self, cycles):
-        for _ in range(cycles):
-            await self.step()
-
     async def drain(self):
         """Send every outstanding token and let the pipeline empty."""
 
@@ -383,10 +358,6 @@ class Bench:
             await self.step()
         await self.run(12)
         self.slot_policy = saved
-
-    def finish(self):
-        self.dut._log.info("stats %s", dict(self.stats))
-        assert not self.errors, f"{len(self.errors)} mismatches, first: {self.errors[0]}"
 
 
 # --------------------------------------------------------------------- table and traffic

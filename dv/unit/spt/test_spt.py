@@ -6,8 +6,7 @@ valid, its VRF and family equal the key's and key positions 0..L-1 equal prefix 
 is one SECDED codeword per {family, VRF}. Entries and defaults are sampled at stage 5.
 """
 
-import random
-from collections import Counter, deque
+from collections import deque
 
 import cocotb
 import cocotb.utils
@@ -16,6 +15,7 @@ from cocotb.triggers import First, ReadOnly, RisingEdge, Timer
 
 from model import secded
 from tb.full_load import IntakeGaps, ScrubWatch, full_load_policy
+from tb.slot_bench import SlotBench
 
 CLOCK_PS = 2500
 ENTRIES = 256
@@ -99,24 +99,13 @@ class SptModel:
         return answer
 
 
-class SptBench:
+class SptBench(SlotBench):
     def __init__(self, dut, seed):
-        self.dut = dut
-        self.rng = random.Random(seed)
+        super().__init__(dut, seed)
         self.model = SptModel()
-        self.cycle = 0
-        self.slots = {}
-        self.expected = {}
         self.write_queue = deque()
         self.sent_kinds = deque()
-        self.backdoor = []
         self.policy = None
-        self.errors = []
-        self.stats = Counter()
-        self.scrub = False
-        self.last_waiting = 0
-        self.probe = None
-        self.probed = None
 
     async def reset(self):
         dut = self.dut
@@ -174,9 +163,7 @@ class SptBench:
             dut.spt_wr_data.value = data
         else:
             dut.spt_wr_valid.value = 0
-        for action in self.backdoor:
-            action()
-        self.backdoor.clear()
+        self.apply_backdoor()
 
         await ReadOnly()
         seen = {
@@ -248,16 +235,6 @@ class SptBench:
         self.check(self.scrub and info in wanted,
                    f"event {info:#x} without a lookup, expected one of {[hex(w) for w in wanted if w]}")
 
-    def check(self, condition, message):
-        if not condition:
-            self.errors.append(f"cycle {self.cycle}: {message}")
-            self.dut._log.error("cycle %d: %s", self.cycle, message)
-            assert len(self.errors) < 20, "too many mismatches"
-
-    async def run(self, cycles):
-        for _ in range(cycles):
-            await self.step()
-
     def token_due(self):
         return len(self.model.commits) > len(self.sent_kinds)
 
@@ -275,10 +252,6 @@ class SptBench:
             await self.step()
         await self.run(12)
         self.policy = saved
-
-    def finish(self):
-        self.dut._log.info("stats %s", dict(self.stats))
-        assert not self.errors, f"{len(self.errors)} mismatches, first: {self.errors[0]}"
 
 
 class Traffic:
