@@ -96,7 +96,7 @@ Verilator counts the statements and branches of procedural blocks only, so conti
 | Worst setup slack, full geometry, ASAP7 slow corner, 400 MHz | not negative | −48 ps by ideal clocks before buffering (missed, see the known issues); +18.9 ps by the synthesis tool's layout estimate | `make synth` |
 | Cells after synthesis, full geometry | — | 1,044,101 | `make synth` |
 | Line and branch coverage per unit | at least 90% of lines and of branches | 99.0% to 100% of lines and 98.5% to 100% of branches in every unit, `common` with two proposed waivers; measured before the last changes to om_csr, om_eng's checker and the RTL format | `make coverage` |
-| Mutants (deliberate test bugs, `dv/mutants`) | every row killed, at most two waived with a proof | 28 killed, 2 waived with an equivalence proof (M07, M36) | `make mutants` |
+| Mutants (deliberate test bugs, `dv/mutants`) | every row killed, at most two waived with a proof | 32 killed (28 drawn, 4 hand-placed for the posted-write and fence-drain tests), 2 waived with an equivalence proof (M07, M36) | `make mutants` |
 | Layout at the place-and-route geometry, per unit: setup WNS at WC, hold WNS at BC, router DRC | no negative slack, no violation | met in 7 of 8 units (setup from +256 ps in om_csr, hold from +14 ps in om_eng, 0 violations); om_upd does not route clean | `make pnr` |
 
 ## Known issues
@@ -131,3 +131,7 @@ targets not yet measured, and weaknesses found:
 - The top-level tests run on the simulation geometry (two rows on the place-and-route geometry); the full geometry
   goes through lint, the elaboration check and synthesis.
 - The update engine's proof is bounded (depth 24), not complete.
+- The lookup results of `top_completion_drain` show an early completion only when it is far early. With the
+  fence counted as drained at its admission they go wrong, but with the drain counted 8 or 20 cycles early they
+  stay correct, because software fetches its next command 10 to 15 cycles after the completion. Only the bound
+  checker of `om_top` catches those (mutant H04).
