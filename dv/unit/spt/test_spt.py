@@ -6,8 +6,7 @@ valid, its VRF and family equal the key's and key positions 0..L-1 equal prefix 
 is one SECDED codeword per {family, VRF}. Entries and defaults are sampled at stage 5.
 """
 
-import random
-from collections import Counter, deque
+from collections import deque
 
 import cocotb
 import cocotb.utils
@@ -15,6 +14,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import First, ReadOnly, RisingEdge, Timer
 
 from model import secded
+from tb.full_load import IntakeGaps, ScrubWatch, full_load_policy
+from tb.slot_bench import SlotBench
 
 CLOCK_PS = 2500
 ENTRIES = 256
@@ -98,24 +99,13 @@ class SptModel:
         return answer
 
 
-class SptBench:
+class SptBench(SlotBench):
     def __init__(self, dut, seed):
-        self.dut = dut
-        self.rng = random.Random(seed)
+        super().__init__(dut, seed)
         self.model = SptModel()
-        self.cycle = 0
-        self.slots = {}
-        self.expected = {}
         self.write_queue = deque()
         self.sent_kinds = deque()
-        self.backdoor = []
         self.policy = None
-        self.errors = []
-        self.stats = Counter()
-        self.scrub = False
-        self.last_waiting = 0
-        self.probe = None
-        self.probed = None
 
     async def reset(self):
         dut = self.dut
@@ -173,9 +163,7 @@ class SptBench:
             dut.spt_wr_data.value = data
         else:
             dut.spt_wr_valid.value = 0
-        for action in self.backdoor:
-            action()
-        self.backdoor.clear()
+        self.apply_backdoor()
 
         await ReadOnly()
         seen = {
@@ -247,16 +235,6 @@ class SptBench:
         self.check(self.scrub and info in wanted,
                    f"event {info:#x} without a lookup, expected one of {[hex(w) for w in wanted if w]}")
 
-    def check(self, condition, message):
-        if not condition:
-            self.errors.append(f"cycle {self.cycle}: {message}")
-            self.dut._log.error("cycle %d: %s", self.cycle, message)
-            assert len(self.errors) < 20, "too many mismatches"
-
-    async def run(self, cycles):
-        for _ in range(cycles):
-            await self.step()
-
     def token_due(self):
         return len(self.model.commits) > len(self.sent_kinds)
 
@@ -274,10 +252,6 @@ class SptBench:
             await self.step()
         await self.run(12)
         self.policy = saved
-
-    def finish(self):
-        self.dut._log.info("stats %s", dict(self.stats))
-        assert not self.errors, f"{len(self.errors)} mismatches, first: {self.errors[0]}"
 
 
 class Traffic:
@@ -477,24 +451,6 @@ async def vdef_scrubbing(dut):
 VDEF_STAGE = 5
 
 
-class IntakeGaps:
-    """The key port's bubble rule at 100% offered load, as slots at this unit's stage 1: a bubble
-    decided in cycle c, with a write or scrub access waiting and the run of keys at the limit, leaves
-    stage 1 empty in cycle c + 2."""
-
-    def __init__(self, bubble):
-        self.bubble = bubble
-        self.run = 63
-        self.decided = set()
-
-    def decide(self, cycle, waiting):
-        admitted = cycle - 1 not in self.decided
-        run_next = min(self.run + 1, 63) if admitted else 0
-        if run_next >= self.bubble and waiting:
-            self.decided.add(cycle)
-        self.run = run_next
-
-
 @cocotb.test()
 async def vdef_scrub_at_full_load(dut):
     """Keys every cycle and no update: the bubbles forced for the waiting scrubber give it its slots,
@@ -516,64 +472,22 @@ async def vdef_scrub_at_full_load(dut):
         bench.load_vdef(index, bench.model.vdef[index] ^ mask)
 
     gaps = IntakeGaps(bubble)
-
-    def choose(bench):
-        if bench.cycle > 0:
-            gaps.decide(bench.cycle - 1, bench.last_waiting)
-        if bench.cycle - 2 in gaps.decided:
-            return (IDLE, None)
-        return (LOOKUP, traffic.key())
-
-    bench.policy = choose
+    bench.policy = full_load_policy(gaps, lambda bench: (LOOKUP, traffic.key()), (IDLE, None))
     bench.probe = lambda: (int(dut.spt_scrub_req.value), int(dut.spt_scrub_grant.value),
                            int(dut.spt_scrub_write.value), int(dut.spt_scrub_addr.value), int(dut.spt_scrub_pass.value))
     dut.spt_scrub_interval.value = interval
-    per_pass = (interval + bubble + VDEF_STAGE + 4) * (VDEF_ENTRIES + 4 * len(planted))
-    pending = None
-    read_at = {}
-    repaired_words = set()
-    first_read = None
-    last_read = None
-    longest = 0
-    refused = 0
-    pulses = 0
-    for _ in range(per_pass + 200):
+    watch = ScrubWatch("vdef", VDEF_STAGE, VDEF_ENTRIES, planted, bubble, interval)
+    for _ in range(watch.per_pass + 200):
         await bench.step()
-        number = bench.cycle - 1
-        request, grant, write, address, pass_bit = bench.probed
-        if request and pending is None:
-            pending = number
-        if not request:
-            pending = None
-        refused += request and not grant
-        if grant:
-            wait = number - pending
-            longest = max(longest, wait)
-            assert wait <= bubble + 1 + VDEF_STAGE, f"scrub access waited {wait} cycles"
-            pending = None
-            if write:
-                assert address in planted and address in read_at, f"write-back of {address}"
-                assert number - read_at[address] <= bubble + VDEF_STAGE + 5, f"{address}: write-back too late"
-                repaired_words.add(address)
-            else:
-                if address in planted:
-                    read_at[address] = number
-                if address == 0 and first_read is None:
-                    first_read = number
-                if address == VDEF_ENTRIES - 1:
-                    last_read = number
-        if pass_bit:
-            pulses += 1
-            assert last_read == number - 3, "pass reported without its last read"
-            assert number - first_read <= per_pass, f"pass took {number - first_read} cycles, bound {per_pass}"
+        watch.observe(bench.cycle - 1, *bench.probed)
+        if watch.pulses:
             break
     bench.probe = None
-    assert pulses == 1, f"no pass reported after {per_pass + 200} cycles"
-    assert refused > 0, "no scrub access ever found the RAM busy"
-    assert repaired_words == set(planted), repaired_words
+    assert watch.pulses == 1, f"no pass reported after {watch.per_pass + 200} cycles"
+    watch.check_done()
     dut.spt_scrub_interval.value = 0
     await bench.run(12)
     for index in planted:
         assert int(bench.vdef_handle(index).value) == repaired(bench.model.vdef[index]), index
-    dut._log.info("bubbles %d, longest wait %d", len(gaps.decided), longest)
+    dut._log.info("bubbles %d, longest wait %d", len(gaps.decided), watch.longest)
     bench.finish()

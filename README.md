@@ -96,7 +96,7 @@ Verilator counts the statements and branches of procedural blocks only, so conti
 | Worst setup slack, full geometry, ASAP7 slow corner, 400 MHz | not negative | +125 ps by ideal clocks before buffering; +68 ps by the synthesis tool's layout estimate (see the known issues) | `make synth` |
 | Cells after synthesis, full geometry | — | 1,041,474 | `make synth` |
 | Line and branch coverage per unit | at least 90% of lines and of branches | 99.0% to 100% of lines and 98.5% to 100% of branches in every unit, `common` with two proposed waivers; measured before the last changes to om_csr, om_eng's checker and the RTL format | `make coverage` |
-| Mutants (deliberate test bugs, `dv/mutants`) | every row killed, at most two waived with a proof | 28 killed, 2 waived with an equivalence proof (M07, M36) | `make mutants` |
+| Mutants (deliberate test bugs, `dv/mutants`) | every row killed, at most two waived with a proof | 32 killed (28 drawn, 4 hand-placed for the posted-write and fence-drain tests), 2 waived with an equivalence proof (M07, M36) | `make mutants` |
 | Layout at the place-and-route geometry, per unit: setup WNS at WC, hold WNS at BC, router DRC | no negative slack, no violation | met in every unit (setup from +425 ps in om_upd, hold from +15.5 ps in om_dir, 0 violations, see the table below) | `make pnr` |
 | Gate-level reset of the place-and-route build from unknown values | every control output known after reset | known from the third cycle of reset on and in the 8,300 cycles after it; the clearing sweep done and the key port open as soon as the write of CTRL.LOOKUP_EN completes; synthesis 6.5 minutes, simulation 29 s | `make pnr-gate` |
 
@@ -155,3 +155,7 @@ targets not yet measured, and weaknesses found:
 - The top-level tests run on the simulation geometry (two rows on the place-and-route geometry); the full geometry
   goes through lint, the elaboration check and synthesis.
 - The update engine's proof is bounded (depth 24), not complete.
+- The lookup results of `top_completion_drain` show an early completion only when it is far early. With the
+  fence counted as drained at its admission they go wrong, but with the drain counted 8 or 20 cycles early they
+  stay correct, because software fetches its next command 10 to 15 cycles after the completion. Only the bound
+  checker of `om_top` catches those (mutant H04).
