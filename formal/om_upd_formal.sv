@@ -226,6 +226,37 @@ module om_upd_formal (
     end
   end
 
+  // node commits numbered by the commands completed before them; a token ends only at the end of a
+  // command whose commits have all been handed over
+  logic [7:0] node_pushed;
+  logic [7:0] node_applied;
+  logic [7:0] commands_done;
+  logic [7:0] node_command[0:31];
+  logic [3:0] tok_node_members;
+  wire        node_push = mem_fire && mem_wr_commit;
+  wire  [7:0] tok_node_last = node_applied + 8'(tok_node_members) - 8'd1;
+
+  always_comb begin
+    tok_node_members = '0;
+    for (ram = 0; ram < 8; ram = ram + 1)
+      tok_node_members = tok_node_members + 4'(upd_tok_mask[OM_TOK_NODE_LSB+ram]);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      node_pushed   <= '0;
+      node_applied  <= '0;
+      commands_done <= '0;
+    end else begin
+      if (node_push) begin
+        node_command[node_pushed[4:0]] <= commands_done;
+        node_pushed <= node_pushed + 8'd1;
+      end
+      if (tok_fire) node_applied <= node_applied + 8'(tok_node_members);
+      if (upd_cnt_command) commands_done <= commands_done + 8'd1;
+    end
+  end
+
   // completions written and fences drained
   logic [7:0] completions;
   logic [7:0] drained;
@@ -253,6 +284,13 @@ module om_upd_formal (
       // a group carries at most one commit of the shared short-prefix and VRF-default queue
       if (upd_tok_valid) assert (!(upd_tok_mask[OM_TOK_SPT_BIT] && upd_tok_mask[OM_TOK_VDEF_BIT]));
       if (upd_tok_valid) assert (upd_tok_mask != '0);
+
+      // the commits of one node command share one token
+      if (tok_fire && tok_node_members != 0) begin
+        assert (commands_done != node_command[tok_node_last[4:0]]);
+        if (node_pushed != tok_node_last + 8'd1)
+          assert (node_command[tok_node_last[4:0]] != node_command[5'(tok_node_last+8'd1)]);
+      end
 
       // no completion is written before a fence token has drained for it
       if (aw_fire) assert (completions < drained);

@@ -124,6 +124,8 @@ module om_upd #(
   wire [  2:0] dec_posted_level;
   wire         dec_tok_push;
   wire [  4:0] dec_tok_bit;
+  wire         dec_tok_first;
+  wire         dec_tok_link;
   wire         dec_cmd_done;
   wire         dec_error_detect;
   wire         dec_halt;
@@ -234,6 +236,8 @@ module om_upd #(
       .dec_posted_level  (dec_posted_level),
       .dec_tok_push      (dec_tok_push),
       .dec_tok_bit       (dec_tok_bit),
+      .dec_tok_first     (dec_tok_first),
+      .dec_tok_link      (dec_tok_link),
       .seq_room          (seq_room),
       .seq_room_two      (seq_room_two),
       .seq_flip_pending  (seq_flip_pending),
@@ -265,6 +269,8 @@ module om_upd #(
       .mem_posted_landed(mem_posted_landed),
       .seq_push         (dec_tok_push),
       .seq_push_bit     (dec_tok_bit),
+      .seq_push_first   (dec_tok_first),
+      .seq_push_link    (dec_tok_link),
       .seq_room         (seq_room),
       .seq_room_two     (seq_room_two),
       .upd_tok_valid    (upd_tok_valid),

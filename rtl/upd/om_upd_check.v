@@ -28,6 +28,7 @@ module om_upd_check #(
   reg                            node_word_bad;
   reg                            node_commit_bad;
   reg     [                 3:0] node_commits;
+  reg                            node_commit_shared;
 
   reg     [OM_NODE_TGT_BITS-1:0] target;
   reg     [                 3:0] target_level;
@@ -36,6 +37,7 @@ module om_upd_check #(
   reg     [                 9:0] target_count_m1;
   reg     [                11:0] target_end;
   integer                        k;
+  integer                        other;
 
   always @(*) begin
     node_unused_set = 1'b0;
@@ -64,10 +66,25 @@ module om_upd_check #(
     end
   end
 
+  // The token carries one node commit per level, so the commits of one command go into force
+  // together only at distinct levels.
+  always @(*) begin
+    node_commit_shared = 1'b0;
+    for (k = 0; k < OM_NODE_TGT_MAX; k = k + 1) begin
+      for (other = k + 1; other < OM_NODE_TGT_MAX; other = other + 1) begin
+        if (other < node_count && node_targets[k*OM_NODE_TGT_BITS+OM_TGT_COMMIT_BIT] &&
+            node_targets[other*OM_NODE_TGT_BITS+OM_TGT_COMMIT_BIT] &&
+            node_targets[k*OM_NODE_TGT_BITS+OM_TGT_LEVEL_LSB+:4] ==
+            node_targets[other*OM_NODE_TGT_BITS+OM_TGT_LEVEL_LSB+:4])
+          node_commit_shared = 1'b1;
+      end
+    end
+  end
+
   wire node_reserved = check_beat[OM_NODE_HDR_RSVD_MSB:OM_NODE_HDR_RSVD_LSB] != 0 ||
       node_unused_set;
   wire node_count_bad = node_count == 4'd0 || node_count > OM_NODE_TGT_MAX ||
-      node_commits > OM_NODE_COMMIT_MAX;
+      node_commits > OM_NODE_COMMIT_MAX || node_commit_shared;
 
   // bin record
   wire [13:0] record_slot = check_beat[OM_RECW_SLOT_MSB:OM_RECW_SLOT_LSB];

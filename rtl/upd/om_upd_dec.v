@@ -46,6 +46,8 @@ module om_upd_dec #(
     output wire [  2:0] dec_posted_level,
     output wire         dec_tok_push,
     output reg  [  4:0] dec_tok_bit,
+    output wire         dec_tok_first,
+    output wire         dec_tok_link,
     input  wire         seq_room,
     input  wire         seq_room_two,
     input  wire         seq_flip_pending,
@@ -146,6 +148,8 @@ module om_upd_dec #(
   reg [9:0] mem_word_q;
   reg [OM_BEAT_BITS-1:0] mem_data_q;
   reg mem_commit_q;
+  reg mem_first_q;
+  reg mem_link_q;
   reg map_valid_q;
   reg [2:0] map_level_q;
   reg [3:0] map_tile_q;
@@ -253,6 +257,10 @@ module om_upd_dec #(
       dec_tok_bit = OM_TOK_FLIP_BIT[4:0];
     end
   end
+
+  // commits of one node command, first and followed by another, for the sequencer
+  assign dec_tok_first = mem_holds_commit && mem_first_q;
+  assign dec_tok_link = mem_holds_commit && mem_link_q;
 
   assign cpl_push = fence_push || error_push;
   assign cpl_cookie = error_push ? 64'd0 : hdr_q[OM_FENCE_COOKIE_MSB:OM_FENCE_COOKIE_LSB];
@@ -519,6 +527,8 @@ module om_upd_dec #(
       mem_word_q   <= 10'd0;
       mem_data_q   <= {OM_BEAT_BITS{1'b0}};
       mem_commit_q <= 1'b0;
+      mem_first_q  <= 1'b0;
+      mem_link_q   <= 1'b0;
       map_valid_q  <= 1'b0;
       map_level_q  <= 3'd0;
       map_tile_q   <= 4'd0;
@@ -541,11 +551,15 @@ module om_upd_dec #(
         mem_word_q   <= cur_word_q;
         mem_data_q   <= dec_beat_data;
         mem_commit_q <= 1'b0;
+        mem_first_q  <= 1'b0;
+        mem_link_q   <= 1'b0;
       end else if (release_load) begin
         mem_valid_q <= 1'b1;
         {mem_level_q, mem_tile_q, mem_word_q} <= stage_addr_q[release_q[STAGE_BITS-1:0]];
         mem_data_q <= stage_data_q[release_q[STAGE_BITS-1:0]];
         mem_commit_q <= 1'b1;
+        mem_first_q <= release_q == {(STAGE_BITS + 1) {1'b0}} && stage_count_q != 1;
+        mem_link_q <= release_q + 1'b1 != stage_count_q;
       end else if (mem_wr_ready) begin
         mem_valid_q <= 1'b0;
       end

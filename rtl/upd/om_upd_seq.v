@@ -6,6 +6,8 @@ module om_upd_seq (
     input  wire [ 7:0] mem_posted_landed,
     input  wire        seq_push,
     input  wire [ 4:0] seq_push_bit,
+    input  wire        seq_push_first,
+    input  wire        seq_push_link,
     output wire        seq_room,
     output wire        seq_room_two,
     output wire        upd_tok_valid,
@@ -25,7 +27,7 @@ module om_upd_seq (
   localparam QUEUE_BITS = 3;
   localparam QUEUE_DEPTH = 1 << QUEUE_BITS;
   localparam BIT_BITS = 5;
-  localparam ENTRY_BITS = BIT_BITS + SNAP_BITS;
+  localparam ENTRY_BITS = BIT_BITS + 2 + SNAP_BITS;
   localparam MASK_BITS = OM_TOK_MASK_BITS;
 
   // The short-prefix and VRF-default entries share one commit queue in om_spt, which retires one
@@ -45,9 +47,12 @@ module om_upd_seq (
   // member under test and the open group
   reg                      head_valid_q;
   reg     [  BIT_BITS-1:0] head_bit_q;
+  reg                      head_first_q;
+  reg                      head_link_q;
   reg     [ SNAP_BITS-1:0] head_snap_q;
   reg     [ MASK_BITS-1:0] group_q;
   reg                      closed_q;
+  reg                      partial_q;
   reg                      flip_pending_q;
   reg                      copy_q;
 
@@ -88,16 +93,19 @@ module om_upd_seq (
   wire fence_ok = !copy_q && !group_q[OM_TOK_FLIP_BIT];
   wire head_kind_ok = head_flip ? dir_flip_staged : head_fence ? fence_ok : 1'b1;
   wire head_ready = head_valid_q && head_landed && head_kind_ok;
-  wire head_conflict = (group_q & head_ram) != 0;
-  wire head_join = head_ready && !closed_q && !head_conflict;
   wire group_open = group_q != 0;
-  wire close_now = group_open && head_valid_q && !head_join;
-  wire take = group_open && upd_tok_ready;
+  // The commits of one node command go into force in one group: the first of two or more starts
+  // a fresh group, the offer waits until the last has joined, and the group never closes between.
+  wire head_conflict = (group_q & head_ram) != 0 || (head_first_q && group_open);
+  wire head_join = head_ready && !closed_q && !head_conflict;
+  wire close_now = group_open && head_valid_q && !head_join && !partial_q;
+  wire offer = group_open && !partial_q;
+  wire take = offer && upd_tok_ready;
   wire queue_pop = queue_count_q != 0 && (!head_valid_q || head_join);
   wire [ENTRY_BITS-1:0] queue_head = queue_q[queue_rd_q];
 
   always @(posedge clk) begin
-    if (seq_push) queue_q[queue_wr_q] <= {seq_push_bit, issued_q};
+    if (seq_push) queue_q[queue_wr_q] <= {seq_push_bit, seq_push_first, seq_push_link, issued_q};
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -107,9 +115,12 @@ module om_upd_seq (
       queue_count_q  <= {(QUEUE_BITS + 1) {1'b0}};
       head_valid_q   <= 1'b0;
       head_bit_q     <= {BIT_BITS{1'b0}};
+      head_first_q   <= 1'b0;
+      head_link_q    <= 1'b0;
       head_snap_q    <= {SNAP_BITS{1'b0}};
       group_q        <= {MASK_BITS{1'b0}};
       closed_q       <= 1'b0;
+      partial_q      <= 1'b0;
       flip_pending_q <= 1'b0;
       copy_q         <= 1'b0;
     end else begin
@@ -120,7 +131,7 @@ module om_upd_seq (
 
       if (queue_pop) begin
         head_valid_q <= 1'b1;
-        {head_bit_q, head_snap_q} <= queue_head;
+        {head_bit_q, head_first_q, head_link_q, head_snap_q} <= queue_head;
       end else if (head_join) begin
         head_valid_q <= 1'b0;
       end
@@ -130,6 +141,7 @@ module om_upd_seq (
       group_q <= (take ? {MASK_BITS{1'b0}} : group_q) | (head_join ? head_mask : {MASK_BITS{1'b0}});
       if (take) closed_q <= head_join && head_fence;
       else closed_q <= closed_q || close_now || (head_join && head_fence);
+      if (head_join) partial_q <= head_link_q;
 
       if (seq_push && seq_push_bit == OM_TOK_FLIP_BIT) flip_pending_q <= 1'b1;
       else if (take && group_q[OM_TOK_FLIP_BIT]) flip_pending_q <= 1'b0;
@@ -141,8 +153,8 @@ module om_upd_seq (
 
   assign seq_room = queue_count_q < QUEUE_DEPTH;
   assign seq_room_two = queue_count_q < QUEUE_DEPTH - 1;
-  assign upd_tok_valid = group_open;
-  assign upd_tok_mask = group_q;
+  assign upd_tok_valid = offer;
+  assign upd_tok_mask = offer ? group_q : {MASK_BITS{1'b0}};
   assign seq_idle = queue_count_q == 0 && !head_valid_q && !group_open;
   assign seq_flip_pending = flip_pending_q;
   assign seq_posted_idle = issued_q == landed_q;

@@ -79,7 +79,8 @@ module om_upd_sva (
     input logic [  7:0] cpl_code,
     input logic [  7:0] cpl_opcode,
     input logic         cpl_pop,
-    input logic         dec_release
+    input logic         dec_release,
+    input logic         dec_head_pop
 );
 
   `include "om_defs.vh"
@@ -223,6 +224,7 @@ module om_upd_sva (
   logic [31:0] posted_landed                                      [0:OM_LEVELS-1];
   logic [ 4:0] shadow_bit                                         [   0:SHADOW-1];
   logic [31:0] shadow_snap                                        [   0:SHADOW-1] [0:OM_LEVELS-1];
+  logic [31:0] shadow_command                                     [   0:SHADOW-1];
   logic [ 6:0] shadow_wr;
   logic [ 6:0] shadow_rd;
   logic        flip_open;
@@ -295,6 +297,26 @@ module om_upd_sva (
     end
   end
 
+  // commands counted by their headers, and the command of the last member taken
+  logic [31:0] command_number;
+  logic [31:0] taken_command;
+  logic        taken_any;
+  wire  [ 6:0] tok_last = shadow_rd + 7'(tok_members) - 7'd1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      command_number <= '0;
+      taken_command  <= '0;
+      taken_any      <= 1'b0;
+    end else begin
+      if (dec_head_pop) command_number <= command_number + 1;
+      if (tok_fire && tok_members != 6'd0) begin
+        taken_command <= shadow_command[tok_last[5:0]];
+        taken_any     <= 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int level = 0; level < OM_LEVELS; level++) begin
@@ -312,6 +334,7 @@ module om_upd_sva (
       end
       if (commit_fire) begin
         shadow_bit[shadow_wr[5:0]] <= commit_bit;
+        shadow_command[shadow_wr[5:0]] <= command_number;
         for (int level = 0; level < OM_LEVELS; level++) begin
           shadow_snap[shadow_wr[5:0]][level] <= posted_taken[level] +
               ((mem_wr_valid && !mem_wr_commit && mem_wr_level == 3'(level)) ? 1 : 0);
@@ -334,6 +357,13 @@ module om_upd_sva (
   assert property (tok_fire |-> tok_landed);
   a_tok_fence_last :
   assert property (tok_fire |-> tok_fence_last);
+  // the commits of one command share one token: no token ends inside a command
+  a_command_one_token :
+  assert property (tok_fire && shadow_wr - shadow_rd > 7'(tok_members) |->
+      shadow_command[tok_last[5:0]] != shadow_command[6'(tok_last+7'd1)]);
+  a_command_not_taken :
+  assert property (commit_fire |-> !(taken_any && taken_command == command_number) &&
+      !(tok_fire && tok_members != 6'd0 && shadow_command[tok_last[5:0]] == command_number));
   a_flip_staged :
   assert property (tok_fire && upd_tok_mask[OM_TOK_FLIP_BIT] |-> dir_flip_staged);
   a_flip_start :
@@ -424,5 +454,6 @@ bind om_upd om_upd_sva u_om_upd_sva (
     .cpl_opcode     (u_dec.cpl_opcode),
     .cpl_pop        (u_cpl.pop),
     .dec_release    (u_dec.release_load),
+    .dec_head_pop   (u_dec.head_pop),
     .*
 );
