@@ -25,10 +25,14 @@ def random_command(rng, geometry, weights=(6, 2, 2, 1, 1, 1)):
     kind = rng.choices(("node", "record", "entry", "reassign", "flip", "fence"), weights)[0]
     if kind == "node":
         targets = []
+        commit_levels = set()
         for _ in range(rng.randint(1, 4)):
-            commit = 1 if rng.random() < 0.25 else 0
+            level = rng.randrange(model.LEVELS)
+            commit = 1 if rng.random() < 0.25 and level not in commit_levels else 0
+            if commit:
+                commit_levels.add(level)
             count = 1 if commit else rng.randint(1, 8)
-            targets.append((rng.randrange(model.LEVELS), rng.randrange(geometry.tiles),
+            targets.append((level, rng.randrange(geometry.tiles),
                             rng.randrange(geometry.words - count + 1), count, commit))
         data = [random_beat(rng) for _ in range(sum(t[3] for t in targets))]
         return model.node_command(targets, data)
@@ -153,6 +157,11 @@ def malformed_cases(geometry):
          model.ERR_WORD, 1),
         ("node commit of two words", [node([node_ok, (2, 1, 4, 2, 1)]), 1, 2, 3], model.ERR_COUNT, 1),
         ("node of five commits", [node([(k, 0, k, 1, 1) for k in range(5)])] + [0] * 5,
+         model.ERR_COUNT, 1),
+        ("node two commits to one word", [node([(3, 1, 7, 1, 1), (3, 1, 7, 1, 1)]), 1, 2], model.ERR_COUNT, 1),
+        ("node two commits at one level", [node([(4, 0, 7, 1, 1), node_ok, (4, 1, 2, 1, 1)]), 1, 2, 3],
+         model.ERR_COUNT, 1),
+        ("node two commits at one level and a word", [node([(0, 0, 1, 1, 1), (0, 1, 1023, 1, 1)]), 1, 2],
          model.ERR_COUNT, 1),
         ("node of five commits and a level", [node([(k, 0, k, 1, 1) for k in range(4)] + [(8, 0, 0, 1, 1)])] +
          [0] * 5, model.ERR_COUNT, 1),
@@ -521,6 +530,29 @@ async def test_commit_count(dut):
     five_bad = five[:4] + [(9, 1, 4, 1, 1)]
     first = await sw.post(model.node_command(five_bad, [random_beat(rng) for _ in range(5)]))
     await expect_halt(env, model.ERR_COUNT, model.OP_NODE, sw.index_of(first))
+    await write_cons(env, sw.index_of(first + 6))
+    await restart(env, sw)
+
+    # two commits to one tile, or to two tiles of one level, with posted targets around them: nothing written
+    for name, targets in (
+            ("one word", [(6, 3, 40, 2, 0), (2, 5, 17, 1, 1), (4, 0, 1, 1, 1), (2, 5, 17, 1, 1)]),
+            ("one tile", [(2, 5, 17, 1, 1), (6, 3, 40, 2, 0), (2, 5, 18, 1, 1)]),
+            ("one level", [(1, 0, 3, 1, 0), (5, 1, 8, 1, 1), (5, 9, 8, 1, 1), (0, 0, 0, 1, 1)]),
+            ("one level and a bad level", [(3, 1, 3, 1, 1), (3, 2, 3, 1, 1), (12, 0, 0, 1, 0)])):
+        writes = len(env.log)
+        beats = model.node_command(targets, [random_beat(rng) for _ in range(sum(t[3] for t in targets))])
+        first = await sw.post(beats)
+        await sw.post(model.fence_command(0xD002))
+        await expect_halt(env, model.ERR_COUNT, model.OP_NODE, sw.index_of(first))
+        errors = {event.seq for event in sw.model.events if event.kind == "error"}
+        extra = [(channel, seq) for channel, seq, _ in env.log[writes:] if seq not in errors]
+        check(not extra, f"{name}: writes or tokens other than the error completion: {extra}")
+        await write_cons(env, sw.index_of(first + len(beats)))
+        await restart(env, sw)
+        await env.settle()
+    await sw.post(model.fence_command(0xD003))
+    await env.settle()
+    check(not env.halted, "halted after the COUNT cases")
     check_counters(env)
 
 
@@ -594,6 +626,68 @@ async def test_group_close(dut):
     dut._log.info("groups: %s", seen)
     check(seen == [["mem1"], ["mem2", "rec", "fence"], ["rec"]],
           f"groups {seen}, expected a close at the unlanded write and after the fence")
+    check_counters(env)
+
+
+@cocotb.test()
+async def test_command_one_group(dut):
+    """Node commands of two, three and four commits go into force in one token, behind an open group and while
+    intake takes every group it is offered, with their commits reaching the sequencer one by one."""
+    env = await start_env(dut, 17, cmd_size=7, cpl_size=3)
+    rng = random.Random(SEED + 17)
+    sw = Software(env)
+    env.knobs.read_latency = (1, 20)
+    env.knobs.land_slow = 0.0
+    await sw.post(model.fence_command(0x1))
+    await env.settle()
+
+    # behind an open group that holds none of the command's levels, and one that holds one of them
+    for size in (2, 3, 4):
+        for overlap in (False, True):
+            first_group = len(env.groups)
+            env.tok_until = 0
+            levels = rng.sample(range(model.LEVELS), size)
+            before = levels[0] if overlap else next(level for level in range(model.LEVELS) if level not in levels)
+            await sw.post(model.record_command(size, 1 << 70))
+            await sw.post(model.node_command([(before, 2, 9, 1, 1)], [random_beat(rng)]))
+            targets = [(level, rng.randrange(GEOMETRY.tiles), rng.randrange(GEOMETRY.words), 1, 1)
+                       for level in levels]
+            command = await sw.post(model.node_command(targets, [random_beat(rng) for _ in targets]))
+            await sw.post(model.entry_command(0, size, model.spt_entry(1, 2, 0, 8, 5, 9)))
+            await env.wait_for(lambda: env.cmd_cons == sw.prod, 5000, "the commands")
+            for _ in range(2):
+                await take_one(env, 200)
+            env.tok_until = None
+            await env.settle()
+            seen = [group_kinds(env, sw, group) for group in env.groups[first_group:]]
+            dut._log.info("%d commits, overlap %s: groups %s", size, overlap, seen)
+            expected = [["rec", f"mem{before}"], [f"mem{level}" for level in levels] + ["spts"]]
+            check(seen == expected, f"groups {seen}, expected {expected}")
+            mine = [event.seq for event in sw.model.events if event.position == command]
+            check(any(set(mine) <= set(group) for group in env.groups), f"the commits {mine} were split")
+
+    # intake takes every offer while commits trickle into the memory channel
+    env.knobs.tok_ready = 1.0
+    env.knobs.mem_ready = 0.2
+    commands = []
+    for number in range(30):
+        size = rng.randint(1, 4)
+        levels = rng.sample(range(model.LEVELS), size)
+        targets = [(level, rng.randrange(GEOMETRY.tiles), rng.randrange(GEOMETRY.words - 4), 1, 1)
+                   for level in levels]
+        if rng.random() < 0.5:
+            targets.insert(rng.randrange(len(targets) + 1), (rng.randrange(model.LEVELS), 0, 0, 3, 0))
+        commands.append((size, await sw.post(model.node_command(
+            targets, [random_beat(rng) for _ in range(sum(target[3] for target in targets))]))))
+        await sw.post(random_command(rng, GEOMETRY, weights=(0, 2, 2, 1, 1, 1)))
+    await env.settle()
+    env.knobs.mem_ready = 1.0
+    for size, position in commands:
+        mine = [event.seq for event in sw.model.events
+                if event.position == position and event.kind == "mem" and event.commit]
+        check(len(mine) == size, f"{len(mine)} commits of a command of {size}")
+        check(any(set(mine) <= set(group) for group in env.groups), f"the commits {mine} were split")
+    check(not env.halted, "halted on good commands")
     check_counters(env)
 
 

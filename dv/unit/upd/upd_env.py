@@ -584,6 +584,8 @@ class UpdEnv:
         rams = [model.token_ram(bit) for bit, _ in group]
         if len(set(rams)) != len(rams):
             raise CheckError(f"cycle {now}: token {mask:#x} retires one commit queue twice")
+        if self.expect["tok"] and self.expect["tok"][0][1].command == group[-1][1].command:
+            raise CheckError(f"cycle {now}: token {mask:#x} ends inside the command of {group[-1][1]}")
         self.groups.append([event.seq for _, event in group])
         for position, (bit, event) in enumerate(group):
             self._member(bit, event, now, last=position == len(group) - 1)

@@ -113,7 +113,9 @@ def check_header(header, geometry):
         if field(header, 12, 12) or any(t.raw for t in unused):
             return ERR_RESERVED
         used = targets[:count]
-        if count == 0 or count > NODE_TARGETS or sum(t.commit for t in used) > NODE_COMMITS:
+        commit_levels = [t.level for t in used if t.commit]
+        if (count == 0 or count > NODE_TARGETS or len(commit_levels) > NODE_COMMITS or
+                len(set(commit_levels)) != len(commit_levels)):
             return ERR_COUNT
         if any(t.level >= LEVELS for t in used):
             return ERR_LEVEL
@@ -215,6 +217,7 @@ class RingModel:
     def _emit(self, event):
         event.seq = len(self.events)
         event.position = self.command_start
+        event.command = (id(self), self.command_start)
         self.events.append(event)
         return event
 
