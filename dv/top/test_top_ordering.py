@@ -44,7 +44,7 @@ def route_of(fib, item, entry):
 
 def leaf_changes(fib, rng, count, distinct_levels=True, per_engine=False):
     """Result changes of routes in distinct single-word leaves, in level order when the levels are distinct (or,
-    with per_engine, the pairs of level and engine)."""
+    with per_engine, in engine order and then level order)."""
     sites = leaf_sites(fib)
     rng.shuffle(sites)
     chosen = []
@@ -63,7 +63,7 @@ def leaf_changes(fib, rng, count, distinct_levels=True, per_engine=False):
         if len(chosen) == count:
             break
     if distinct_levels:
-        chosen.sort(key=lambda pair: pair[0])
+        chosen.sort(key=lambda pair: pair[0][::-1] if per_engine else pair[0])
     return [change for _, change in chosen]
 
 
@@ -82,6 +82,16 @@ def merged(commands):
     batch = cmd.Batch(commands=list(commands))
     _merge_commits(batch)
     return batch.commands
+
+
+def level_runs(fields, size=4):
+    """Split commit fields, in order, into runs of up to size at distinct levels, as one node command may carry."""
+    runs = []
+    for field in fields:
+        if not runs or len(runs[-1]) == size or any(other[0] == field[0] for other in runs[-1]):
+            runs.append([])
+        runs[-1].append(field)
+    return runs
 
 
 def fence(rng, version, note):
@@ -330,7 +340,8 @@ async def group_over_every_ram(dut):
     changes, a reassign of a free tile at every level and a flip of a live bucket to its own entry, back to back
     with no posted write between them, then a fence; keys of every change and of the bucket's bins are looked up
     in every cycle, so the commits can go into force in one group. Then one leaf commit in each engine's tile at
-    every level, four to a node command, ahead of one fence, and short-prefix and VRF-default entries in turn."""
+    every level, up to four to a node command at distinct levels, ahead of one fence, and short-prefix and
+    VRF-default entries in turn."""
     top = Top(dut, "group_over_every_ram", 64)
     bench = top.bench
     rng = top.rng
@@ -401,12 +412,13 @@ async def group_over_every_ram(dut):
         bench.check(len(tiles) == len(fields) and len(fields) >= 24,
                     f"{len(fields)} commits in {len(tiles)} tiles, the test needs at least 24 in distinct tiles")
         commands = []
-        for start in range(0, len(fields), 4):
-            part = fields[start:start + 4]
+        start = 0
+        for part in level_runs(fields):
             command = cmd.node_write([(level, tile, word, [data], True) for level, tile, word, data in part],
                                      version=first + start + len(part) - 1, note="commits in many tiles")
             command.versions = list(range(first + start, first + start + len(part)))
             commands.append(command)
+            start += len(part)
         watch = AnswerWatch(top)
         changed = watch.watch_changes(updates, first, per_change=8)
         watch.look_up()
@@ -473,9 +485,10 @@ def commit_fields(commands):
 
 @cocotb.test()
 async def commit_targets_at_fence(dut):
-    """Node commands of four commit targets, alone and mixed with posted targets, between two fences; one of
-    five commit targets after a fence, which halts with COUNT and changes nothing; one of four commit targets
-    cut by SLVERR on its last beat after a fence, then applied whole after a restart."""
+    """Node commands of four commit targets, alone and mixed with posted targets, between two fences; one of four
+    commit targets with two to one word, and one of five, each after a fence, which halt with COUNT and change
+    nothing; one of four commit targets cut by SLVERR on its last beat after a fence, then applied whole after a
+    restart."""
     top = Top(dut, "commit_targets_at_fence", 65)
     bench = top.bench
     rng = top.rng
@@ -516,7 +529,8 @@ async def commit_targets_at_fence(dut):
         bench.check(not early, f"four commits (mixed {mixed}): changes {early} seen before the command's last beat")
         watch.close()
 
-    # four commit targets of which two rewrite one leaf word, so they need two groups
+    # four commit targets of which two rewrite one leaf word: COUNT and no change, then the same commits in
+    # commands at distinct levels
     for _ in range(2):
         site = next((found for found in sorted(leaf_sites(fib), key=lambda _: rng.random())
                      if len([entry for entry in found[3].entries if route_of(fib, found[2], entry)]) >= 2), None)
@@ -533,21 +547,36 @@ async def commit_targets_at_fence(dut):
         bench.check(fields[0][:3] == fields[1][:3], f"the two changes of one leaf rewrote {fields[0][:3]} and "
                                                     f"{fields[1][:3]}")
         same = cmd.node_write([(level, tile, word, [data], True) for level, tile, word, data in fields],
-                              version=top.versions.latest, note="two commits to one word")
-        same.versions = list(range(first, first + len(fields)))
+                              version=first - 1, note="two commits to one word")
+        same.expect = COUNT
         watch = AnswerWatch(top)
         changed = watch.watch_changes(updates, first)
         watch.look_up()
         await bench.cycles(80)
         done = len(ring.completions)
-        entries = await ring.post([fence(rng, first - 1, "before"), same,
-                                   fence(rng, first + len(fields) - 1, "after")])
-        await ring.wait_done(entries[-1])
+        entries = await ring.post([fence(rng, first - 1, "before"), same])
+        await top.expect_halt(entries[1], COUNT, "two commits to one word")
+        bench.check([record.code for record in ring.completions[done:]] == [0, COUNT],
+                    f"two commits to one word: completion codes {[record.code for record in ring.completions[done:]]}")
+        await bench.cycles(300)
+        bench.check(not watch.first, f"two commits to one word: keys saw changes {sorted(watch.first)}")
+
+        await top.restart(entries[1].index + len(same.beats), "after two commits to one word")
+        split = []
+        start = 0
+        for part in level_runs(fields):
+            command = cmd.node_write([(level, tile, word, [data], True) for level, tile, word, data in part],
+                                     version=first + start + len(part) - 1, note="one word in two commands")
+            command.versions = list(range(first + start, first + start + len(part)))
+            split.append(command)
+            start += len(part)
+        bench.check(len(split) >= 2, f"the commits to one word went into {len(split)} command")
+        after = await ring.post(split + [fence(rng, first + len(fields) - 1, "after")])
+        await ring.wait_done(after[-1])
         await bench.cycles(100)
-        check_completions(top, done, [entries[0], entries[2]], "two commits to one word")
         await watch.sweep()
         missing = [name for name in changed if name not in watch.first]
-        bench.check(not missing, f"two commits to one word: changes {missing} never seen")
+        bench.check(not missing, f"two commits to one word, split: changes {missing} never seen")
         watch.close()
 
     # five commit targets: COUNT, no change, the completion after the fence before it
@@ -974,7 +1003,7 @@ async def ordering_storm(dut):
         position = 0
         while position < len(fields):
             size = rng.randint(1, 4)
-            part = fields[position:position + size]
+            part = level_runs(fields[position:position + size])[0]
             command = cmd.node_write([(level, tile, word, [data], True) for level, tile, word, data in part],
                                      version=first + position + len(part) - 1, note="storm commits")
             command.versions = list(range(first + position, first + position + len(part)))

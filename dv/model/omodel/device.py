@@ -100,6 +100,10 @@ class Device:
                 raise CommandError(ERR_RESERVED, "reserved bits in node write")
             if count == 0 or count > 8:
                 raise CommandError(ERR_COUNT, "node target count")
+            commit_levels = [bits(head, 24 + 29 * k + 3, 24 + 29 * k) for k in range(count)
+                             if bits(head, 24 + 29 * k + 28, 24 + 29 * k + 28)]
+            if len(commit_levels) > 4 or len(set(commit_levels)) != len(commit_levels):
+                raise CommandError(ERR_COUNT, "commit targets")
             writes = []
             position = 1
             for k in range(count):
