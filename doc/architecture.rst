@@ -113,7 +113,10 @@ Because a token occupies a slot that carries no lookup, the write never meets a 
 keep their order, every lookup sees exactly the groups ahead of it. A commit joins a group only when every posted
 write before it in the ring has landed, so a commit never links in a word that is not yet written. The commit targets
 of a node command are held in om_upd until the command's last beat has arrived and passed its checks, so a command
-cut by a fetch error or a ring reset changes no version.
+cut by a fetch error or a ring reset changes no version. They are then handed over one per cycle, behind the
+command's posted targets, and the sequencer puts them in one group: the first of two or more starts a fresh group,
+and the token is withheld until the last has joined. Because the token carries one node commit per level, the commit
+targets of one command must name distinct levels.
 
 A fence closes its group. When its token passes the last memory read (stage 43), every earlier lookup has finished
 with memory and the completion may be written. Commands after the fence keep executing meanwhile; completions wait

@@ -571,7 +571,8 @@ Write node words (0x01). Bits 11:8 hold the target count *n* (1 to 8) and bits 2
 (0 to 7) occupies the 29 bits starting at bit 24 + 29\ *k*: level in bits 3:0, tile in bits 7:4, first word in bits
 17:8, count minus one in bits 27:18 and the commit flag in bit 28. Targets *n* to 7 are reserved. The payload follows,
 one beat per word in target order, each beat the 256 data bits of the word (beat bit *i* is word bit *i*). A target
-with the commit flag must have a count of 1, and at most 4 targets of a command may carry the flag.
+with the commit flag must have a count of 1, at most 4 targets of a command may carry the flag, and no two of them may
+name the same level.
 
 Write bin record (0x02). Bits 21:8 hold the slot and bits 63:22 are reserved. Bits 255:64 hold the record (beat bit
 64 + *i* is record bit *i*). Record bits 32:0 are reserved.
@@ -602,27 +603,33 @@ Writes fall into two kinds.
 Commits go into force in groups. A group is a run of commits that are consecutive in ring order, carried by one
 token. The token enters the lookup pipeline at the key port's position, in a cycle in which no key is admitted, and
 each commit of the group writes its RAM in the stage at which lookups read that RAM. A group holds at most one commit
-per RAM, where the RAMs are the tiles of each level, the tile map of each level, the bin records, the short-prefix
-and VRF-default entries (which share one commit queue and count as one RAM), and the displacement bank toggle.
+per RAM, where the RAMs are the node words of each level (whatever the tile), the tile map of each level, the bin
+records, the short-prefix and VRF-default entries (which share one commit queue and count as one RAM), and the
+displacement bank toggle.
 
-A commit joins a group only when every posted write before it in the ring has landed. The commit targets of a node
-command join only after the command's last beat has arrived with OKAY and the command has passed every check. The
-block holds their words until then, which is why a node command may carry at most 4 of them. Commits join the group
-on offer one per cycle, and the group closes, so that the next commit starts a new group:
+A commit joins a group only when every posted write before it in the ring, and every posted target of its own
+command, has landed. The commit targets of a node command join only after the command's last beat has arrived with
+OKAY and the command has passed every check. The block holds their words until then, which is why a node command may
+carry at most 4 of them, each at its own level. They all join one group, so a node command goes into force whole.
+Commits join the group on offer one per cycle, in ring order and a node command's in target order, and the group
+closes, so that the next commit starts a new group:
 
 * before a commit to a RAM that is already in the group;
-* before a commit that cannot join yet (one that waits for earlier posted writes to land, a flip toggle whose
-  entries are not yet in the inactive bank, or a fence that waits for the copy-back of an earlier flip);
+* before the first commit target of a node command that has two or more, unless the group is empty;
+* before a commit that cannot join yet (one that waits for posted writes to land, a flip toggle whose entries are
+  not yet in the inactive bank, or a fence that waits for the copy-back of an earlier flip);
 * after a fence.
 
-The token is offered to the key port while its group holds at least one commit, and it takes the next cycle in which
-no key is admitted. A commit that joins in the cycle the token is taken starts the next group.
+The group never closes between two commit targets of one node command. The token is offered to the key port while
+its group holds at least one member (a commit or a fence) and no node command has only some of its commit targets in
+it, and the token takes the next cycle in which no key is admitted. A commit that joins in the cycle the token is
+taken starts the next group.
 
 A lookup therefore sees exactly the groups whose tokens entered before it, and answers from exactly one version:
-the table after some prefix of the commits in ring order, where a group goes into force whole. A later key never sees
-an older version than an earlier key. The version a lookup sees includes every commit that preceded a fence whose
-completion was written before the key transferred, and no commit of a command that had not been fully fetched and
-checked when the key transferred.
+the table after some prefix of the commands in ring order, where a group, and with it every command whose commits it
+holds, goes into force whole. A later key never sees an older version than an earlier key. The version a lookup sees
+includes every commit that preceded a fence whose completion was written before the key transferred, and no commit
+of a command that had not been fully fetched and checked when the key transferred.
 
 A fence writes nothing. It is the last member of its group, which it joins once every earlier posted write has landed
 and the copy-back of every earlier flip is done. When the fence's token has passed the last memory read of the
@@ -634,10 +641,10 @@ Software rules. Software must follow these rules; the block does not check them.
 
 * A posted write goes only to a free word.
 * A word that a commit makes unreachable may be reused, by posted writes or commits, only after the completion of a
-  fence that follows that commit in the ring, and only if no commit between the unlinking commit and that completion
-  has linked the word again. A word that is linked again needs a new unlinking commit and a later fence, because a
-  lookup admitted while it was linked may still read it after the first fence completes. The same holds for a record
-  slot that a commit or a flip vacates.
+  fence that follows that commit in the ring, and only if no commit after the unlinking commit in the ring, up to the
+  reusing write, has linked the word again. A word that is linked again needs a new unlinking commit and a later
+  fence, because a lookup admitted while it was linked may still read it after the first fence completes. The same
+  holds for a record slot that a commit or a flip vacates.
 * A continuation word is never rewritten in place.
 * The new slots of a flip are free in the version in which the flip's toggle lands. Software writes the records of
   those slots (commits, not yet reachable) before the flip.
@@ -690,7 +697,8 @@ Requests that meet
      - ``CMD_PROD`` is stored; nothing is fetched until ``RING_RESET_DONE``.
    * - A commit group against lookups
      - A lookup sees every commit of the group or none of them: the group's token writes each RAM at that RAM's
-       stage, ahead of every later lookup and behind every earlier one.
+       stage, ahead of every later lookup and behind every earlier one. The commit targets of one node command are
+       always in one group.
    * - A node command's commit targets against a fetch error, a ring reset or a CMD_CONS write on a later beat of the
        same command
      - The held commit targets are dropped and change no version; posted targets already written stay written.
@@ -764,7 +772,8 @@ A command is checked before any of its writes is made. The first failing check, 
      - A reserved field of the command is not zero
    * - 6
      - COUNT
-     - Node targets: *n* = 0, *n* > 8, or more than 4 targets with the commit flag. Flip: *n* = 0 or *n* > 32.
+     - Node targets: *n* = 0, *n* > 8, more than 4 targets with the commit flag, or two targets with the commit
+       flag and the same level field. Flip: *n* = 0 or *n* > 32.
    * - 3
      - LEVEL
      - A level of 8 or more (node target or reassign)
@@ -830,18 +839,25 @@ beats already fetched are still executed.
 Ring reset
 ~~~~~~~~~~
 
-Writing 1 to ``CTRL.RING_RESET`` clears ``STATUS.RING_RESET_DONE``. The block issues no new AXI4 request, waits for
-every outstanding read burst up to its last beat and for every outstanding write response, discards them and every
-fetched beat, and lets commands already under execution finish, except that a node command whose payload is still
-being fetched is cut as described under `Errors on the ring`_. Every other command is performed whole or not started.
-Completions already pending, those of fences and of an error already found, are still written in ring order as
-their tokens drain. A pending completion that finds the completion ring full, or that is held after a failed write
-or comes after one, is dropped instead. An error completion written during the ring reset halts the ring as
-usual. The block waits until no completion is pending, then sets ``CMD_CONS`` and ``CPL_PROD`` to 0 and the phase to
-1, clears the halt, and sets ``RING_RESET_DONE`` and the RING_RESET_DONE interrupt cause.
-``CMD_PROD`` is not changed, so software clears ``RING_EN`` before a ring reset and writes ``CMD_PROD`` for the new
-commands before setting it again. Until then a restart is ignored, a doorbell is stored but not acted on, and
-``CMD_CONS`` cannot be written. ``RING_RESET_DONE`` is 1 after reset.
+Writing 1 to ``CTRL.RING_RESET`` clears ``STATUS.RING_RESET_DONE``. From the clock edge after the one that accepts
+the write, no command starts and no completion enters the queue of pending completions. The block issues no new AXI4
+request, waits for every outstanding read burst up to its last beat and for every outstanding write response,
+discards them and every fetched beat, and lets commands already under execution finish, except that a node command
+whose payload is still being fetched is cut as described under `Errors on the ring`_. Every other command is
+performed whole or not started. A fence or an error whose completion has not entered the queue by that edge has no
+completion: a fence whose completion waits for room in the queue is not executed, and an error that waits to post its
+completion does not halt the ring.
+
+The completions in the queue at that edge are pending. Each is judged in ring order when it is at the head of the
+queue, its token has drained and the write before it has its response. It is dropped if a fence completion whose
+write failed, before or during the ring reset, is held at that point, or if the completion ring is full then
+(``CPL_PROD`` + 1 equals ``CPL_CONS``, as written up to the cycle before); otherwise it is written. Software that
+advances ``CPL_CONS`` during the ring reset therefore lets the completions behind be written. An error completion
+written during the ring reset halts the ring as usual. The block waits until no completion is pending, then sets
+``CMD_CONS`` and ``CPL_PROD`` to 0 and the phase to 1, clears the halt, and sets ``RING_RESET_DONE`` and the
+RING_RESET_DONE interrupt cause. ``CMD_PROD`` is not changed, so software clears ``RING_EN`` before a ring reset and
+writes ``CMD_PROD`` for the new commands before setting it again. Until then a restart is ignored, a doorbell is
+stored but not acted on, and ``CMD_CONS`` cannot be written. ``RING_RESET_DONE`` is 1 after reset.
 
 Write slots
 -----------
