@@ -868,6 +868,11 @@ RING_RESET_DONE interrupt cause. ``CMD_PROD`` is not changed, so software clears
 writes ``CMD_PROD`` for the new commands before setting it again. Until then a restart is ignored, a doorbell is
 stored but not acted on, and ``CMD_CONS`` cannot be written. ``RING_RESET_DONE`` is 1 after reset.
 
+After a ring reset, software knows only that the commands up to the last completion written before it are in force.
+Of the commands after that, any prefix in ring order may be in force, and a fence whose completion was dropped frees
+nothing. Software that posts them again writes them so that running a command twice is harmless (the same posted
+words, the same commit contents).
+
 Write slots
 -----------
 
