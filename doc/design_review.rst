@@ -4,7 +4,9 @@ Design review
 The architecture plan was reviewed before design work by readers who had no part in it and were given only the
 requirements and the plan. Each finding below was shown with a concrete failing case, and the plan was changed
 before the RTL was written. A second reading of the plan later added the findings R-13 to R-16, and a review of the
-commit-token scheme, done in the same way after the tokens were built, added R-17 to R-21. The last column names the
+commit-token scheme, done in the same way after the tokens were built, added R-17 to R-21. A reading of the
+update-ordering rules of the specification (commit groups, fences without a barrier, the completion queue, retries
+and ring reset) by a reader who had no part in them and did not read the RTL added R-22 to R-33. The last column names the
 test or run that covers each finding, or says that none does yet.
 
 .. list-table::
@@ -178,3 +180,97 @@ test or run that covers each finding, or says that none does yet.
        ``top_scrub_default_bubble`` (a key every cycle, planted errors in a tile word, a displacement entry, a record
        and a VRF default corrected in time, counter 12 advancing). At the top level the memory-level scrubbers also
        force bubbles, so the directory's own starvation is shown only by the unit tests.
+   * - R-22
+     - A group closed before a second commit to one level, and the token could be taken between any two joins, so a
+       node command's commit targets could go into force over several tokens. Targets [level 3 drops R from leaf A,
+       level 2 now points at leaf B, level 3 adds R to leaf B] in groups {1, 2} and {3}: a lookup between the two
+       follows the new pointer and misses R.
+     - high
+     - The commit targets of one node command join one group: the first of two or more starts a fresh group, the
+       token is withheld until the last has joined, and two commit targets at one level are a COUNT error, because a
+       token carries one node commit per level.
+     - ``upd_unit_command_group`` (commands of 2 to 4 commits behind an open group, a token that ends inside a
+       command fails the bench), ``upd_unit_commit_count`` (two commits to one word, tile or level), the checker
+       properties ``a_command_one_token`` and ``a_command_not_taken``, the bounded check of the update engine,
+       ``top_commit_targets_fence`` and ``top_group_every_ram``.
+   * - R-23
+     - A fence completion write fails while 4 completions are pending and a fifth fence waits for room. The ring halts
+       only at a command boundary, so if the waiting fence counted as under execution the ring would never halt and
+       a restart would be ignored for ever.
+     - medium
+     - The specification says that a fence waiting for room in the queue has not started, so ``CMD_CONS`` points at
+       it and the halt stops there. The RTL already behaved so.
+     - ``top_cpl_write_retry`` (five fences behind a held completion).
+   * - R-24
+     - After CPL_WRITE_ERROR the halt can come much later, behind a long node command, and a restart written before
+       it is ignored, so software that restarts on the cause alone waits for ever.
+     - medium
+     - The specification says that this halt sets ``RING_HALTED`` and the RING_HALT cause like any other, and that
+       software waits for them before it restarts.
+     - ``top_cpl_write_retry`` checks the halt, ``HALT_INFO`` and the causes after each failed write, and restarts
+       only after RING_HALTED. A restart written before the halt is not tested.
+   * - R-25
+     - A completion write answered with SLVERR may still have landed, so a record of the current phase can sit at
+       ``CPL_PROD``. Software that polls phase bits takes it, moves ``CPL_CONS`` past ``CPL_PROD``, and the ring then
+       looks full, so the retry waits for ever.
+     - medium
+     - Software rule: only records below ``CPL_PROD`` are valid, and ``CPL_CONS`` never passes it.
+     - None. The testbench's software reads only up to ``CPL_PROD``, so it follows the rule and does not show the
+       hang.
+   * - R-26
+     - After a ring reset that dropped completions, software could not tell which of the commands since the last
+       written completion took effect.
+     - medium
+     - The specification states that any prefix of them may be in force, that a dropped completion frees nothing,
+       and that software posts them again so that a second run is harmless.
+     - ``top_ring_reset_cpl_queued`` (commands posted again after each reset, every lookup checked against the
+       versions either side).
+   * - R-27
+     - "Pending" and "finds the completion ring full" were undefined for a ring reset: judged when the reset starts
+       or when the token drains, and whether a fetched fence waiting for room counts.
+     - low
+     - The specification defines both as the RTL behaves: the queue's contents at the edge after the reset write
+       are pending, and each is judged at the head of the queue against ``CPL_CONS`` of the cycle before.
+     - ``top_ring_reset_cpl_queued`` (a reset behind a full completion ring, behind a fence waiting for room, behind
+       a failed write). The case of a token still draining at the reset cannot be forced from the ports and is only
+       met by chance.
+   * - R-28
+     - "The token is offered while its group holds at least one commit" excludes a group holding only a fence, whose
+       completion would then never be written.
+     - low
+     - Wording: the token is offered while the group holds at least one member. The RTL already offered it.
+     - ``top_fence_no_barrier`` (a posting that starts with a fence), ``top_cpl_queue_full``.
+   * - R-29
+     - The specification required every earlier command to be in force when an error completion is seen, but the
+       messages model lets the error completion pass earlier commits.
+     - low
+     - The model's notes say that it checks only the weaker rule. The RTL gives the error completion its own token
+       behind every earlier commit.
+     - The top-level scoreboard, which treats every completion as the point after which earlier commits must be seen
+       (``top_malformed``, ``top_cpl_queue_full``); not model-checked.
+   * - R-30
+     - The reuse rule said "no commit between the unlinking commit and that completion", mixing ring order and time:
+       a commit after the fence in the ring can go into force before the fence's completion.
+     - low
+     - The rule is stated in ring order: no commit after the unlinking commit in the ring, up to the reusing write,
+       links the word again.
+     - ``make model`` (the update-ordering model follows the ring-order reading, and the superseded rule is refuted).
+   * - R-31
+     - Only posted writes before a commit in the ring had to land first, so a command [commit linking P, posted P]
+       could let the commit into force before P was written.
+     - high
+     - The specification says that a commit also waits for every posted target of its own command. The RTL already
+       did so, because held commits enter the sequencer after the last beat, with the posted counts of that moment.
+     - No test of its own puts a posted target behind a commit target in one command. The rule for posted writes
+       ahead of a commit is covered by ``top_posted_before_commit``, which kills the hand-placed mutants H01 and H02.
+   * - R-32
+     - The halt information was ambiguous for a failed fence completion with a malformed command behind it.
+     - low
+     - Stated once: ``HALT_INFO`` holds code 11 or 12 and opcode 6, ``CMD_CONS`` is at the malformed command, and a
+       restart writes the fence's completion and then runs the malformed command again.
+     - ``top_cpl_write_retry`` (a malformed command behind a failed completion).
+   * - R-33
+     - Whether a failed completion write counts toward INT_COALESCE.COUNT was unstated.
+     - low
+     - Stated: only completions written with OKAY count.
+     - None.
