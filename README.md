@@ -28,9 +28,10 @@ Characteristics" (Sections IV and V).
   D-tree leaves (suffix widths 0 to 127, packed child leaves, continuation words).
 - 256-entry short-prefix table and 8,192 VRF defaults.
 - Hitless updates from a command ring: posted writes in idle memory cycles, commits gathered into groups that one
-  token carries through the pipeline, so that every lookup answers from exactly one version; node commands that go
-  into force whole or not at all; fences whose completions are written in ring order once their tokens have drained,
-  without holding back the commands behind them; halts on malformed commands; soft ring reset.
+  token carries through the pipeline, so that every lookup answers from exactly one version; node commands whose
+  commit targets (up to four, at distinct levels) go into force in one group, or not at all if the command is cut;
+  fences whose completions are written in ring order once their tokens have drained, without holding back the
+  commands behind them; halts on malformed commands; soft ring reset.
 - SECDED (72,64) on every RAM, poisoned misses on uncorrectable errors, a scrubber per RAM that keeps its pace at full
   load, an error log with a held uncorrectable address per RAM, counters and an interrupt.
 - Geometries: full (16 tiles of 1,024 words per level), simulation (16 tiles of 256 words) and place-and-route
@@ -113,8 +114,8 @@ M5 tracks and blocks M5 behind the pins (`syn/pnr/om_upd.mk`); without that the 
 | om_spt | 91,536 (8) | 40,030 | 41% | +834 ps | +19.6 ps | 0 |
 | om_eng | 94,360 (0) | 11,314 | 50% | +654 ps | +17.2 ps | 0 |
 | om_mem_level | 59,151 (4) | 14,271 | 45% | +614 ps | +25.1 ps | 0 |
-| om_res | 12,674 (0) | 1,835 | 44% | +874 ps | +22.9 ps | 0 |
-| om_csr | 15,770 (0) | 2,286 | 47% | +992 ps | +19.5 ps | 0 |
+| om_res | 12,775 (0) | 1,839 | 44% | +1,188 ps | +25.8 ps | 0 |
+| om_csr | 16,054 (0) | 2,316 | 47% | +1,036 ps | +23.4 ps | 0 |
 | om_upd | 38,779 (10) | 7,982 | 48% | +425 ps | +22.3 ps | 0 |
 
 Place and route took between 2.5 and 13.5 minutes a unit on 4 threads, on a machine shared with other work, and an
