@@ -98,7 +98,7 @@ Verilator counts the statements and branches of procedural blocks only, so conti
 | Cells after synthesis, full geometry | — | 1,041,474 | `make synth` |
 | Line and branch coverage per unit | at least 90% of lines and of branches | 99.0% to 100% of lines and 98.5% to 100% of branches in every unit, `common` with two proposed waivers; measured before the last changes to om_csr, om_eng's checker and the RTL format | `make coverage` |
 | Mutants (deliberate test bugs, `dv/mutants`) | every row killed, at most two waived with a proof | 32 killed (28 drawn, 4 hand-placed for the posted-write and fence-drain tests), 2 waived with an equivalence proof (M07, M36) | `make mutants` |
-| Layout at the place-and-route geometry, per unit: setup WNS at WC, hold WNS at BC, router DRC | no negative slack, no violation | met in every unit (setup from +425 ps in om_upd, hold from +15.5 ps in om_dir, 0 violations, see the table below) | `make pnr` |
+| Layout at the place-and-route geometry, per unit: setup WNS at WC, hold WNS at BC, router DRC | no negative slack, no violation | met in every unit (setup from +342 ps in om_upd, hold from +15.5 ps in om_dir, 0 violations, see the table below) | `make pnr` |
 | Gate-level reset of the place-and-route build from unknown values | every control output known after reset | known from the third cycle of reset on and in the 8,300 cycles after it; the clearing sweep done and the key port open as soon as the write of CTRL.LOOKUP_EN completes; synthesis 6.5 minutes, simulation 29 s | `make pnr-gate` |
 
 The layout figures of each unit come from `make pnr` (or `make pnr-UNIT`) on the current RTL. Cells include the
@@ -116,7 +116,7 @@ M5 tracks and blocks M5 behind the pins (`syn/pnr/om_upd.mk`); without that the 
 | om_mem_level | 59,151 (4) | 14,271 | 45% | +614 ps | +25.1 ps | 0 |
 | om_res | 12,775 (0) | 1,839 | 44% | +1,188 ps | +25.8 ps | 0 |
 | om_csr | 16,054 (0) | 2,316 | 47% | +1,036 ps | +23.4 ps | 0 |
-| om_upd | 38,779 (10) | 7,982 | 48% | +425 ps | +22.3 ps | 0 |
+| om_upd | 36,913 (10) | 7,808 | 46% | +342 ps | +19.8 ps | 0 |
 
 Place and route took between 2.5 and 13.5 minutes a unit on 4 threads, on a machine shared with other work, and an
 equivalence proof up to 4.5 minutes.
