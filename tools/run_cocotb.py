@@ -16,6 +16,8 @@ ROOT = Path(__file__).resolve().parent.parent
 DEFAULT_TIMEOUT = 900
 BUILD_TIMEOUT = 3600
 TIMESCALE = "1ns/1ps"
+# compilers of a two-state model with Verilator's options and cocotb's Verilator harness
+COMPILERS = {"verilator": ["verilator"], "poppy-verilate": ["poppy", "verilate"]}
 
 
 class ManifestError(Exception):
@@ -53,6 +55,7 @@ def read_manifest(path):
             "filter": None,
             "timeout": DEFAULT_TIMEOUT,
             "random_init": False,
+            "netlist": False,
         }
         for word in words[5:]:
             if word.startswith("+define+"):
@@ -66,6 +69,8 @@ def read_manifest(path):
                 test["timeout"] = int(word[8:])
             elif word == "random-init":
                 test["random_init"] = True
+            elif word == "netlist":
+                test["netlist"] = True
             elif "=" in word and not word.startswith(("-", "+")):
                 test["parameters"].append(word)
             else:
@@ -180,9 +185,36 @@ public_flat_rw -module "om_csr" -var "cnt_high_q"
 public_flat_rw -module "om_csr" -var "cnt_carry_q"
 """
 INPUT_PORT = re.compile(r"^\s*input\s+(?:wire\s+|reg\s+|logic\s+)?(?:signed\s+)?(?:\[[^\]]*\]\s*)?(\w+)", re.M)
+PORT_DECLARATION = re.compile(r"^\s*(input|output)\s+(?:wire\s+|reg\s+)?(?:\[[^\]]*\]\s*)?(\w+)\s*;", re.M)
+HEADER_CHARS = 1 << 20
+
+
+def netlist_config(test):
+    # A netlist declares its ports after the header. Only they are made visible, so that the model of a large
+    # netlist keeps none of its inner nets for VPI.
+    sources = set()
+    for item in test["files"]:
+        list_sources(item, sources)
+    ports = []
+    for path in sorted(sources):
+        if path.suffix not in (".v", ".sv"):
+            continue
+        with open(path, errors="replace") as source:
+            text = source.read(HEADER_CHARS)
+        match = re.search(rf"^module\s+{test['toplevel']}\b", text, re.M)
+        if match:
+            ports = PORT_DECLARATION.findall(text, match.end())
+            break
+    if not any(kind == "input" for kind, _ in ports):
+        raise OSError(f"no input ports of {test['toplevel']} found in the netlist")
+    access = {"input": "public_flat_rw", "output": "public_flat_rd"}
+    return "`verilator_config\n" + "".join(
+        f'{access[kind]} -module "{test["toplevel"]}" -var "{name}"\n' for kind, name in ports)
 
 
 def public_config(test):
+    if test["netlist"]:
+        return netlist_config(test)
     # Verilator evaluates the logic behind a writable signal on every call of the model, as for an input, so
     # only the top level's inputs, the RAM arrays that the backdoor flips and the counters that the register
     # test presets are writable.
@@ -203,10 +235,12 @@ def public_config(test):
         f'public_flat_rw -module "{test["toplevel"]}" -var "{name}"\n' for name in inputs)
 
 
-def verilator_build(test, coverage, public_config):
+def verilator_build(test, coverage, public_config, compiler="verilator"):
     library_dir = cocotb_config("--lib-dir")
     jobs = len(os.sched_getaffinity(0))
-    build = ["verilator", "--cc", "--exe", "--build", "-j", str(jobs), "--vpi", str(public_config),
+    if os.environ.get("MODEL_BUILD_JOBS", "").isdigit():
+        jobs = min(jobs, int(os.environ["MODEL_BUILD_JOBS"]))
+    build = [*COMPILERS[compiler], "--cc", "--exe", "--build", "-j", str(jobs), "--vpi", str(public_config),
              "--prefix", "Vtop", "-o", "Vtop",
              "--top-module", test["toplevel"], "--timescale", TIMESCALE,
              "--timing", "--assert", "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique",
@@ -222,10 +256,10 @@ def verilator_build(test, coverage, public_config):
     return build
 
 
-def model_key(test, coverage):
+def model_key(test, coverage, compiler="verilator"):
     """Folder name of a Verilator model: tests that share toplevel, lists, parameters and defines share it."""
     text = json.dumps([test["toplevel"], test["files"], sorted(test["parameters"]),
-                       sorted(test["defines"]), coverage])
+                       sorted(test["defines"]), coverage] + ([] if compiler == "verilator" else [compiler]))
     return f"{test['toplevel']}-{hashlib.sha1(text.encode()).hexdigest()[:10]}"
 
 
@@ -235,18 +269,18 @@ def model_fingerprint(command, test):
     for item in test["files"]:
         list_sources(item, sources)
     for path in sorted(sources):
-        digest.update(str(path.relative_to(ROOT)).encode())
+        digest.update(str(path.relative_to(ROOT) if path.is_relative_to(ROOT) else path).encode())
         digest.update(path.read_bytes())
     return digest.hexdigest()
 
 
-def build_model(test, model_root, coverage, log):
+def build_model(test, model_root, coverage, log, compiler="verilator"):
     """Build the model once per key and fingerprint; a waiting test reuses what the first one built."""
-    model_dir = model_root / model_key(test, coverage)
+    model_dir = model_root / model_key(test, coverage, compiler)
     model_dir.mkdir(parents=True, exist_ok=True)
     config_path = model_dir / "public.vlt"
     config_text = public_config(test)
-    command = verilator_build(test, coverage, config_path)
+    command = verilator_build(test, coverage, config_path, compiler)
     with open(model_dir / "lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         config_path.write_text(config_text)
@@ -274,7 +308,7 @@ def build_model(test, model_root, coverage, log):
             return None, f"model build timed out after {BUILD_TIMEOUT} s"
         if status != 0 or not binary.is_file():
             stamp.write_text(f"failed {fingerprint}\n")
-            return None, f"verilator exited with {status}" + first_error(model_dir / "build.log", 0)
+            return None, f"{command[0]} exited with {status}" + first_error(model_dir / "build.log", 0)
         stamp.write_text(f"ok {fingerprint}\n")
         return binary, None
 
@@ -346,7 +380,7 @@ def run_test(test, out_dir, simulator, coverage, model_root):
             if simulator == "poppy":
                 commands = poppy_commands(test, out_dir)
             else:
-                binary, problem = build_model(test, model_root, coverage, log)
+                binary, problem = build_model(test, model_root, coverage, log, simulator)
                 if problem:
                     return problem
                 commands = [verilator_run(test, binary, out_dir, coverage)]
@@ -389,7 +423,7 @@ def main():
     parser.add_argument("--manifest", default="dv/tests.txt")
     parser.add_argument("--known-issues", default="dv/known_issues.txt")
     parser.add_argument("--out", default="build/test", help="one folder per test below this")
-    parser.add_argument("--simulator", choices=("poppy", "verilator"), default="poppy")
+    parser.add_argument("--simulator", choices=("poppy", *COMPILERS), default="poppy")
     parser.add_argument("--coverage", action="store_true", help="Verilator line, branch and user coverage")
     parser.add_argument("--models", default="build/models", help="Verilator models, one folder per build")
     parser.add_argument("--seed", type=int, help="replace the manifest's seed")

@@ -55,7 +55,10 @@ ASAP7_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap
 	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 GATE_SIM = poppy sim -nospecify --timescale 1ns/1ps --seed 1 --top $(1) $(ASAP7_CELL_MODELS) $(2)
 
-# the same sources as a file list for the cocotb runner: $(call GATE_FILE_LIST,netlist,list)
-GATE_FILE_LIST = printf '%s\n' -nospecify $(ASAP7_CELL_MODELS) -f $(MACRO_MODELS) $(1) > $(2)
+# cocotb tests on a netlist: Poppy's two-state compiled model (poppy verilate), built with the same cell models by
+# run_cocotb.py with at most GATE_BUILD_JOBS jobs; $(call GATE_FILE_LIST,netlist,list) writes its sources
+GATE_BUILD_JOBS ?= 3
+GATE_FILE_LIST = printf '%s\n' $(ASAP7_CELL_MODELS) -f $(MACRO_MODELS) $(1) > $(2)
+GATE_TEST = MODEL_BUILD_JOBS=$(GATE_BUILD_JOBS) $(PYTHON) tools/run_cocotb.py --simulator poppy-verilate
 
-TOOL_VERSIONS = poppy --version; gatesyn --version; laypnr --version; eqcheck --version
+TOOL_VERSIONS = poppy --version; poppy verilate --version; gatesyn --version; laypnr --version; eqcheck --version
