@@ -148,6 +148,8 @@ formal:
 LAYOUT_CONFIG := syn/pnr/config.mk
 LAYOUT_FIGURES := syn/pnr/layout_figures.py
 GATE_TESTBENCH := syn/pnr/om_top_gate_tb.sv
+GATE_TESTS := dv/tests_netlist.txt
+GATE_TEST_NAME := netlist_table
 PNR_UNITS := om_kin om_dir om_spt om_eng om_mem_level om_res om_upd om_csr
 om_dir_PARAMETER_NAMES := RECORD_BITS BUCKET_BITS
 om_eng_PARAMETER_NAMES := TILE_BITS WORD_BITS
@@ -188,9 +190,25 @@ pnr-gate:
 	$(call elapsed,reset test,$$start,gate); \
 	grep "^gate reset:" $(BUILD)/pnr/gate/reset.log || echo "the reset test printed no result"; \
 	if [ $$status -eq 0 ] && grep -q "^gate reset:" $(BUILD)/pnr/gate/reset.log; then \
+	  echo pass > $(BUILD)/pnr/gate/reset.verdict; \
+	else \
+	  tail -n 20 $(BUILD)/pnr/gate/reset.log; echo "reset test failed" > $(BUILD)/pnr/gate/reset.verdict; \
+	fi
+	@echo "gate: $(GATE_TEST_NAME) through the ports"
+	@start=$$(date +%s); \
+	{ $(call GATE_FILE_LIST,$(BUILD)/pnr/gate/synth/om_top.v,$(BUILD)/pnr/gate/netlist.f) && \
+	  $(GATE_TEST) --manifest $(GATE_TESTS) --known-issues /dev/null --out $(BUILD)/pnr/gate/test \
+	    --models $(BUILD)/pnr/gate/models --run $(GATE_TEST_NAME); } > $(BUILD)/pnr/gate/table.log 2>&1; \
+	$(call elapsed,$(GATE_TEST_NAME),$$start,gate); \
+	cat $(BUILD)/pnr/gate/table.log; \
+	verdict=$$(cat $(BUILD)/pnr/gate/test/$(GATE_TEST_NAME)/verdict 2>/dev/null || echo "fail no verdict"); \
+	echo "$$verdict" > $(BUILD)/pnr/gate/table.verdict
+	@cat $(BUILD)/pnr/gate/times.txt
+	@reset=$$(cat $(BUILD)/pnr/gate/reset.verdict); table=$$(cat $(BUILD)/pnr/gate/table.verdict); \
+	if [ "$$reset" = pass ] && [ "$$table" = pass ]; then \
 	  echo pass > $(BUILD)/pnr/gate/verdict; \
 	else \
-	  tail -n 20 $(BUILD)/pnr/gate/reset.log; echo "reset test failed" > $(BUILD)/pnr/gate/verdict; exit 1; \
+	  echo "reset test: $$reset; $(GATE_TEST_NAME): $$table" > $(BUILD)/pnr/gate/verdict; cat $(BUILD)/pnr/gate/verdict; exit 1; \
 	fi
 
 pnr-%:

@@ -65,7 +65,7 @@ fails on a point at zero or a missing report), `model-test` (reference model sel
 run is reported as bounded) and `mutants`. Other targets: `fit` (table fit at full geometry), `model` (Murphi models,
 including runs of superseded rules that must find their counterexample), `synth` (full-geometry synthesis for ASAP7
 at 400 MHz), `pnr`, `pnr-UNIT` and `pnr-gate` (layout unit by unit, equivalence of each routed netlist, gate-level
-reset test). The tools and their versions are listed in `tools/README.rst`.
+tests). The tools and their versions are listed in `tools/README.rst`.
 
 `make pnr` takes the place-and-route geometry of `om_top` (two 256-word tiles per level, RAM wrappers on the ASAP7
 fakeram and fakeregfile macros) through synthesis and the stock OpenROAD flow at 400 MHz, timed at the slow (WC) and
@@ -73,6 +73,19 @@ fast (BC) corners with separate minimum and maximum delays on every port. After 
 cells, so it is laid out unit by unit from one configuration and the constraints of `syn/om_top.sdc`: om_kin, om_dir,
 om_spt, om_eng (one of four engines), om_mem_level (one of eight levels), om_res, om_upd and om_csr. The glue of
 `om_top` and of `om_mem` around its levels is not laid out. Each routed unit is proved equal to its RTL.
+
+`make pnr-gate` synthesizes the whole of `om_top` at the same geometry and runs two tests on its netlist, with the
+ASAP7 cell models and the simulation models of the RAM macros. The reset test (`syn/pnr/om_top_gate_tb.sv`) starts
+every register at x in the simulator and checks that every control output is known in reset and over the clearing
+sweep after it, and that the key port opens once lookups are enabled. The table test (`netlist_table` of
+`dv/tests_netlist.txt`, `dv/top/test_top_netlist.py`) runs the top-level testbench through the ports: reset and
+clearing sweep, a 400-route table loaded through the command ring and closed by a fence and its completion, 7,200
+lookups, sixteen rounds of route changes under lookups, each closed by its own fence and completion, and the
+counters, with every result checked against the reference model. It runs on the simulator's two-state compiled model
+from a random start, because the four-state simulator took over half a second per cycle with the cocotb testbench on
+this netlist (see `tools/README.rst`). The target fails when either test fails, crashes or times out. A shorter run
+of the same test (1,800 lookups and four rounds) is part of `make test`, on the RTL at the same geometry
+(`top_netlist_table_pnr`).
 
 `make coverage` runs every test of `dv/tests.txt` on Verilator with line and branch coverage, in parallel, and reports
 the lines and branches covered in each unit (the simulation models of the RAM macros and the bound checkers are left
@@ -97,6 +110,7 @@ Verilator counts the statements and branches of procedural blocks only, so conti
 | Cells after synthesis, full geometry | — | 1,044,101 | `make synth` |
 | Line and branch coverage per unit | at least 90% of lines and of branches | 99.0% to 100% of lines and 98.5% to 100% of branches in every unit, `common` with two proposed waivers; measured before the last changes to om_csr, om_eng's checker and the RTL format | `make coverage` |
 | Mutants (deliberate test bugs, `dv/mutants`) | every row killed, at most two waived with a proof | 28 killed, 2 waived with an equivalence proof (M07, M36) | `make mutants` |
+| Synthesized netlist of `om_top` at the place-and-route geometry: reset from x, and one top-level test | every control output known after reset; the test passes | both pass; the table test checked 12,634 results over 18,937 cycles in 43 s (2.3 ms per cycle) after a 60 s model build, and the whole target took 4.5 minutes with synthesis | `make pnr-gate` |
 | Layout at the place-and-route geometry, per unit: setup WNS at WC, hold WNS at BC, router DRC | no negative slack, no violation | met in 7 of 8 units (setup from +256 ps in om_csr, hold from +14 ps in om_eng, 0 violations); om_upd does not route clean | `make pnr` |
 
 ## Known issues
@@ -122,8 +136,8 @@ targets not yet measured, and weaknesses found:
 - `make pnr`: om_upd does not route clean (522 router violations at best, at the pin edges of its fakeregfile_128x64
   macros), so it has no corner figures. The layout figures were measured on the RTL before the commit groups, the
   scrubber bubbles and the leaf decode restructuring; they have not been measured again. The glue of `om_top` and
-  `om_mem` is not laid out, and no top-level test has run on the gate-level netlist in reasonable time (only the
-  reset test, `make pnr-gate`).
+  `om_mem` is not laid out. The table test on the synthesized netlist runs on the two-state compiled model, so
+  only the reset test starts that netlist from x.
 - A scrub access yields to commits and posted writes on its tile, so a steady stream of updates to one tile can hold
   back that tile's scrubber for as long as it lasts. The scrub bounds in the specification hold with no update
   waiting.
