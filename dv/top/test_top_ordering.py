@@ -1,5 +1,6 @@
 """Completion queue, commit groups over every RAM, commit-target counts at a fence, ring resets with completions
-queued, completion write errors with later fences behind, and a randomized mix of these, all under lookups."""
+queued, completion write errors with later fences behind, a randomized mix of these, a commit ahead of its own
+command's posted targets and a restart written before the halt, all under lookups."""
 
 import cocotb
 
@@ -7,19 +8,22 @@ from model.omodel import commands as cmd
 from model.omodel.commands import Command
 from model.omodel.hashing import hash_key
 from model.omodel.streams import _merge_commits, leaf_sites, single_commit
+from model.omodel.walker import Walker
 
 from tb import defs
-from tb.env import LOOKUP_EN, RING_EN, RING_RESET, Top
+from tb.env import LOOKUP_EN, RING_EN, RING_RESET, RING_RESTART, Top
 from tb.hostmem import BEAT_BYTES, DECERR, SLVERR
 from tb.ring import RECORD_BYTES
 from tb.stream import Lookup
-from tb.tables import Fib, Planner, generate_table, keys_in, plan
+from tb.tables import Fib, Planner, generate_table, keys_in, plan, random_updates, snapshot
 
 RESERVED = 2
 COUNT = 6
 FETCH_SLVERR = 11
 FETCH_DECERR = 12
 HOLD_CYCLES = 1500
+# keys admitted between forced bubbles, so that a posted write to a tile that the keys read waits long
+BUSY_BUBBLE = 20
 
 
 async def bring_up(top, routes, bubble=None):
@@ -1053,6 +1057,312 @@ async def ordering_storm(dut):
         watch.close()
     bench.notes.append(f"{fences_posted} fences in 40 batches, {failures} failed completion writes, {holds} spells "
                        "with CPL_CONS held")
+    await top.quiesce()
+    await top.report_errors()
+    top.finish()
+
+
+class PathWalker(Walker):
+    """The model's walk over a memory image, noting every node and leaf word that it reads."""
+
+    def __init__(self, image):
+        super().__init__(image)
+        self.path = []
+
+    def read(self, level, engine, pointer, kind="node word"):
+        self.path.append((level, pointer >> 10, pointer & 0x3FF))
+        return super().read(level, engine, pointer, kind)
+
+    def words_of(self, key):
+        self.path = []
+        self.lookup(*key)
+        return self.path
+
+
+def node_fields(command):
+    """The targets of a node command as node_write takes them."""
+    header = command.beats[0]
+    targets = []
+    beat = 1
+    for index in range((header >> 8) & 0xF):
+        field = (header >> (24 + 29 * index)) & ((1 << 29) - 1)
+        count = ((field >> 18) & 0x3FF) + 1
+        targets.append((field & 0xF, (field >> 4) & 0xF, (field >> 8) & 0x3FF, command.beats[beat:beat + count],
+                        bool(field >> 28 & 1)))
+        beat += count
+    return targets
+
+
+def free_runs(fib, level, tile, before, taken):
+    """(first word, length) of each run of words of a tile that are free before and after a planned change."""
+    used = fib.memory.used[level][tile]
+    runs = []
+    for word in range(fib.geometry.tile_words):
+        if used[word] or before[level][tile][word] or (level, tile, word) in taken:
+            continue
+        if runs and runs[-1][0] + runs[-1][1] == word:
+            runs[-1][1] += 1
+        else:
+            runs.append([word, 1])
+    return sorted(runs, key=lambda run: -run[1])
+
+
+@cocotb.test()
+async def posted_behind_commit(dut):
+    """Node commands that rewrite a word in place to link a new child and carry the child's words as posted
+    targets after the commit target, behind long posted runs at the child's levels in tiles that the keys read,
+    so that the child lands late. The linked words first hold other data, and keys that reach them are looked up
+    in every cycle, so a lookup that read the child before it landed would give a result that no version holds."""
+    top = Top(dut, "posted_behind_commit", 69)
+    bench = top.bench
+    rng = top.rng
+    ring = top.ring
+    routes = small_table(top)
+    fib = await bring_up(top, routes, bubble=BUSY_BUBBLE)
+    planner = Planner(fib)
+    top.keys.rate = 1.0
+    top.host.read_latency = (1, 8)
+
+    cases = 0
+    busy_cases = 0
+    attempts = 0
+    delays = []
+    while cases < 6 and attempts < 400:
+        attempts += 1
+        updates = [change for change in random_updates(top.versions.lpm, rng, 1, routes) if change[0]]
+        if not updates:
+            continue
+        keys = keys_in(updates[0][1], rng, 80)
+        walker = PathWalker(fib.image())
+        old_paths = [walker.words_of(key) for key in keys]
+        before = snapshot(fib)
+        first = top.versions.latest + 1
+        batches = plan(planner, top.versions, updates)
+        commands = batches[0].commands
+        posted = [command for command in commands if command.note == "changed part"]
+        commits = [command for command in commands if command.note == "commit in place"]
+        later = [command for batch in batches[1:] for command in batch.commands]
+        targets = [target for command in posted for target in node_fields(command)]
+        notes = [command.note for command in commands]
+        if (len(commits) != 1 or not posted or len(targets) > 4 or "bin record" in notes
+                or any(command.note in ("changed part", "commit in place") for command in later)):
+            await ring.run_batches(batches)
+            continue
+
+        # keys whose walk in the new version reads a posted word
+        child = {(level, tile, first + step) for level, tile, first, words, _ in targets
+                 for step in range(len(words))}
+        walker = PathWalker(fib.image())
+        reaching = []
+        reached = set()
+        for key, old_path in zip(keys, old_paths):
+            words = set(walker.words_of(key)) & child
+            new = top.versions.answer(*key, first)
+            if words and new != top.versions.answer(*key, first - 1):
+                reaching.append((key, new))
+                reached |= words
+        if len(reaching) < 4:
+            await ring.run_batches(batches)
+            continue
+        cases += 1
+
+        # stale data in the child's words
+        stale = {word: rng.getrandbits(256) for word in child}
+        prefill = cmd.Batch(commands=[cmd.node_write(fields, version=batches[0].base_version, note="stale data")
+                                      for fields in cmd.node_targets(stale)])
+        prefill.commands.append(fence(rng, batches[0].base_version, "stale data"))
+        await ring.run_batches([prefill])
+
+        # Padding ahead of the child at each of its levels: the longest free run of a tile that the keys read
+        # there, so that it drains only in the forced bubbles, then a run of an unclaimed tile.
+        levels = sorted({level for level, _, _ in reached})
+        budget = 8 - 1 - len(targets)
+        padding = []
+        taken = set(child)
+        busy = 0
+        for level in levels:
+            readers = {}
+            for path in old_paths:
+                for tile in {tile for at, tile, _ in path if at == level}:
+                    readers[tile] = readers.get(tile, 0) + 1
+            runs = [(readers[tile], length, tile, word) for tile in readers
+                    for word, length in free_runs(fib, level, tile, before, taken)[:1]]
+            if runs and budget:
+                _, length, tile, word = max(runs)
+                length = min(length, 48)
+                padding.append((level, tile, word, [rng.getrandbits(256) for _ in range(length)], False))
+                taken.update((level, tile, word + step) for step in range(length))
+                budget -= 1
+                busy += 1
+        for level in levels:
+            spare = next((tile for tile in range(fib.geometry.tiles) if not fib.memory.claimed[level][tile]), None)
+            if spare is None or not budget:
+                continue
+            word, length = free_runs(fib, level, spare, before, taken)[0]
+            length = min(length, 160)
+            padding.append((level, spare, word, [rng.getrandbits(256) for _ in range(length)], False))
+            taken.update((level, spare, word + step) for step in range(length))
+            budget -= 1
+        busy_cases += busy == len(levels)
+
+        # one command: the commit target, the padding, then the child
+        merged_command = cmd.node_write(node_fields(commits[0]) + padding + targets, version=commits[0].version,
+                                        note="commit ahead of its child")
+        position = commands.index(commits[0])
+        commands[position] = merged_command
+        for command in posted:
+            commands.remove(command)
+
+        watch = AnswerWatch(top)
+        for key, new in reaching:
+            watch.watched.setdefault(key, []).append((0, new))
+            watch.keys.append(key)
+        watch.look_up()
+        await bench.cycles(60)
+        entries = await ring.post(commands)
+        entry = next(item for item in entries if item.command is merged_command)
+        await ring.wait_done(entries[-1])
+        for batch in batches[1:]:
+            await ring.run_batches([batch])
+        await bench.cycles(150)
+        seen = watch.first.get(0)
+        bench.check(seen is not None, f"case {cases}: no key saw the change of {updates[0][1]}")
+        if seen is not None:
+            delays.append(seen - entry.fetched_edge)
+        bench.notes.append(f"case {cases}: commit at level {node_fields(commits[0])[0][0]}, child words "
+                           f"{sorted(reached)} reached by {len(reaching)} keys, padding "
+                           f"{[(level, tile, len(words)) for level, tile, _, words, _ in padding]}")
+        watch.close()
+    bench.check(cases >= 4, f"only {cases} changes linked a new child through an in-place commit")
+    bench.check(busy_cases >= 4, f"only {busy_cases} of {cases} cases had padding in a tile that the keys read at "
+                                 "every level of the child")
+    bench.notes.append(f"{cases} cases in {attempts} planned changes, {busy_cases} with padding in a tile that the "
+                       f"keys read at every level of the child, the new answer first seen by a key sent "
+                       f"{delays} cycles after the command's last beat was fetched")
+    await top.quiesce()
+    await top.report_errors()
+    top.finish()
+
+
+@cocotb.test()
+async def restart_before_halt(dut):
+    """A fence completion answered with SLVERR or DECERR while a long node command behind the fence is still
+    being fetched slowly. Software writes RING_RESTART as soon as it sees CPL_WRITE_ERROR, before RING_HALTED is
+    1: the restart is ignored, the ring halts after the long command with the failed write's code, and the held
+    completion stays unwritten. A restart after the halt writes it to the same slot, then every later completion
+    in ring order."""
+    top = Top(dut, "restart_before_halt", 70, cpl_size=3)
+    bench = top.bench
+    rng = top.rng
+    ring = top.ring
+    host = top.host
+    csr = top.csr
+    fib = await bring_up(top, small_table(top), bubble=4)
+    planner = Planner(fib)
+    top.keys.rate = 1.0
+    ring.cpl_lag = (0, 4)
+    taken = set()
+    await csr.write(defs.OM_REG_INT_ENABLE, (1 << defs.OM_INT_RING_HALT) | (1 << defs.OM_INT_CPL_WRITE_ERROR))
+
+    for response in (SLVERR, DECERR, SLVERR):
+        code = FETCH_SLVERR if response == SLVERR else FETCH_DECERR
+        what = "SLVERR" if response == SLVERR else "DECERR"
+
+        # a commit and its fence, four commits with long posted runs, a fence, a commit and a last fence
+        updates = leaf_changes(fib, rng, 6)
+        first = top.versions.latest + 1
+        fields = commit_fields(planned_commits(planner, top.versions, updates))
+        runs = [free_words(fib, 250, rng, taken) for _ in range(3)]
+        long = cmd.node_write([(level, tile, word, [data], True) for level, tile, word, data in fields[1:5]] +
+                              [(run[0][0], run[0][1], run[0][2], [rng.getrandbits(256) for _ in run], False)
+                               for run in runs],
+                              version=first + 4, note="four commits and three long runs")
+        long.versions = list(range(first + 1, first + 5))
+        level, tile, word, data = fields[0]
+        head = cmd.node_write([(level, tile, word, [data], True)], version=first, note="commit ahead")
+        level, tile, word, data = fields[5]
+        tail = cmd.node_write([(level, tile, word, [data], True)], version=first + 5, note="commit behind")
+        commands = [head, fence(rng, first, "failing completion"), long, fence(rng, first + 4, "after the long"),
+                    tail, fence(rng, first + 5, "last")]
+
+        watch = AnswerWatch(top)
+        changed = watch.watch_changes(updates, first)
+        bench.check(0 in changed and 5 in changed and any(1 <= number <= 4 for number in changed),
+                    f"{what}: keys show only changes {changed}")
+        watch.look_up()
+        await bench.cycles(60)
+        await bench.until(lambda: ring.cpl_cons_written == ring.cpl_cons, 2000, "CPL_CONS to catch up")
+        await csr.write(defs.OM_REG_INT_STATUS, (1 << defs.OM_INT_CAUSES) - 1)
+        done = len(ring.completions)
+        failed = len(ring.failed_writes)
+        slot = ring.cpl_index
+        host.write_errors[ring.cpl_base + RECORD_BYTES * slot] = response
+        host.read_latency = (200, 500)
+        entries = await ring.post(commands)
+        long_entry = entries[2]
+        fences = [entry for entry in entries if entry.command.opcode == cmd.OP_FENCE]
+
+        # software restarts on the cause alone, before the halt
+        posted_edge = bench.edge
+        while not (await csr.read(defs.OM_REG_INT_STATUS)) >> defs.OM_INT_CPL_WRITE_ERROR & 1:
+            if bench.edge - posted_edge > 20_000:
+                bench.fail(f"{what}: no CPL_WRITE_ERROR 20000 cycles after the posting")
+        status = await top.status()
+        host.write_errors.clear()
+        await csr.write(defs.OM_REG_CTRL, LOOKUP_EN | RING_EN | RING_RESTART)
+        restarted = bench.edge
+        bench.check(len(ring.failed_writes) - failed == 1,
+                    f"{what}: {len(ring.failed_writes) - failed} failed writes when CPL_WRITE_ERROR was seen")
+        bench.check(not status >> defs.OM_STATUS_RING_HALTED & 1,
+                    f"{what}: STATUS.RING_HALTED already 1 when CPL_WRITE_ERROR was seen")
+        bench.check(long_entry.fetched_edge is None,
+                    f"{what}: the long command was fetched whole before the early restart, so the test did not "
+                    "restart before the halt")
+        bench.notes.append(f"{what}: early restart with {len(long_entry.fetched)} of {long_entry.beats} beats of the "
+                           "long command fetched")
+        host.read_latency = (1, 40)
+
+        # ignored: the ring still halts after the long command, and nothing is written
+        await wait_status(top, defs.OM_STATUS_RING_HALTED, 1, 20_000, what)
+        halted = bench.edge
+        await bench.cycles(400)
+        status = await top.status()
+        halt_info = await csr.read(defs.OM_REG_HALT_INFO)
+        cons = await csr.read(defs.OM_REG_CMD_CONS)
+        cpl_prod = await csr.read(defs.OM_REG_CPL_PROD)
+        causes = await csr.read(defs.OM_REG_INT_STATUS)
+        bench.check(status >> defs.OM_STATUS_RING_HALTED & 1, f"{what}: STATUS.RING_HALTED 0 again after the halt")
+        bench.check(long_entry.fetched_edge is not None and long_entry.fetched_edge < halted,
+                    f"{what}: the ring halted at edge {halted} before the long command's last beat "
+                    f"(edge {long_entry.fetched_edge})")
+        bench.check(halt_info & 0xFFFF == code | (cmd.OP_FENCE << 8),
+                    f"{what}: HALT_INFO {halt_info:#06x}, expected code {code} opcode {cmd.OP_FENCE}")
+        bench.check(cons == fences[1].index, f"{what}: CMD_CONS {cons} at the halt, the first command not started "
+                                             f"is at {fences[1].index}")
+        bench.check(causes >> defs.OM_INT_RING_HALT & 1 and causes >> defs.OM_INT_CPL_WRITE_ERROR & 1,
+                    f"{what}: INT_STATUS {causes:#x} without RING_HALT and CPL_WRITE_ERROR")
+        bench.check(cpl_prod == slot, f"{what}: CPL_PROD {cpl_prod} while the completion for slot {slot} is held")
+        bench.check(len(ring.completions) == done and len(ring.failed_writes) - failed == 1,
+                    f"{what}: {len(ring.completions) - done} completions and {len(ring.failed_writes) - failed} "
+                    "failed writes after the early restart, expected none and one")
+        await watch.sweep()
+        unseen = [number for number in changed if number < 5 and number not in watch.first]
+        bench.check(not unseen, f"{what}: commits {unseen} ahead of CMD_CONS never seen while halted")
+        bench.check(5 not in watch.first, f"{what}: the commit behind CMD_CONS was seen while halted")
+        bench.notes.append(f"{what}: halt {halted - restarted} cycles after the early restart, HALT_INFO "
+                           f"{halt_info:#06x}, CMD_CONS {cons}")
+
+        # a restart after the halt writes the held completion to its slot, then the rest in ring order
+        await top.restart(cons, what)
+        await ring.wait_done(fences[-1], 20_000)
+        bench.check(ring.completions[done].slot == slot, f"{what}: the held completion was written to slot "
+                                                         f"{ring.completions[done].slot}, not {slot}")
+        check_completions(top, done, fences, what)
+        await bench.cycles(100)
+        await watch.sweep()
+        missing = [number for number in changed if number not in watch.first]
+        bench.check(not missing, f"{what}: commits {missing} never seen after the restart")
+        watch.close()
     await top.quiesce()
     await top.report_errors()
     top.finish()
