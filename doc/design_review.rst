@@ -207,8 +207,10 @@ test or run that covers each finding, or says that none does yet.
      - medium
      - The specification says that this halt sets ``RING_HALTED`` and the RING_HALT cause like any other, and that
        software waits for them before it restarts.
-     - ``top_cpl_write_retry`` checks the halt, ``HALT_INFO`` and the causes after each failed write, and restarts
-       only after RING_HALTED. A restart written before the halt is not tested.
+     - ``top_restart_before_halt`` (a restart written as soon as CPL_WRITE_ERROR is seen, while a long node
+       command behind the fence is still being fetched: the ring still halts after it with ``HALT_INFO`` and
+       ``CMD_CONS`` as specified, and a restart after the halt writes the held completion to its slot) and
+       ``top_cpl_write_retry``.
    * - R-25
      - A completion write answered with SLVERR may still have landed, so a record of the current phase can sit at
        ``CPL_PROD``. Software that polls phase bits takes it, moves ``CPL_CONS`` past ``CPL_PROD``, and the ring then
@@ -261,8 +263,10 @@ test or run that covers each finding, or says that none does yet.
      - high
      - The specification says that a commit also waits for every posted target of its own command. The RTL already
        did so, because held commits enter the sequencer after the last beat, with the posted counts of that moment.
-     - No test of its own puts a posted target behind a commit target in one command. The rule for posted writes
-       ahead of a commit is covered by ``top_posted_before_commit``, which kills the hand-placed mutants H01 and H02.
+     - ``top_posted_behind_commit`` (node commands of [commit linking a new child, long posted runs in tiles that
+       the keys read, the child], with stale data in the child's words and keys that reach it looked up every
+       cycle). The rule for posted writes ahead of a commit is covered by ``top_posted_before_commit``, which kills
+       the hand-placed mutants H01 and H02.
    * - R-32
      - The halt information was ambiguous for a failed fence completion with a malformed command behind it.
      - low
