@@ -24,6 +24,7 @@ FETCH_DECERR = 12
 HOLD_CYCLES = 1500
 # keys admitted between forced bubbles, so that a posted write to a tile that the keys read waits long
 BUSY_BUBBLE = 20
+PADDING_RUN = 64
 
 
 async def bring_up(top, routes, bubble=None):
@@ -1124,7 +1125,6 @@ async def posted_behind_commit(dut):
     top.host.read_latency = (1, 8)
 
     cases = 0
-    busy_cases = 0
     attempts = 0
     delays = []
     while cases < 6 and attempts < 400:
@@ -1155,16 +1155,39 @@ async def posted_behind_commit(dut):
         walker = PathWalker(fib.image())
         reaching = []
         reached = set()
+        read_before = None
         for key, old_path in zip(keys, old_paths):
             words = set(walker.words_of(key)) & child
             new = top.versions.answer(*key, first)
             if words and new != top.versions.answer(*key, first - 1):
                 reaching.append((key, new))
                 reached |= words
-        if len(reaching) < 4:
+                tiles = {(level, tile) for level, tile, _ in old_path}
+                read_before = tiles if read_before is None else read_before & tiles
+
+        # Padding ahead of the child at each of its levels, in free runs of tiles that every one of the keys
+        # reads there before the change, so that it drains only in the forced bubbles. A change whose keys read
+        # no tile at a level of the child is applied as planned.
+        levels = sorted({level for level, _, _ in reached})
+        taken = set(child)
+        runs = {level: [] for level in levels}
+        for level, tile in sorted(read_before or ()):
+            if level in runs:
+                runs[level] += [(length, tile, word) for word, length in free_runs(fib, level, tile, before, taken)]
+        if len(reaching) < 4 or not all(runs.values()):
             await ring.run_batches(batches)
             continue
         cases += 1
+        padding = []
+        budget = 8 - 1 - len(targets)
+        for round_number in range(budget):
+            level = levels[round_number % len(levels)]
+            if not runs[level]:
+                continue
+            length, tile, word = max(runs[level])
+            runs[level].remove((length, tile, word))
+            length = min(length, PADDING_RUN)
+            padding.append((level, tile, word, [rng.getrandbits(256) for _ in range(length)], False))
 
         # stale data in the child's words
         stale = {word: rng.getrandbits(256) for word in child}
@@ -1172,38 +1195,6 @@ async def posted_behind_commit(dut):
                                       for fields in cmd.node_targets(stale)])
         prefill.commands.append(fence(rng, batches[0].base_version, "stale data"))
         await ring.run_batches([prefill])
-
-        # Padding ahead of the child at each of its levels: the longest free run of a tile that the keys read
-        # there, so that it drains only in the forced bubbles, then a run of an unclaimed tile.
-        levels = sorted({level for level, _, _ in reached})
-        budget = 8 - 1 - len(targets)
-        padding = []
-        taken = set(child)
-        busy = 0
-        for level in levels:
-            readers = {}
-            for path in old_paths:
-                for tile in {tile for at, tile, _ in path if at == level}:
-                    readers[tile] = readers.get(tile, 0) + 1
-            runs = [(readers[tile], length, tile, word) for tile in readers
-                    for word, length in free_runs(fib, level, tile, before, taken)[:1]]
-            if runs and budget:
-                _, length, tile, word = max(runs)
-                length = min(length, 48)
-                padding.append((level, tile, word, [rng.getrandbits(256) for _ in range(length)], False))
-                taken.update((level, tile, word + step) for step in range(length))
-                budget -= 1
-                busy += 1
-        for level in levels:
-            spare = next((tile for tile in range(fib.geometry.tiles) if not fib.memory.claimed[level][tile]), None)
-            if spare is None or not budget:
-                continue
-            word, length = free_runs(fib, level, spare, before, taken)[0]
-            length = min(length, 160)
-            padding.append((level, spare, word, [rng.getrandbits(256) for _ in range(length)], False))
-            taken.update((level, spare, word + step) for step in range(length))
-            budget -= 1
-        busy_cases += busy == len(levels)
 
         # one command: the commit target, the padding, then the child
         merged_command = cmd.node_write(node_fields(commits[0]) + padding + targets, version=commits[0].version,
@@ -1233,11 +1224,9 @@ async def posted_behind_commit(dut):
                            f"{sorted(reached)} reached by {len(reaching)} keys, padding "
                            f"{[(level, tile, len(words)) for level, tile, _, words, _ in padding]}")
         watch.close()
-    bench.check(cases >= 4, f"only {cases} changes linked a new child through an in-place commit")
-    bench.check(busy_cases >= 4, f"only {busy_cases} of {cases} cases had padding in a tile that the keys read at "
-                                 "every level of the child")
-    bench.notes.append(f"{cases} cases in {attempts} planned changes, {busy_cases} with padding in a tile that the "
-                       f"keys read at every level of the child, the new answer first seen by a key sent "
+    bench.check(cases >= 4, f"only {cases} changes linked a new child through an in-place commit, with keys "
+                            "that read a tile at every level of the child before the change")
+    bench.notes.append(f"{cases} cases in {attempts} planned changes, the new answer first seen by a key sent "
                        f"{delays} cycles after the command's last beat was fetched")
     await top.quiesce()
     await top.report_errors()
