@@ -1,7 +1,7 @@
 """Tables and keys for the top-level tests, built with the builder's generator and planner."""
 
 from model.omodel import commands as cmd
-from model.omodel.check import random_updates, sample_keys
+from model.omodel.check import random_updates, sample_key, sample_keys
 from model.omodel.fib import Fib
 from model.omodel.routes import FAMILY_WIDTH, IPV4, IPV6, Route, make_route, parse_prefix
 from model.omodel.tablegen import generate_table
@@ -41,13 +41,15 @@ class KeyStream:
 
     def __init__(self, rng, routes, focus_share=0.5):
         self.rng = rng
-        self.routes = list(routes)
+        self.set_routes(routes)
         self.focus = []
         self.focus_share = focus_share
         self.made = 0
 
     def set_routes(self, routes):
+        # the route list and its VRFs are kept, since a key is drawn in nearly every cycle
         self.routes = list(routes)
+        self.vrfs = sorted({route.vrf for route in self.routes} or {0})
 
     def add_focus(self, items, per_route=8):
         keys = []
@@ -60,7 +62,7 @@ class KeyStream:
         rng = self.rng
         if self.focus and rng.random() < self.focus_share:
             return self.focus[rng.randrange(len(self.focus))]
-        return sample_keys(self.routes, rng, 1)[0]
+        return sample_key(self.routes, rng, self.vrfs)
 
     def lookup(self):
         from .stream import Lookup

@@ -13,21 +13,23 @@ def sample_keys(routes, rng, count, vrfs=None):
     """Keys inside random prefixes (mostly at random depth below them), some fully random, some in other VRFs."""
     routes = list(routes)
     vrfs = sorted(vrfs or {route.vrf for route in routes} or {0})
-    keys = []
-    for _ in range(count):
-        route = routes[rng.randrange(len(routes))] if routes else Route(0, IPV6, 0, 0, 0)
-        width = FAMILY_WIDTH[route.family]
-        host = width - route.length
-        pick = rng.random()
-        if pick < 0.1:
-            address = rng.getrandbits(width)
-        elif pick < 0.2 and host:
-            address = route.prefix | ((1 << host) - 1)
-        else:
-            address = route.prefix | (rng.getrandbits(host) if host else 0)
-        vrf = route.vrf if rng.random() < 0.95 else vrfs[rng.randrange(len(vrfs))]
-        keys.append((vrf, route.family, address))
-    return keys
+    return [sample_key(routes, rng, vrfs) for _ in range(count)]
+
+
+def sample_key(routes, rng, vrfs):
+    """One key of sample_keys, from a list of routes and the sorted VRFs."""
+    route = routes[rng.randrange(len(routes))] if routes else Route(0, IPV6, 0, 0, 0)
+    width = FAMILY_WIDTH[route.family]
+    host = width - route.length
+    pick = rng.random()
+    if pick < 0.1:
+        address = rng.getrandbits(width)
+    elif pick < 0.2 and host:
+        address = route.prefix | ((1 << host) - 1)
+    else:
+        address = route.prefix | (rng.getrandbits(host) if host else 0)
+    vrf = route.vrf if rng.random() < 0.95 else vrfs[rng.randrange(len(vrfs))]
+    return vrf, route.family, address
 
 
 def route_keys(route, rng, count=3):
