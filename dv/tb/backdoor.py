@@ -67,6 +67,16 @@ def stored_value(data, codewords, place):
     return value
 
 
+def packed_value(data, codewords, name):
+    """The same as stored_value for a layout of layouts() by name, a word at a time rather than a bit."""
+    mask = (1 << DATA_BITS) - 1
+    codes = [encode((data >> (DATA_BITS * codeword)) & mask) for codeword in range(codewords)]
+    if name == "side by side":
+        return sum(code << (CODE_BITS * codeword) for codeword, code in enumerate(codes))
+    checks = sum((code >> DATA_BITS) << (8 * codeword) for codeword, code in enumerate(codes))
+    return (data & ((1 << (DATA_BITS * codewords)) - 1)) | (checks << (DATA_BITS * codewords))
+
+
 def syndrome_of_bit(bit):
     return COLUMNS[bit]
 
@@ -92,6 +102,7 @@ class Backdoor:
             elif vrf_default:
                 self.vrf_default_rams[int(vrf_default.group(1))] = handle.mem
         self.layout = {}
+        self.layout_names = {}
 
     def _read(self, array, address):
         return array[address].value.to_unsigned()
@@ -104,6 +115,7 @@ class Backdoor:
             for name, place in layouts(codewords).items():
                 if stored_value(data, codewords, place) == stored:
                     self.layout[kind] = place
+                    self.layout_names[kind] = name
                     self.log.info(f"{kind} codewords are stored {name}")
                     break
             else:
@@ -118,6 +130,22 @@ class Backdoor:
         for codeword, bit in bits:
             stored ^= 1 << place(codeword, bit)
         self._write(array, word, stored)
+
+    def learn_word(self, level, tile, word, data):
+        """True once the tile word holds the codewords of data, whose layout is then known."""
+        stored = self._read(self.tiles[(level, tile)], word)
+        if "tile word" not in self.layout:
+            if not any(stored_value(data, 4, place) == stored for place in layouts(4).values()):
+                return False
+            self._place("tile word", 4, data, stored)
+        return stored == stored_value(data, 4, self.layout["tile word"])
+
+    def write_words(self, words):
+        """Store {(level, tile, word): data} as whole codewords, in the layout that learn_word found."""
+        name = self.layout_names["tile word"]
+        tiles = self.tiles
+        for (level, tile, word), data in words.items():
+            self._write(tiles[(level, tile)], word, packed_value(data, 4, name))
 
     def find_record(self, record):
         """(bank, address) of the stored record with the given data."""

@@ -1,7 +1,8 @@
 """Test-plan cover points of the top-level tests.
 
 The points are counted from the reference model's own walk of each checked lookup over a shadow image, which
-replays every command of the ring in order and takes the bin widths from the SHAPE writes that were accepted. A
+replays every command of the ring in order, with the node words that a load stores by the backdoor, and takes
+the bin widths from the SHAPE writes that were accepted. A
 lookup counts only when the model's answer equals the answer checked, so that its features are those of the walk
 that gave it. Uncorrectable words are known to the walk only where a test marks them.
 """
@@ -9,6 +10,7 @@ that gave it. Uncorrectable words are known to the walk only where a test marks 
 import os
 from pathlib import Path
 
+from model.omodel import commands as cmd
 from model.omodel.device import Device
 from model.omodel.shape import GEOMETRIES, W_DEFAULT, W_LIMITS
 from model.omodel.walker import HIT, MISS, POISON, POISON_CAUSES, SUFFIX_BUCKETS, Walker
@@ -101,6 +103,14 @@ class Cover:
 
     def damage_word(self, level, tile, word):
         self.damaged.add(("word", level, tile, word))
+
+    def store_words(self, words, edge):
+        """Node words that the backdoor wrote at edge, after every command fetched by then."""
+        self._catch_up(edge)
+        for targets in cmd.node_targets(words):
+            code = self.device.execute(cmd.node_write(targets).beats)
+            if code:
+                self.bench.fail(f"the shadow image refused backdoor words with code {code}")
 
     # counting
 

@@ -2,11 +2,14 @@
 
 import os
 
+from model.omodel import commands as cmd
+from model.omodel import image
 from model.omodel.shape import GEOMETRIES, Geometry
 from model.omodel.updates import initial_load
 
 from . import defs
 from .axil import AxiLiteMaster
+from .backdoor import Backdoor
 from .bench import Bench, IrqMonitor, ResetMonitor
 from .hostmem import READ_BURSTS_MAX, HostMemory
 from .ring import Ring
@@ -103,19 +106,56 @@ class Top:
 
     # tables
 
-    async def load(self, fib, routes, limit=400_000):
-        """Load a table built by the builder through the command ring; lookups during the load go unchecked."""
+    async def load(self, fib, routes, limit=400_000, backdoor=False):
+        """Load a table built by the builder through the command ring; lookups during the load go unchecked.
+        With backdoor, one node-word command goes through the ring and the other node words are written
+        straight into the tile RAMs, in the layout that the first one shows."""
         version = self.versions.load(routes)
         batches = initial_load(fib, cookie=self.rng.getrandbits(64))
         for batch in batches:
             for command in batch.commands:
                 command.version = version
         start = self.bench.edge
+        stored = 0
+        if backdoor:
+            stored = await self.load_words(fib, version, limit)
+            batches = [cmd.Batch(commands=[command for batch in batches for command in batch.commands
+                                           if command.opcode != cmd.OP_NODE])]
         await self.ring.run_batches(batches, limit=limit, opaque=True)
         self.load_cycles = self.bench.edge - start
         beats = sum(len(command.beats) for batch in batches for command in batch.commands)
-        self.bench.notes.append(f"{self.name}: table loaded, {beats} beats in {self.load_cycles} cycles")
+        through = f", {stored} node words by the backdoor" if backdoor else ""
+        self.bench.notes.append(f"{self.name}: table loaded, {beats} beats in {self.load_cycles} cycles{through}")
         return version
+
+    async def load_words(self, fib, version, limit):
+        """Every node word of fib by the backdoor but one command's worth; returns the number stored."""
+        bench = self.bench
+        words = {}
+        for (level, target), data in fib.words.items():
+            tile, word = image.pointer_fields(target)
+            words[(level, tile, word)] = data
+        if not words:
+            return 0
+
+        # The first command goes through the ring, so that the layout of the stored codewords is learnt from
+        # the RTL. No record points at its words yet, so no lookup can see them.
+        targets = cmd.node_targets(words)[0]
+        first = [cmd.node_write(targets, version=version, note="node words"),
+                 cmd.fence(self.rng.getrandbits(64), version=version, note="first node words")]
+        await self.ring.run_batches([cmd.Batch(commands=first)], limit=limit, opaque=True)
+        backdoor = Backdoor(bench.dut, self.log)
+        level, tile, word, data, _ = targets[0]
+        await bench.until(lambda: backdoor.learn_word(level, tile, word, data[0]), 1000,
+                          "the first node word of the load in its tile RAM")
+        for level, tile, word, data, _ in targets:
+            for step in range(len(data)):
+                del words[(level, tile, word + step)]
+
+        await bench.writable()
+        backdoor.write_words(words)
+        self.scoreboard.cover.store_words(words, bench.edge)
+        return len(words)
 
     # ring halts
 

@@ -20,13 +20,13 @@ FETCH_SLVERR = 11
 LONG_TARGET = 40
 
 
-async def bring_up(top, routes, bubble=None, **fib_options):
+async def bring_up(top, routes, bubble=None, backdoor=False, **fib_options):
     await top.start()
     fib = Fib(routes, top.geometry, seed=top.seed, **fib_options)
     await top.configure(shape=(fib.shape.width[0], fib.shape.width[1]), bubble=bubble,
                         int_enable=1 << defs.OM_INT_RING_HALT)
     await top.set_ctrl(LOOKUP_EN | RING_EN)
-    await top.load(fib, routes)
+    await top.load(fib, routes, backdoor=backdoor)
     return fib
 
 
@@ -491,8 +491,10 @@ def report_rate(top, name, result):
 
 
 async def rate_table(top):
+    # The starting table's node words go in by the backdoor, since through the ring they take about twice the
+    # cycles of the measured stream. The stream itself and its lookups run as usual.
     routes = generate_table(ipv6=48_000, ipv4=10_000, vrfs=4, seed=top.seed)
-    fib = await bring_up(top, routes)
+    fib = await bring_up(top, routes, backdoor=True)
     stream = KeyStream(top.rng, routes, focus_share=0.3)
     top.host.read_latency = (20, 120)
     top.host.arready_chance = 1.0
