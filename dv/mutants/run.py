@@ -1,12 +1,14 @@
 #!/usr/bin/env python3
 import argparse
+import heapq
 import os
 import shutil
 import subprocess
 import sys
+import threading
 import time
+import traceback
 import xml.etree.ElementTree as ElementTree
-from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 from draw import COLUMNS, ROOT, SHARES, TABLE, leave, locate, read_table
@@ -144,6 +146,44 @@ def prove(row, out_root, jobs):
     return False, f"eqy exited with {status}, see {folder / 'eqy.log'}"
 
 
+def run_jobs(jobs, first, work):
+    """Run work(job) on jobs threads, the waiting job of lowest key first, where work returns further
+    (key, job) pairs to wait. Returns {job: the error} of every job that raised one."""
+    waiting = [(key, job) for key, job in first]
+    heapq.heapify(waiting)
+    failures = {}
+    busy = [0]
+    condition = threading.Condition()
+
+    def worker():
+        while True:
+            with condition:
+                while not waiting and busy[0]:
+                    condition.wait()
+                if not waiting:
+                    condition.notify_all()
+                    return
+                _, job = heapq.heappop(waiting)
+                busy[0] += 1
+            more = []
+            try:
+                more = work(job)
+            except Exception:
+                failures[job] = traceback.format_exc().strip().splitlines()[-1]
+            with condition:
+                for item in more:
+                    heapq.heappush(waiting, item)
+                busy[0] -= 1
+                condition.notify_all()
+
+    threads = [threading.Thread(target=worker) for _ in range(max(1, jobs))]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
+    return failures
+
+
 def record(results):
     """Write killed and survived into the status column; rows that did not build or are gone leave."""
     lines = TABLE.read_text().splitlines()
@@ -200,36 +240,56 @@ def main():
     out_root.mkdir(parents=True, exist_ok=True)
     jobs = max(1, arguments.jobs)
 
-    # each test first runs clean, so that a failure is the mutant's, and sets the time limit
-    tests = sorted({row["test"] for row in rows})
-
-    def clean_run(test):
-        copy = out_root / f"clean_{test}"
-        make_copy(copy)
-        return run_test(copy, test)
-
-    with ThreadPoolExecutor(jobs) as pool:
-        clean = dict(zip(tests, pool.map(clean_run, tests)))
+    # Each test first runs clean, so that a failure is the mutant's, and its time sets the limit. A test's
+    # mutants start as soon as its clean run ends, those of the slowest clean runs first, so that no core
+    # waits for the last clean run or for one long mutant at the end.
+    tests = sorted({row["test"] for row in rows}, key=lambda test: -sum(row["test"] == test for row in rows))
     limits = {}
-    for test, ((result, detail), seconds) in clean.items():
+    clean = {}
+    results = {}
+    proofs = {}
+
+    # a waiver that rests on an equivalence proof holds only while the proof passes
+    proved_rows = [row for row in rows
+                   if row["status"].startswith("waived") and (PROOFS / f"{row['id']}.eqy").is_file()]
+
+    def work(job):
+        kind, key = job
+        if kind == "proof":
+            proofs[key] = prove(next(row for row in proved_rows if row["id"] == key), out_root, max(1, jobs // 2))
+            return []
+        if kind == "mutant":
+            row = next(row for row in rows if row["id"] == key)
+            results[key] = mutant(row)
+            return []
+        copy = out_root / f"clean_{key}"
+        make_copy(copy)
+        (result, detail), seconds = run_test(copy, key)
+        clean[key] = (result, detail), seconds
         if result == "survived":
-            limits[test] = arguments.timeout or max(MINIMUM_TIMEOUT, int(TIMEOUT_FACTOR * seconds))
-        else:
-            problems.append(f"{test} fails without a mutant ({detail})")
+            limits[key] = arguments.timeout or max(MINIMUM_TIMEOUT, int(TIMEOUT_FACTOR * seconds))
+        return [((1, -seconds, row["id"]), ("mutant", row["id"])) for row in rows if row["test"] == key]
 
     def mutant(row):
         if row["test"] not in limits:
             return "error", f"{row['test']} fails without a mutant"
         return run_mutant(row, out_root, limits[row["test"]])
 
-    # a waiver that rests on an equivalence proof holds only while the proof passes
-    proved_rows = [row for row in rows
-                   if row["status"].startswith("waived") and (PROOFS / f"{row['id']}.eqy").is_file()]
-    with ThreadPoolExecutor(jobs) as pool:
-        proof_runs = {row["id"]: pool.submit(prove, row, out_root, max(1, jobs // 2)) for row in proved_rows}
-        mutant_runs = {row["id"]: pool.submit(mutant, row) for row in rows}
-        results = {key: run.result() for key, run in mutant_runs.items()}
-        proofs = {key: run.result() for key, run in proof_runs.items()}
+    failures = run_jobs(jobs, [((0, number), ("clean", test)) for number, test in enumerate(tests)]
+                        + [((0, len(tests) + number), ("proof", row["id"])) for number, row in enumerate(proved_rows)],
+                        work)
+    for (kind, key), problem in failures.items():
+        if kind == "mutant":
+            results[key] = "error", problem
+        elif kind == "proof":
+            proofs[key] = False, problem
+        else:
+            clean[key] = ("error", problem), 0
+            results.update({row["id"]: ("error", f"{key} could not run clean: {problem}")
+                            for row in rows if row["test"] == key})
+    for test, ((result, detail), seconds) in clean.items():
+        if result != "survived":
+            problems.append(f"{test} fails without a mutant ({detail})")
 
     counts = dict.fromkeys(("killed", "survived", "unbuilt", "gone", "timeout", "error"), 0)
     failing = False
