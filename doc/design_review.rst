@@ -166,7 +166,7 @@ test or run that covers each finding, or says that none does yet.
        barrier and completions wait in a queue in ring order.
      - ``upd_unit_group_close``, ``upd_unit_fence_no_barrier``, ``upd_unit_cpl_retry``, ``top_fence_no_barrier``,
        ``top_rate75_incremental`` and ``top_rate75_leaf_commits`` (75% load over 20,000 cycles on a 58k table, no
-       intake stall, a node word every 3.0 to 3.1 cycles); the update-ordering models (``make model``).
+       intake stall, a node word every 3.1 to 3.2 cycles); the update-ordering models (``make model``).
    * - R-21
      - Keys offered in every cycle with no update waiting forced no bubble, so the directory, VRF-default and
        busy tile scrubbers never got a slot.

@@ -60,9 +60,10 @@ make lint test elab
 `lint` runs Verilator (`-Wall`) and slang on the full, simulation and place-and-route builds of `om_top`; `test` runs
 every unit and top-level test of `dv/tests.txt` on the simulator and prints `N passed, N failed`; `elab` checks the
 full design for latches, combinational loops and undriven or multiply driven nets in synthesis. `.ci/run` installs
-what it needs and runs these, then `cover` (merges the test-plan cover points that the top-level tests counted and
-fails on a point at zero or a missing report), `model-test` (reference model self-tests), `formal` (proofs; a bounded
-run is reported as bounded) and `mutants`. Other targets: `fit` (table fit at full geometry), `model` (Murphi models,
+what it needs and runs these, with `model-test` (reference model self-tests) and `formal` (proofs; a bounded run is
+reported as bounded), then `cover` (merges the test-plan cover points that the top-level tests counted and fails on a
+point at zero or a missing report) and `mutants`. The lint builds, `elab`, `model-test` and `formal` run beside `test`
+at a lower priority. Other targets: `fit` (table fit at full geometry), `model` (Murphi models,
 including runs of superseded rules that must find their counterexample), `synth` (full-geometry synthesis for ASAP7
 at 400 MHz), `pnr`, `pnr-UNIT` and `pnr-gate` (layout unit by unit, equivalence of each routed netlist, gate-level
 reset test). The tools and their versions are listed in `tools/README.rst`.
@@ -88,7 +89,7 @@ Verilator counts the statements and branches of procedural blocks only, so conti
 | Key-to-result latency | at most 56 cycles, one value | 52 cycles for every result checked | `make test` (every top-level test checks each result) |
 | Bytes per prefix, 256k IPv6 + 64k IPv4 at full geometry | at most 14 | 11.90 | `make fit` |
 | No intake stall at 75% offered load with updates; node-word writes, mostly posted stream | none; at least one every 4 cycles | none; 0.512 per cycle, the whole offered rate | `make test` (`top_rate75`) |
-| The same on a 58k table over 20,000 cycles, the builder's incremental stream (in-place commits, copy-on-write blocks, records, a fence every 16 updates) | none; at least one every 4 cycles | none; 0.329 per cycle, the whole offered rate | `make test` (`top_rate75_incremental`) |
+| The same on a 58k table over 20,000 cycles, the builder's incremental stream (in-place commits, copy-on-write blocks, records, a fence every 16 updates); the table's node words are loaded by the backdoor | none; at least one every 4 cycles | none; 0.314 per cycle, the whole offered rate | `make test` (`top_rate75_incremental`) |
 | The same, in-place leaf commits alone over levels and engines | none; at least one every 4 cycles | none; 0.326 per cycle, the whole offered rate | `make test` (`top_rate75_leaf_commits`) |
 | Each tile gets a write slot at 75% load and above | at least once every 64 cycles | a forced bubble after at most 63 admitted keys while anything waits | `make test` (`kin_unit`, `top_latency`) |
 | Test-plan cover points | none at zero | 108 points, none at zero | `make cover` |
