@@ -30,16 +30,30 @@ def build_columns():
 
 
 COLUMNS = build_columns()
-ROW_MASKS = [sum(1 << bit for bit, column in enumerate(COLUMNS) if column >> row & 1) for row in range(CHECK_BITS)]
 _BIT_OF_SYNDROME = {column: bit for bit, column in enumerate(COLUMNS)}
 
 
-def _parity(value):
-    return bin(value).count("1") & 1
+def _byte_syndromes():
+    """The syndrome of every value of each byte of a codeword, the XOR of the columns of its set bits."""
+    tables = []
+    for first in range(0, CODE_BITS, 8):
+        table = [0] * 256
+        for value in range(1, 256):
+            low = value & -value
+            table[value] = table[value ^ low] ^ COLUMNS[first + low.bit_length() - 1]
+        tables.append(table)
+    return tables
+
+
+BYTE_SYNDROMES = _byte_syndromes()
 
 
 def syndrome_of(code):
-    return sum(_parity(code & ROW_MASKS[row]) << row for row in range(CHECK_BITS))
+    # by bytes, since the testbenches decode every word read
+    t0, t1, t2, t3, t4, t5, t6, t7, t8 = BYTE_SYNDROMES
+    return (t0[code & 0xFF] ^ t1[code >> 8 & 0xFF] ^ t2[code >> 16 & 0xFF] ^ t3[code >> 24 & 0xFF]
+            ^ t4[code >> 32 & 0xFF] ^ t5[code >> 40 & 0xFF] ^ t6[code >> 48 & 0xFF] ^ t7[code >> 56 & 0xFF]
+            ^ t8[code >> 64 & 0xFF])
 
 
 def encode(data):
