@@ -268,16 +268,16 @@ def main():
         clean[key] = (result, detail), seconds
         if result == "survived":
             limits[key] = arguments.timeout or max(MINIMUM_TIMEOUT, int(TIMEOUT_FACTOR * seconds))
-        return [((1, -seconds, row["id"]), ("mutant", row["id"])) for row in rows if row["test"] == key]
+        return [((2, -seconds, row["id"]), ("mutant", row["id"])) for row in rows if row["test"] == key]
 
     def mutant(row):
         if row["test"] not in limits:
             return "error", f"{row['test']} fails without a mutant"
         return run_mutant(row, out_root, limits[row["test"]])
 
-    failures = run_jobs(jobs, [((0, number), ("clean", test)) for number, test in enumerate(tests)]
-                        + [((0, len(tests) + number), ("proof", row["id"])) for number, row in enumerate(proved_rows)],
-                        work)
+    # the proofs take longest, so they start first
+    failures = run_jobs(jobs, [((0, number), ("proof", row["id"])) for number, row in enumerate(proved_rows)]
+                        + [((1, number), ("clean", test)) for number, test in enumerate(tests)], work)
     for (kind, key), problem in failures.items():
         if kind == "mutant":
             results[key] = "error", problem
