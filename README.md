@@ -62,8 +62,8 @@ every unit and top-level test of `dv/tests.txt` on the simulator and prints `N p
 full design for latches, combinational loops and undriven or multiply driven nets in synthesis. `.ci/run` installs
 what it needs and runs these, with `model-test` (reference model self-tests) and `formal` (proofs; a bounded run is
 reported as bounded), then `cover` (merges the test-plan cover points that the top-level tests counted and fails on a
-point at zero or a missing report) and `mutants`. The lint builds, `elab`, `model-test` and `formal` run beside `test`
-at a lower priority. Other targets: `fit` (table fit at full geometry), `model` (Murphi models,
+point at zero or a missing report) and `mutants`. Every check but `cover` runs beside `test`: `mutants` at the same
+priority, since its equivalence proofs take longest, and the others at a lower one. Other targets: `fit` (table fit at full geometry), `model` (Murphi models,
 including runs of superseded rules that must find their counterexample), `synth` (full-geometry synthesis for ASAP7
 at 400 MHz), `pnr`, `pnr-UNIT` and `pnr-gate` (layout unit by unit, equivalence of each routed netlist, gate-level
 reset test). The tools and their versions are listed in `tools/README.rst`.
