@@ -116,27 +116,28 @@ class Top:
             for command in batch.commands:
                 command.version = version
         start = self.bench.edge
-        stored = 0
+        stored = first_beats = 0
         if backdoor:
-            stored = await self.load_words(fib, version, limit)
+            stored, first_beats = await self.load_words(fib, version, limit)
             batches = [cmd.Batch(commands=[command for batch in batches for command in batch.commands
                                            if command.opcode != cmd.OP_NODE])]
         await self.ring.run_batches(batches, limit=limit, opaque=True)
         self.load_cycles = self.bench.edge - start
-        beats = sum(len(command.beats) for batch in batches for command in batch.commands)
+        beats = first_beats + sum(len(command.beats) for batch in batches for command in batch.commands)
         through = f", {stored} node words by the backdoor" if backdoor else ""
         self.bench.notes.append(f"{self.name}: table loaded, {beats} beats in {self.load_cycles} cycles{through}")
         return version
 
     async def load_words(self, fib, version, limit):
-        """Every node word of fib by the backdoor but one command's worth; returns the number stored."""
+        """Every node word of fib by the backdoor but one command's worth; returns the number stored and the
+        beats that went through the ring."""
         bench = self.bench
         words = {}
         for (level, target), data in fib.words.items():
             tile, word = image.pointer_fields(target)
             words[(level, tile, word)] = data
         if not words:
-            return 0
+            return 0, 0
 
         # The first command goes through the ring, so that the layout of the stored codewords is learnt from
         # the RTL. No record points at its words yet, so no lookup can see them.
@@ -155,7 +156,7 @@ class Top:
         await bench.writable()
         backdoor.write_words(words)
         self.scoreboard.cover.store_words(words, bench.edge)
-        return len(words)
+        return len(words), sum(len(command.beats) for command in first)
 
     # ring halts
 
