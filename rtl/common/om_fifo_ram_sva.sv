@@ -22,6 +22,10 @@ module om_fifo_ram_sva #(
     if (DEPTH_BITS < 1) $error("om_fifo_ram needs DEPTH_BITS of at least 1");
   end
 
+  `include "om_sva_reset.vh"
+
+  `OM_SVA_RESET_SEEN(clk, rst_n)
+
   default clocking @(posedge clk);
   endclocking
 
@@ -31,7 +35,7 @@ module om_fifo_ram_sva #(
   wire [  DEPTH_BITS:0] held_words;
   wire [           1:0] out_words;
 
-  assign in_reset = !rst_n;
+  assign in_reset = !rst_n || !reset_seen;
   assign ram_words = ram_write_ptr_q - ram_read_ptr_q;
   assign out_words = out_count_q + {1'b0, read_pending_q};
   assign held_words = {1'b0, ram_words} + {{(DEPTH_BITS - 1) {1'b0}}, out_words};

@@ -16,13 +16,17 @@ module om_fifo_sva #(
     if (DEPTH_BITS < 1) $error("om_fifo needs DEPTH_BITS of at least 1");
   end
 
+  `include "om_sva_reset.vh"
+
+  `OM_SVA_RESET_SEEN(clk, rst_n)
+
   default clocking @(posedge clk);
   endclocking
 
   wire                in_reset;
   wire [DEPTH_BITS:0] next_count;
 
-  assign in_reset = !rst_n;
+  assign in_reset = !rst_n || !reset_seen;
   assign next_count = count + {{DEPTH_BITS{1'b0}}, push & ~full} - {{DEPTH_BITS{1'b0}}, pop & ~empty};
 
   default disable iff (in_reset);

@@ -56,6 +56,10 @@ module om_csr_sva (
   localparam [1:0] SLVERR = 2'b10;
   localparam LOG_DEPTH = 16;
 
+  `include "om_sva_reset.vh"
+
+  `OM_SVA_RESET_SEEN(clk, rst_n)
+
   default clocking @(posedge clk);
   endclocking
 
@@ -69,7 +73,7 @@ module om_csr_sva (
   // an unknown reset counts as reset, so an edge before the bench drives it checks nothing
   wire in_reset;
 
-  assign in_reset = (rst_n !== 1'b1);
+  assign in_reset = (rst_n !== 1'b1) || !reset_seen;
 
   default disable iff (in_reset);
 

@@ -31,10 +31,14 @@ module om_eng_sva #(
   localparam [4:0] TILE_LIMIT = 1 << TILE_BITS;
   localparam [10:0] WORD_LIMIT = 1 << WORD_BITS;
 
+  `include "om_sva_reset.vh"
+
+  `OM_SVA_RESET_SEEN(clk, rst_n)
+
   default clocking @(posedge clk);
   endclocking
 
-  wire in_reset = !rst_n;
+  wire in_reset = !rst_n || !reset_seen;
 
   default disable iff (in_reset); last_answer_is_zero :
   assert property (walk_valid[LEVELS] && !walk_hit[LEVELS] |-> walk_len[8*LEVELS+:8] == '0 &&

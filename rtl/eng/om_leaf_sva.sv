@@ -10,10 +10,14 @@ module om_leaf_sva (
     input       leaf_fmt_err
 );
 
+  `include "om_sva_reset.vh"
+
+  `OM_SVA_RESET_SEEN(clk, rst_n)
+
   default clocking @(posedge clk);
   endclocking
 
-  wire in_reset = !rst_n;
+  wire in_reset = !rst_n || !reset_seen;
 
   default disable iff (in_reset);
 

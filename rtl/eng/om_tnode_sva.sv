@@ -17,10 +17,14 @@ module om_tnode_sva #(
 
   `include "om_tnode_ref.vh"
 
+  `include "om_sva_reset.vh"
+
+  `OM_SVA_RESET_SEEN(clk, rst_n)
+
   default clocking @(posedge clk);
   endclocking
 
-  wire in_reset = !rst_n;
+  wire in_reset = !rst_n || !reset_seen;
 
   default disable iff (in_reset);
 

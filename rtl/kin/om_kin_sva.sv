@@ -29,6 +29,10 @@ module om_kin_sva (
 
   `include "om_defs.vh"
 
+  `include "om_sva_reset.vh"
+
+  `OM_SVA_RESET_SEEN(clk, rst_n)
+
   default clocking @(posedge clk);
   endclocking
 
@@ -42,7 +46,7 @@ module om_kin_sva (
   // an unknown reset counts as reset, so an edge before the bench drives it checks nothing
   wire in_reset;
 
-  assign in_reset = (rst_n !== 1'b1);
+  assign in_reset = (rst_n !== 1'b1) || !reset_seen;
 
   default disable iff (in_reset);
 

@@ -40,10 +40,14 @@ module om_mem_level_sva #(
   localparam TILES = 1 << TILE_BITS;
   localparam ENGINES = 4;
 
+  `include "om_sva_reset.vh"
+
+  `OM_SVA_RESET_SEEN(clk, rst_n)
+
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || !reset_seen);
 
   // queue handshakes
   a_posted_push_not_full :

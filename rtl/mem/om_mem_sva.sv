@@ -32,10 +32,14 @@ module om_mem_sva #(
     end
   endfunction
 
+  `include "om_sva_reset.vh"
+
+  `OM_SVA_RESET_SEEN(clk, rst_n)
+
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || !reset_seen);
 
   // intake is closed until the sweep is done
   a_no_lookup_before_init :

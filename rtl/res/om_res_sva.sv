@@ -41,6 +41,10 @@ module om_res_sva (
   localparam BOARD_BITS = 7;
   localparam BOARD_DEPTH = 1 << BOARD_BITS;
 
+  `include "om_sva_reset.vh"
+
+  `OM_SVA_RESET_SEEN(clk, rst_n)
+
   default clocking @(posedge clk);
   endclocking
 
@@ -54,7 +58,7 @@ module om_res_sva (
   // an unknown reset counts as reset, so an edge before the bench drives it checks nothing
   wire in_reset;
 
-  assign in_reset = (rst_n !== 1'b1);
+  assign in_reset = (rst_n !== 1'b1) || !reset_seen;
 
   default disable iff (in_reset);
 

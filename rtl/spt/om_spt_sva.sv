@@ -25,12 +25,16 @@ module om_spt_sva (
   `include "om_defs.vh"
   `include "om_cmd.vh"
 
+  `include "om_sva_reset.vh"
+
+  `OM_SVA_RESET_SEEN(clk, rst_n)
+
   default clocking @(posedge clk);
   endclocking
 
   wire in_reset;
 
-  assign in_reset = !rst_n;
+  assign in_reset = !rst_n || !reset_seen;
 
   default disable iff (in_reset);
 

@@ -37,6 +37,10 @@ module om_top_sva (
   localparam BOARD_BITS = 7;
   localparam BOARD_DEPTH = 1 << BOARD_BITS;
 
+  `include "om_sva_reset.vh"
+
+  `OM_SVA_RESET_SEEN(clk, rst_sync_n)
+
   default clocking @(posedge clk);
   endclocking
 
@@ -50,7 +54,7 @@ module om_top_sva (
   // an unknown reset counts as reset, so an edge before the bench drives it checks nothing
   wire in_reset;
 
-  assign in_reset = (rst_sync_n !== 1'b1);
+  assign in_reset = (rst_sync_n !== 1'b1) || !reset_seen;
 
   default disable iff (in_reset);
 

@@ -88,11 +88,15 @@ module om_upd_sva (
   localparam SHADOW = 64;
   localparam MAX_BURSTS = 16;
 
+  `include "om_sva_reset.vh"
+
+  `OM_SVA_RESET_SEEN(clk, rst_n)
+
   default clocking @(posedge clk);
   endclocking
   // the checks are disabled by the same reset that clears the flops
   /* verilator lint_off SYNCASYNCNET */
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || !reset_seen);
   /* verilator lint_on SYNCASYNCNET */
 
   // AXI4 handshakes hold their payload until taken
