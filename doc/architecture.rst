@@ -131,9 +131,11 @@ testbench checks every result against the versions that could have been in force
 counts, for each checked lookup, the features that its walk used in the loaded image (the test-plan cover points,
 merged by ``make cover``).
 
-Bound SystemVerilog checkers run in every simulation. ``make formal`` proves, at small sizes, the FIFOs' order and
-occupancy, SECDED correction, the intake's admission and credits, the tile scheduling rules and the trie node's child
-index against a plain reference; the update engine is checked to a stated depth. The update-ordering protocol is
-model-checked in Murphi (``make model``), and runs of the superseded rules must find their counterexamples. Line
-and branch coverage comes from the same tests on Verilator (``make coverage``), and the mutant table in
-``dv/mutants`` holds deliberate one-line test bugs, each with the test that must catch it (``make mutants``).
+Bound SystemVerilog checkers run in every simulation. Each one checks from the first clock edge that finds its reset
+low, because a random start can leave the reset high, over random state, until the testbench drives it.
+``make formal`` proves, at small sizes, the FIFOs' order and occupancy, SECDED correction, the intake's admission and
+credits, the tile scheduling rules and the trie node's child index against a plain reference; the update engine is
+checked to a stated depth. The update-ordering protocol is model-checked in Murphi (``make model``), and runs of the
+superseded rules must find their counterexamples. Line and branch coverage comes from the same tests on Verilator
+(``make coverage``), and the mutant table in ``dv/mutants`` holds deliberate one-line test bugs, each with the test
+that must catch it (``make mutants``).
