@@ -272,6 +272,9 @@ def build_model(test, model_root, coverage, log):
                                 BUILD_TIMEOUT)
         if status is None:
             return None, f"model build timed out after {BUILD_TIMEOUT} s"
+        if status < 0:
+            # a build stopped by a signal is left unrecorded, so the next test builds again
+            return None, f"model build stopped by signal {-status}"
         if status != 0 or not binary.is_file():
             stamp.write_text(f"failed {fingerprint}\n")
             return None, f"verilator exited with {status}" + first_error(model_dir / "build.log", 0)
