@@ -80,6 +80,25 @@ out). It fails when a test fails, a coverage file is missing or a unit is under 
 the waivers of `dv/coverage_waivers.txt`, each a file, a line range and a reason. The report also gives each unit's
 figures without the waivers, and `build/coverage` holds the list of uncovered places and the annotated sources.
 Verilator counts the statements and branches of procedural blocks only, so continuous assignments are not measured.
+The constant functions of the common headers, which the RTL evaluates only at elaboration, are run on driven inputs
+by their own unit test (`common_functions`).
+
+The last run of `make coverage` gave the figures below. The waiver list is empty, so the figures with and without
+waivers are the same. The places left uncovered are om_upd_dec's stop in its check state and the default arm of its
+state machine, and the saturation of om_csr's interrupt-coalescing age counter.
+
+| Unit | Lines covered | Branches covered |
+| --- | --- | --- |
+| om_kin | 44 of 44 (100%) | 18 of 18 (100%) |
+| om_dir | 216 of 216 (100%) | 92 of 92 (100%) |
+| om_spt | 88 of 88 (100%) | 36 of 36 (100%) |
+| om_eng (with om_tnode and om_leaf) | 196 of 196 (100%) | 68 of 68 (100%) |
+| om_res | 78 of 78 (100%) | 18 of 18 (100%) |
+| om_mem | 216 of 216 (100%) | 98 of 98 (100%) |
+| om_upd | 584 of 586 (99.7%) | 225 of 226 (99.6%) |
+| om_csr | 267 of 268 (99.6%) | 65 of 66 (98.5%) |
+| om_top | 36 of 36 (100%) | 6 of 6 (100%) |
+| common | 151 of 151 (100%) | 60 of 60 (100%) |
 
 ## Measured results
 
@@ -95,7 +114,7 @@ Verilator counts the statements and branches of procedural blocks only, so conti
 | Proofs | proved, or bounded with the depth stated | 10 proved; the update engine bounded to depth 24 | `make formal` |
 | Worst setup slack, full geometry, ASAP7 slow corner, 400 MHz | not negative | −48 ps by ideal clocks before buffering (missed, see the known issues); +18.9 ps by the synthesis tool's layout estimate | `make synth` |
 | Cells after synthesis, full geometry | — | 1,044,101 | `make synth` |
-| Line and branch coverage per unit | at least 90% of lines and of branches | 99.0% to 100% of lines and 98.5% to 100% of branches in every unit, `common` with two proposed waivers; measured before the last changes to om_csr, om_eng's checker and the RTL format | `make coverage` |
+| Line and branch coverage per unit | at least 90% of lines and of branches | 99.6% to 100% of lines and 98.5% to 100% of branches in every unit, with no waiver (see `make coverage` above) | `make coverage` |
 | Mutants (deliberate test bugs, `dv/mutants`) | every row killed, at most two waived with a proof | 28 killed, 2 waived with an equivalence proof (M07, M36) | `make mutants` |
 | Layout at the place-and-route geometry, per unit: setup WNS at WC, hold WNS at BC, router DRC | no negative slack, no violation | met in 7 of 8 units (setup from +256 ps in om_csr, hold from +14 ps in om_eng, 0 violations); om_upd does not route clean | `make pnr` |
 
@@ -104,14 +123,10 @@ Verilator counts the statements and branches of procedural blocks only, so conti
 Tests that fail on the current RTL are listed in `dv/known_issues.txt` (none at present). Features not yet built,
 targets not yet measured, and weaknesses found:
 
-- `make coverage` is not part of `.ci/run`. It took 21 minutes on 8 cores shared with other work, building every model
-  afresh, which does not fit CI's half hour beside the other checks. It fails at present: eight top-level tests fail
-  on Verilator only, in the first nanosecond, because Verilator's random start (`+verilator+rand+reset+2`) also draws
-  the top level's inputs, so `rst_n` can start high and a bound checker disabled by `!rst_n` alone checks random state
-  before the testbench asserts reset. In the last full run `mem_unit` and `mem_unit_pnr` also failed, on both
-  simulators, because their bench still expected a commit queue of four; the bench has been corrected since and passes
-  on the simulator of record. Every unit reaches 90% of its lines and branches, `common` only with the two proposed
-  waivers (46% of its lines without them). The waivers are proposals and stand only once accepted.
+- `make coverage` is not part of `.ci/run`. Every test passes on Verilator and every unit meets the target with no
+  waiver. On 8 cores shared with other work, with every model already built, a run took 8 minutes (load 2 to 12).
+  Building the models takes far longer: the simulation build of `om_top` took 55 minutes under a load of 30 to 45, and
+  the place-and-route build 16 minutes as the load fell from 38 to 6.
 - The clock is missed by ideal clocks in `make synth`: −48 ps on the error log's overflow count in om_csr, from the
   AXI4-Lite write strobes (+18.9 ps by the layout estimate). Two restructurings of om_csr's counters, which were the
   worst paths before (−272 ps in one synthesis), took them out of the list, after which the overflow count became the
