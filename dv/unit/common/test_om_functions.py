@@ -62,13 +62,13 @@ async def settle():
 @cocotb.test()
 async def secded_columns_and_rows(dut):
     for position in range(secded.CODE_BITS):
-        dut.position.value = position
+        dut.bit_index.value = position
         await settle()
-        column = int(dut.column.value)
+        column = int(dut.bit_column.value)
         assert column == secded.COLUMNS[position], \
             f"column of code bit {position}: {column:#04x}, expected {secded.COLUMNS[position]:#04x}"
     for row in range(secded.CHECK_BITS):
-        dut.check_row.value = row
+        dut.row_index.value = row
         await settle()
         mask = int(dut.row_mask.value)
         assert mask == secded.ROW_MASKS[row], \
@@ -77,16 +77,16 @@ async def secded_columns_and_rows(dut):
 
 @cocotb.test()
 async def macro_shapes_and_costs(dut):
-    dut.first_kind.value = SINGLE_PORT[0]
-    dut.last_kind.value = SINGLE_PORT[1]
+    dut.kind_first.value = SINGLE_PORT[0]
+    dut.kind_last.value = SINGLE_PORT[1]
     for kind, (name, words, bits, cost) in enumerate(MACROS):
         for addr_bits in range(1, 14):
             for data_bits in (1, bits - 1, bits, bits + 1, 3 * bits + 5):
                 if data_bits < 1:
                     continue
-                dut.kind.value = kind
-                dut.addr_bits.value = addr_bits
-                dut.data_bits.value = data_bits
+                dut.macro_kind.value = kind
+                dut.ram_addr_bits.value = addr_bits
+                dut.ram_data_bits.value = data_bits
                 await settle()
                 assert int(dut.kind_addr_bits.value) == addr_bits_of(kind), f"{name}: address bits"
                 assert int(dut.kind_data_bits.value) == bits, f"{name}: data bits"
@@ -102,11 +102,11 @@ async def macro_splits(dut):
     shapes += [(random.randint(1, 13), random.randint(1, 600)) for _ in range(RANDOM_SHAPES)]
     chosen = set()
     for first_kind, last_kind in (SINGLE_PORT, TWO_PORT):
-        dut.first_kind.value = first_kind
-        dut.last_kind.value = last_kind
+        dut.kind_first.value = first_kind
+        dut.kind_last.value = last_kind
         for addr_bits, data_bits in shapes:
-            dut.addr_bits.value = addr_bits
-            dut.data_bits.value = data_bits
+            dut.ram_addr_bits.value = addr_bits
+            dut.ram_data_bits.value = data_bits
             await settle()
             split = int(dut.split.value)
             expected = split_of(first_kind, last_kind, addr_bits, data_bits)
