@@ -71,7 +71,7 @@ tests). The tools and their versions are listed in `tools/README.rst`.
 
 `make pnr` takes the place-and-route geometry of `om_top` (two 256-word tiles per level, RAM wrappers on the ASAP7
 fakeram and fakeregfile macros) through synthesis and the stock OpenROAD flow at 400 MHz, timed at the slow (WC) and
-fast (BC) corners with separate minimum and maximum delays on every port. After synthesis this build has 794,027
+fast (BC) corners with separate minimum and maximum delays on every port. After synthesis this build has 795,020
 cells, so it is laid out unit by unit from one configuration and the constraints of `syn/om_top.sdc`: om_kin, om_dir,
 om_spt, om_eng (one of four engines), om_mem_level (one of eight levels), om_res, om_upd and om_csr. The glue of
 `om_top` and of `om_mem` around its levels is not laid out. Each routed unit is proved equal to its RTL.
@@ -132,7 +132,7 @@ state machine, and the saturation of om_csr's interrupt-coalescing age counter.
 | Line and branch coverage per unit | at least 90% of lines and of branches | 99.6% to 100% of lines and 98.5% to 100% of branches in every unit, with no waiver (see `make coverage` above) | `make coverage` |
 | Mutants (deliberate test bugs, `dv/mutants`) | every row killed, at most two waived with a proof | 32 killed (28 drawn, 4 hand-placed for the posted-write and fence-drain tests), 2 waived with an equivalence proof (M07, M36) | `make mutants` |
 | Layout at the place-and-route geometry, per unit: setup WNS at WC, hold WNS at BC, router DRC | no negative slack, no violation | met in every unit (setup from +342 ps in om_upd, hold from +15.5 ps in om_dir, 0 violations, see the table below) | `make pnr` |
-| Synthesized netlist of `om_top` at the place-and-route geometry: reset from x, and one top-level test | every control output known after reset; the test passes | both pass; the table test checked 12,634 results over 18,937 cycles in 43 s (2.3 ms per cycle) after a 60 s model build, and the whole target took 4.5 minutes with synthesis | `make pnr-gate` |
+| Synthesized netlist of `om_top` at the place-and-route geometry: reset from x, and one top-level test | every control output known after reset; the test passes | both pass; the table test checked 12,634 results over 18,937 cycles, 161 s with its model build; synthesis 119 s, 795,020 cells | `make pnr-gate` |
 
 The layout figures of each unit come from `make pnr` (or `make pnr-UNIT`) on the current RTL. Cells include the
 buffers of the clock tree and of timing repair, and the macros, but not the tap and filler cells. Every unit in the
