@@ -30,6 +30,7 @@ def build_columns():
 
 
 COLUMNS = build_columns()
+ROW_MASKS = [sum(1 << bit for bit, column in enumerate(COLUMNS) if column >> row & 1) for row in range(CHECK_BITS)]
 _BIT_OF_SYNDROME = {column: bit for bit, column in enumerate(COLUMNS)}
 
 
