@@ -61,10 +61,11 @@ make lint test elab
 `lint` runs Verilator (`-Wall`) and slang on the full, simulation and place-and-route builds of `om_top`; `test` runs
 every unit and top-level test of `dv/tests.txt` on the simulator and prints `N passed, N failed`; `elab` checks the
 full design for latches, combinational loops and undriven or multiply driven nets in synthesis. `.ci/run` installs
-what it needs and runs these, with `model-test` (reference model self-tests) and `formal` (proofs; a bounded run is
-reported as bounded), then `cover` (merges the test-plan cover points that the top-level tests counted and fails on a
-point at zero or a missing report) and `mutants`. Every check but `cover` runs beside `test`: `mutants` at the same
-priority, since its equivalence proofs take longest, and the others at a lower one. Other targets: `fit` (table fit at full geometry), `model` (Murphi models,
+what it needs and runs these, with `model-test` (reference model self-tests), `formal` (proofs; a bounded run is
+reported as bounded) and `mutants`, then `cover` (merges the test-plan cover points that the top-level tests counted
+and fails on a point at zero or a missing report) and `coverage` (below). `mutants` runs beside `test` at the same
+priority, since its equivalence proofs take longest, and lint, `elab`, `model-test` and `formal` at a lower one;
+`cover` and `coverage` follow the tests. Other targets: `fit` (table fit at full geometry), `model` (Murphi models,
 including runs of superseded rules that must find their counterexample), `synth` (full-geometry synthesis for ASAP7
 at 400 MHz), `pnr`, `pnr-UNIT` and `pnr-gate` (layout unit by unit, equivalence of each routed netlist, gate-level
 tests). The tools and their versions are listed in `tools/README.rst`.
