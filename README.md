@@ -128,8 +128,8 @@ state machine, and the saturation of om_csr's interrupt-coalescing age counter.
 | Each tile gets a write slot at 75% load and above | at least once every 64 cycles | a forced bubble after at most 63 admitted keys while anything waits | `make test` (`kin_unit`, `top_latency`) |
 | Test-plan cover points | none at zero | 108 points, none at zero | `make cover` |
 | Proofs | proved, or bounded with the depth stated | 10 proved; the update engine bounded to depth 24 | `make formal` |
-| Worst setup slack, full geometry, ASAP7 slow corner, 400 MHz | not negative | +125 ps by ideal clocks before buffering; +68 ps by the synthesis tool's layout estimate (see the known issues) | `make synth` |
-| Cells after synthesis, full geometry | — | 1,041,474 | `make synth` |
+| Worst setup slack, full geometry, ASAP7 slow corner, 400 MHz | not negative | +183 ps by ideal clocks before buffering; +47 ps by the synthesis tool's layout estimate (see the known issues) | `make synth` |
+| Cells after synthesis, full geometry | — | 1,042,020 | `make synth` |
 | Line and branch coverage per unit | at least 90% of lines and of branches | 99.6% to 100% of lines and 98.5% to 100% of branches in every unit, with no waiver (see `make coverage` above) | `make coverage` |
 | Mutants (deliberate test bugs, `dv/mutants`) | every row killed, at most two waived with a proof | 32 killed (28 drawn, 4 hand-placed for the posted-write and fence-drain tests), 2 waived with an equivalence proof (M07, M36) | `make mutants` |
 | Layout at the place-and-route geometry, per unit: setup WNS at WC, hold WNS at BC, router DRC | no negative slack, no violation | met in every unit (setup from +342 ps in om_upd, hold from +15.5 ps in om_dir, 0 violations, see the table below) | `make pnr` |
@@ -164,19 +164,16 @@ targets not yet measured, and weaknesses found:
   waiver. On 8 cores shared with other work, with every model already built, a run took 8 minutes (load 2 to 12).
   Building the models takes far longer: the simulation build of `om_top` took 55 minutes under a load of 30 to 45, and
   the place-and-route build 16 minutes as the load fell from 38 to 6.
-- `make synth` meets the clock with little room. By ideal clocks the six worst endpoints (+125 ps to +143 ps) are in
-  om_leaf's second decode cycle of one copy (engine 1, step 2, from `width_d1` to `lane_first_d2`), whose first net
-  has a fanout of 32 on the smallest inverter. The next (+158 ps to +192 ps) are in the first decode cycle of another
-  copy (engine 0, step 1, into `key_window_d1`). om_leaf has not changed since the synthesis before, in which it was
-  not among the twenty worst endpoints, which then reached +214 ps, and its other 30 copies are not among them now, so
-  these figures follow how single copies are mapped. om_csr's LOG_OVERFLOW cause, now an OR of the per-RAM lost
-  events, and om_res's choice of the best engine, now made in two pairs and then between their winners, have left the
-  twenty worst endpoints, which reach +203 ps. All twenty are within a tenth of the period. By the synthesis tool's
-  layout estimate the worst path (+68 ps) runs from a RAM read in a memory level through the SECDED decoder to the
-  correction flips in om_mem, and it has no simple cut. That estimate was +72 ps and +56 ps in earlier syntheses that
-  did not change om_mem either. The earlier miss on the error log's overflow count (−48 ps, from the AXI4-Lite write
-  strobes) is gone: the ERRLOG_POP write and the count of lost events are registered before they reach the count. The
-  full geometry has not been through place and route.
+- `make synth` meets the clock with little room. By ideal clocks the worst endpoints (+183 ps) are om_csr's error
+  log entries, written from the log's head pointer (a fanout of 226 behind one buffer) through the selection of the
+  staged error. By the synthesis tool's layout estimate the worst path (+47 ps) runs from a RAM read in a memory level
+  through the SECDED decoder to the correction flips in om_mem, which has no simple cut. Both are within a tenth of
+  the period. The worst paths move between syntheses of designs that differ elsewhere: the synthesis before the
+  one-group rule of om_upd put six endpoints of one om_leaf copy first (+125 ps, a net of fanout 32 on the smallest
+  inverter), and the one before that om_csr's LOG_OVERFLOW cause (+180 ps). Two rounds of cuts were made (om_csr's
+  counters, error log pop and overflow count, then its LOG_OVERFLOW cause and om_res's choice of the best engine);
+  the paths still within a tenth of the period are listed here rather than cut again. The earlier miss on the error
+  log's overflow count (−48 ps) is gone. The full geometry has not been through place and route.
 - The glue of `om_top` and `om_mem` is not laid out. The table test on the synthesized netlist runs on the
   simulator's two-state compiled model from a random start, because the four-state simulator took 0.5 to 2 s a cycle
   on that netlist with the testbench attached, so only the reset test starts that netlist from x.
