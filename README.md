@@ -7,6 +7,9 @@ SECDED-protected on-chip memory. Software updates the table without stopping loo
 host memory. The method follows "SHIP: A Scalable High-performance IPv6 Lookup Algorithm that Exploits Prefix
 Characteristics" (Sections IV and V).
 
+This is release 1.0. Every target of the requirements is met by the figures under Measured results, each with the
+make target that measured it, and the known issues list the weaknesses that remain.
+
 ```
  keys --> om_kin --> om_dir ------> om_eng 0..3 (8 levels) --> om_res --> results
   AXI4-S     |  ^       |   roots      | requests ^ words        ^      AXI4-S
@@ -99,9 +102,10 @@ Verilator counts the statements and branches of procedural blocks only, so conti
 The constant functions of the common headers, which the RTL evaluates only at elaboration, are run on driven inputs
 by their own unit test (`common_functions`).
 
-The last run of `make coverage` gave the figures below. The waiver list is empty, so the figures with and without
-waivers are the same. The places left uncovered are om_upd_dec's stop in its check state and the default arm of its
-state machine, and the saturation of om_csr's interrupt-coalescing age counter.
+The last run of `make coverage`, inside `.ci/run` on a clean clone, gave the figures below. The waiver list is
+empty, so the figures with and without waivers are the same. The places left uncovered are the default arm of
+om_upd_dec's state machine, which no state reaches, and the saturation of om_csr's interrupt-coalescing age counter
+at 65,535 cycles.
 
 | Unit | Lines covered | Branches covered |
 | --- | --- | --- |
@@ -109,10 +113,10 @@ state machine, and the saturation of om_csr's interrupt-coalescing age counter.
 | om_dir | 216 of 216 (100%) | 92 of 92 (100%) |
 | om_spt | 88 of 88 (100%) | 36 of 36 (100%) |
 | om_eng (with om_tnode and om_leaf) | 196 of 196 (100%) | 68 of 68 (100%) |
-| om_res | 78 of 78 (100%) | 18 of 18 (100%) |
+| om_res | 76 of 76 (100%) | 32 of 32 (100%) |
 | om_mem | 216 of 216 (100%) | 98 of 98 (100%) |
-| om_upd | 584 of 586 (99.7%) | 225 of 226 (99.6%) |
-| om_csr | 267 of 268 (99.6%) | 65 of 66 (98.5%) |
+| om_upd | 602 of 603 (99.8%) | 232 of 232 (100%) |
+| om_csr | 273 of 274 (99.6%) | 63 of 64 (98.4%) |
 | om_top | 36 of 36 (100%) | 6 of 6 (100%) |
 | common | 151 of 151 (100%) | 60 of 60 (100%) |
 
@@ -130,7 +134,7 @@ state machine, and the saturation of om_csr's interrupt-coalescing age counter.
 | Proofs | proved, or bounded with the depth stated | 10 proved; the update engine bounded to depth 24 | `make formal` |
 | Worst setup slack, full geometry, ASAP7 slow corner, 400 MHz | not negative | +183 ps by ideal clocks before buffering; +47 ps by the synthesis tool's layout estimate (see the known issues) | `make synth` |
 | Cells after synthesis, full geometry | — | 1,042,020 | `make synth` |
-| Line and branch coverage per unit | at least 90% of lines and of branches | 99.6% to 100% of lines and 98.5% to 100% of branches in every unit, with no waiver (see `make coverage` above) | `make coverage` |
+| Line and branch coverage per unit | at least 90% of lines and of branches | 99.6% to 100% of lines and 98.4% to 100% of branches in every unit, with no waiver (see `make coverage` above) | `make coverage` |
 | Mutants (deliberate test bugs, `dv/mutants`) | every row killed, at most two waived with a proof | 32 killed (28 drawn, 4 hand-placed for the posted-write and fence-drain tests), 2 waived with an equivalence proof (M07, M36) | `make mutants` |
 | Layout at the place-and-route geometry, per unit: setup WNS at WC, hold WNS at BC, router DRC | no negative slack, no violation | met in every unit (setup from +342 ps in om_upd, hold from +15.5 ps in om_dir, 0 violations, see the table below) | `make pnr` |
 | Synthesized netlist of `om_top` at the place-and-route geometry: reset from x, and one top-level test | every control output known after reset; the test passes | both pass; the table test checked 12,634 results over 18,937 cycles, 161 s with its model build; synthesis 119 s, 795,020 cells | `make pnr-gate` |
@@ -160,10 +164,13 @@ equivalence proof up to 4.5 minutes.
 Tests that fail on the current RTL are listed in `dv/known_issues.txt` (none at present). Features not yet built,
 targets not yet measured, and weaknesses found:
 
-- `make coverage` is not part of `.ci/run`. Every test passes on Verilator and every unit meets the target with no
-  waiver. On 8 cores shared with other work, with every model already built, a run took 8 minutes (load 2 to 12).
-  Building the models takes far longer: the simulation build of `om_top` took 55 minutes under a load of 30 to 45, and
-  the place-and-route build 16 minutes as the load fell from 38 to 6.
+- `.ci/run` took 35.5 minutes on a clean clone with an empty home folder on this 8-core machine (128 passed, 0
+  failed), above the aims of ten minutes for lint, test and elab and half an hour with coverage, proofs and mutants.
+  `make coverage` follows the tests and builds its Verilator models afresh, two of them of the whole `om_top`; a
+  full synthesis ran on the same machine during part of that run.
+- The bound checkers check only after a clock edge has found their reset low, because a random start leaves the
+  reset high until the testbench first drives it. Every test resets at its start, but nothing flags a test that
+  never does, whose checkers would stay idle.
 - `make synth` meets the clock with little room. By ideal clocks the worst endpoints (+183 ps) are om_csr's error
   log entries, written from the log's head pointer (a fanout of 226 behind one buffer) through the selection of the
   staged error. By the synthesis tool's layout estimate the worst path (+47 ps) runs from a RAM read in a memory level
