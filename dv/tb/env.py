@@ -226,6 +226,17 @@ class Top:
         high = await self.csr.read(defs.OM_REG_COUNTER_BASE + 8 * index + 4)
         return (high << 32) | low
 
+    async def check_counters(self):
+        """The lookup, hit, miss and poison counters against the results the sink received."""
+        results = await self.counter(defs.OM_CNT_LOOKUPS)
+        hits = await self.counter(defs.OM_CNT_HITS)
+        misses = await self.counter(defs.OM_CNT_MISSES)
+        poisoned = await self.counter(defs.OM_CNT_POISONED)
+        statuses = self.scoreboard.statuses
+        got = (results, hits, misses, poisoned)
+        want = (self.sink.received, statuses[1], statuses[0], statuses[2])
+        self.bench.check(got == want, f"counters lookups, hits, misses, poisoned {got}, results seen {want}")
+
     async def status(self):
         return await self.csr.read(defs.OM_REG_STATUS)
 

@@ -18,17 +18,6 @@ ROUNDS = int(os.environ.get("NETLIST_ROUNDS", "4"))
 UPDATES = int(os.environ.get("NETLIST_UPDATES", "8"))
 
 
-async def check_counters(top):
-    results = await top.counter(defs.OM_CNT_LOOKUPS)
-    hits = await top.counter(defs.OM_CNT_HITS)
-    misses = await top.counter(defs.OM_CNT_MISSES)
-    poisoned = await top.counter(defs.OM_CNT_POISONED)
-    statuses = top.scoreboard.statuses
-    got = (results, hits, misses, poisoned)
-    want = (top.sink.received, statuses[1], statuses[0], statuses[2])
-    top.bench.check(got == want, f"counters lookups, hits, misses, poisoned {got}, results seen {want}")
-
-
 @cocotb.test()
 async def table_update_and_lookups(dut):
     """Load, look up, commit rounds of route changes behind fences under lookups, and look up again."""
@@ -72,7 +61,7 @@ async def table_update_and_lookups(dut):
     bench.check(fences >= ROUNDS, f"{ROUNDS} rounds of updates were planned with {fences} fences")
     await top.quiesce(limit=5_000)
 
-    await check_counters(top)
+    await top.check_counters()
     bench.check(top.scoreboard.checked > 0 and top.scoreboard.statuses[1] > 0, "no lookup hit checked")
     bench.notes.append(f"{first_results} results before the updates, {top.sink.received - first_results} during and "
                        f"after them; {changes} route changes in {batches} batches with {fences} fences")

@@ -29,17 +29,6 @@ async def load_and_look_up(top, routes, key_count, extra_keys=(), fib_options=No
     return fib
 
 
-async def check_counters(top):
-    results = await top.counter(defs.OM_CNT_LOOKUPS)
-    hits = await top.counter(defs.OM_CNT_HITS)
-    misses = await top.counter(defs.OM_CNT_MISSES)
-    poisoned = await top.counter(defs.OM_CNT_POISONED)
-    statuses = top.scoreboard.statuses
-    got = (results, hits, misses, poisoned)
-    want = (top.sink.received, statuses[1], statuses[0], statuses[2])
-    top.bench.check(got == want, f"counters lookups, hits, misses, poisoned {got}, results seen {want}")
-
-
 @cocotb.test()
 async def random_table_29k(dut):
     """A 29k-prefix IPv6 and IPv4 table, random keys mostly inside its prefixes."""
@@ -47,7 +36,7 @@ async def random_table_29k(dut):
     routes = generate_table(ipv6=24_000, ipv4=5_000, vrfs=4, seed=top.seed)
     vrfs = sorted({item.vrf for item in routes}) + [4095]
     await load_and_look_up(top, routes, 6000, random_keys(top.rng, 300, vrfs))
-    await check_counters(top)
+    await top.check_counters()
     top.finish()
 
 
@@ -58,7 +47,7 @@ async def random_table_58k(dut):
     routes = generate_table(ipv6=48_000, ipv4=10_000, vrfs=4, seed=top.seed)
     vrfs = sorted({item.vrf for item in routes})
     await load_and_look_up(top, routes, 2500, random_keys(top.rng, 100, vrfs))
-    await check_counters(top)
+    await top.check_counters()
     top.finish()
 
 
