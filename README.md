@@ -164,10 +164,9 @@ equivalence proof up to 4.5 minutes.
 Tests that fail on the current RTL are listed in `dv/known_issues.txt` (none at present). Features not yet built,
 targets not yet measured, and weaknesses found:
 
-- `.ci/run` took 35.5 minutes on a clean clone with an empty home folder on this 8-core machine (128 passed, 0
+- `.ci/run` took 35 minutes on a clean clone with an empty home folder on this 8-core machine (128 passed, 0
   failed), above the aims of ten minutes for lint, test and elab and half an hour with coverage, proofs and mutants.
-  `make coverage` follows the tests and builds its Verilator models afresh, two of them of the whole `om_top`; a
-  full synthesis ran on the same machine during part of that run.
+  `make coverage` follows the tests and builds its Verilator models afresh, two of them of the whole `om_top`.
 - The bound checkers check only after a clock edge has found their reset low, because a random start leaves the
   reset high until the testbench first drives it. Every test resets at its start, but nothing flags a test that
   never does, whose checkers would stay idle.
@@ -188,7 +187,7 @@ targets not yet measured, and weaknesses found:
   back that tile's scrubber for as long as it lasts. The scrub bounds in the specification hold with no update
   waiting.
 - The short-prefix and VRF-default entries share one commit queue, so a commit group holds at most one of them.
-- The top-level tests run on the simulation geometry (two rows on the place-and-route geometry); the full geometry
+- The top-level tests run on the simulation geometry (three rows on the place-and-route geometry); the full geometry
   goes through lint, the elaboration check and synthesis.
 - The update engine's proof is bounded (depth 24), not complete.
 - The lookup results of `top_completion_drain` show an early completion only when it is far early. With the
