@@ -190,7 +190,7 @@ localparam OM_VDEF_RESULT_LSB = 0;
 localparam OM_VDEF_ENTRIES = 8192;
 
 // key stream
-localparam OM_KEY_TDATA_BITS = 160;
+localparam OM_KEY_TDATA_BITS = 288;
 localparam OM_KEY_ADDR_MSB = 127;
 localparam OM_KEY_ADDR_LSB = 0;
 localparam OM_KEY_TAG_MSB = 143;
@@ -198,9 +198,13 @@ localparam OM_KEY_TAG_LSB = 128;
 localparam OM_KEY_VRF_MSB = 155;
 localparam OM_KEY_VRF_LSB = 144;
 localparam OM_KEY_FAMILY_BIT = 156;
+localparam OM_KEY_URPF_BIT = 157;
+localparam OM_KEY_ALLOW_DEFAULT_BIT = 158;
+localparam OM_KEY_SOURCE_MSB = 287;
+localparam OM_KEY_SOURCE_LSB = 160;
 
 // result stream
-localparam OM_RES_TDATA_BITS = 48;
+localparam OM_RES_TDATA_BITS = 80;
 localparam OM_RES_RESULT_MSB = 19;
 localparam OM_RES_RESULT_LSB = 0;
 localparam OM_RES_LEN_MSB = 27;
@@ -209,9 +213,23 @@ localparam OM_RES_STATUS_MSB = 29;
 localparam OM_RES_STATUS_LSB = 28;
 localparam OM_RES_TAG_MSB = 47;
 localparam OM_RES_TAG_LSB = 32;
+localparam OM_RES_SRC_RESULT_MSB = 67;
+localparam OM_RES_SRC_RESULT_LSB = 48;
+localparam OM_RES_SRC_LEN_MSB = 75;
+localparam OM_RES_SRC_LEN_LSB = 68;
+localparam OM_RES_SRC_STATUS_MSB = 77;
+localparam OM_RES_SRC_STATUS_LSB = 76;
+localparam OM_RES_VERDICT_MSB = 79;
+localparam OM_RES_VERDICT_LSB = 78;
 localparam [1:0] OM_STATUS_MISS = 2'd0;
 localparam [1:0] OM_STATUS_HIT = 2'd1;
 localparam [1:0] OM_STATUS_POISON = 2'd2;
+
+// uRPF verdicts
+localparam [1:0] OM_VERDICT_NONE = 2'd0;
+localparam [1:0] OM_VERDICT_PASS = 2'd1;
+localparam [1:0] OM_VERDICT_FAIL = 2'd2;
+localparam [1:0] OM_VERDICT_UNKNOWN = 2'd3;
 
 // commit tokens in the lookup pipeline: one bit per RAM that the token's group commits to
 localparam OM_TOK_MASK_BITS = 21;

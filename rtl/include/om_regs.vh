@@ -21,6 +21,8 @@ localparam [11:0] OM_REG_CPL_CONS = 12'h050;
 localparam [11:0] OM_REG_INT_STATUS = 12'h060;
 localparam [11:0] OM_REG_INT_ENABLE = 12'h064;
 localparam [11:0] OM_REG_INT_COALESCE = 12'h068;
+localparam [11:0] OM_REG_URPF_DISCARD_LO = 12'h070;
+localparam [11:0] OM_REG_URPF_DISCARD_HI = 12'h074;
 localparam [11:0] OM_REG_COUNTER_BASE = 12'h100;
 localparam [11:0] OM_REG_ERRLOG_STATUS = 12'h200;
 localparam [11:0] OM_REG_ERRLOG_DATA0 = 12'h204;
@@ -31,7 +33,7 @@ localparam [11:0] OM_REG_UELOG_BASE = 12'h240;
 
 // register values
 localparam [31:0] OM_ID_VALUE = 32'h4F4C504D;
-localparam [31:0] OM_VERSION_VALUE = 32'h0001_0000;
+localparam [31:0] OM_VERSION_VALUE = 32'h0001_0001;
 
 // CTRL fields
 localparam OM_CTRL_LOOKUP_EN = 0;
@@ -71,7 +73,15 @@ localparam OM_CNT_NODE_WORDS = 9;
 localparam OM_CNT_CORRECTED = 10;
 localparam OM_CNT_UNCORRECTABLE = 11;
 localparam OM_CNT_SCRUB_PASSES = 12;
-localparam OM_COUNTERS = 13;
+localparam OM_CNT_URPF_CHECKED = 13;
+localparam OM_CNT_URPF_FAILS = 14;
+localparam OM_CNT_URPF_UNKNOWN = 15;
+localparam OM_CNT_STALL_SECOND_SLOT = 16;
+localparam OM_COUNTERS = 17;
+
+// discard range of source results, empty (first above last) after reset
+localparam [19:0] OM_DISCARD_LO_RESET = 20'hFFFFF;
+localparam [19:0] OM_DISCARD_HI_RESET = 20'h00000;
 
 // RAM identifiers in the error logs
 localparam [3:0] OM_RAM_LEVEL0 = 4'd0;
