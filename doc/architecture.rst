@@ -51,12 +51,22 @@ credits, the forced-bubble rule and the enables. A key accepted at an edge is in
        decode registers at 11 and 12 + 5\ *l*, walk state for the next level at 13 + 5\ *l*
    * - 48 to 51
      - om_res
-     - Best engine (49), resolution and status (50), output register or FIFO (51)
+     - Best engine (49), resolution and status (50), output register or FIFO (51); a source answer is resolved at
+       49 and joins its destination answer on the way into the output register or FIFO
 
-The result transfers 52 edges after its key. The key, tag and token fields travel in one context pipeline in
-om_top, which every unit taps at its stage; the directory and short-prefix answers wait for the engines in delay
+The result transfers 52 edges after its key. The key, tag, token fields and the uRPF flags travel in one context
+pipeline in om_top, which every unit taps at its stage; the directory and short-prefix answers wait for the engines in delay
 lines. The result FIFO holds 64 entries and is bypassed when empty, and the intake holds 64 credits, one per result
 slot, so a full FIFO closes the key port instead of losing a result.
+
+A key with uRPF takes two slots in consecutive cycles. The intake admits its destination half in the cycle in
+which it transfers and its source half, from a held copy of the source address, in the next cycle, with the key
+port's ready low. The source half carries a source bit down the context pipeline and passes the directory, the
+short-prefix table and the engines as an ordinary lookup. Because nothing enters between the halves, both read one
+version. The destination half's answer reaches stage 50 in the cycle in which its source half is resolved in stage
+49, so om_res joins the two, with the verdict, on the destination half's way into the output register or FIFO, and
+the latency stays 52 cycles for every key. The source half is never pushed. The intake decides the forced bubble one
+slot early so that a pair accepted in the last slot before it cannot push it back.
 
 Units
 -----
@@ -67,7 +77,7 @@ Units
    * - Unit
      - Contents
    * - om_kin
-     - Key port, credits, forced bubble, token insertion into free slots
+     - Key port, credits, forced bubble, token insertion into free slots, the second slot of a key with uRPF
    * - om_dir
      - Hash, two displacement banks with the bank select, flip buffer and copy-back, bin-record RAM, key check, root
        decode, record commit queue
@@ -81,7 +91,8 @@ Units
      - Per level: tiles, tile-to-engine map, read crossbar, ECC, posted-write queue served in idle slots, commit
        queue served by tokens, clearing sweep
    * - om_res
-     - Resolution across engines, bin default, short-prefix table and VRF default; poison; result FIFO
+     - Resolution across engines, bin default, short-prefix table and VRF default; poison; the join of a source
+       answer with its destination answer and the uRPF verdict; result FIFO
    * - om_upd
      - Ring fetch, command checks, sequence accounting, token issue, fences, completions, halt, ring reset
    * - om_csr

@@ -5,7 +5,9 @@ Omegna-LPM answers one longest-prefix-match lookup per clock for IPv4 and IPv6 k
 takes the same number of cycles. The forwarding table lives in on-chip memory as address-block bins found through a
 perfect hash, with up to four hybrid trie-trees per bin (one per prefix-length group), a short-prefix table and a
 VRF default table. Software changes the table by posting commands on a ring in host memory. Lookups never stop for
-an update, and every lookup answers from exactly one committed version of the table.
+an update, and every lookup answers from exactly one committed version of the table. A key may also ask for a
+lookup of its source address, for a loose unicast reverse-path-forwarding (uRPF) check; such a key takes two
+lookup slots and its result carries both answers and a verdict.
 
 This document specifies everything that is visible at the ports and in the registers. Field positions are given
 once here and are repeated, as named constants, in the include files of the RTL (``rtl/include``).
@@ -85,7 +87,7 @@ There is one clock and one active-low asynchronous reset.
      - Key stream handshake
    * - ``s_key_tdata``
      - in
-     - 160
+     - 288
      - Key, packed as below
    * - ``m_res_tvalid``, ``m_res_tready``
      - out, in
@@ -93,7 +95,7 @@ There is one clock and one active-low asynchronous reset.
      - Result stream handshake
    * - ``m_res_tdata``
      - out
-     - 48
+     - 80
      - Result, packed as below
    * - ``s_axil_*``
      - slave
@@ -131,8 +133,17 @@ Key and result packing
      - 156
      - Family: 0 IPv4, 1 IPv6
    * - key
-     - 159:157
+     - 157
+     - URPF: 1 asks for a lookup of the source address
+   * - key
+     - 158
+     - ALLOW_DEFAULT: the uRPF check may pass on the VRF default (ignored when URPF is 0)
+   * - key
+     - 159
      - Ignored
+   * - key
+     - 287:160
+     - Source address, in the key's VRF and family; an IPv4 source is in bits 191:160 (ignored when URPF is 0)
    * - result
      - 19:0
      - Result index (0 unless the status is hit)
@@ -148,23 +159,38 @@ Key and result packing
    * - result
      - 47:32
      - Tag of the key
+   * - result
+     - 67:48
+     - Source result index (0 unless the source status is hit)
+   * - result
+     - 75:68
+     - Source matched length (0 unless the source status is hit)
+   * - result
+     - 77:76
+     - Source status: 0 miss, 1 hit, 2 poison
+   * - result
+     - 79:78
+     - Verdict: 0 not checked, 1 pass, 2 fail, 3 unknown
 
-Results leave in key order. A transfer on either stream follows the AXI4-Stream rules: once tvalid is high, tdata
+Bits 79:48 are zero for a key whose URPF bit is 0. Results leave in key order, one per key. A transfer on either stream follows the AXI4-Stream rules: once tvalid is high, tdata
 holds until the transfer.
 
 Latency and rate
 ~~~~~~~~~~~~~~~~
 
 With ``m_res_tready`` held high, the result of a key that transfers at clock edge *n* transfers at edge *n* + 52.
-The latency is 52 cycles for every key, table, configuration and update activity. The key port can accept a key in
-every cycle. The only flow control is at the key port: ``s_key_tready`` is low when
+The latency is 52 cycles for every key, with or without uRPF, and for every table, configuration and update
+activity. The key port can accept a key in every cycle. The only flow control is at the key port: ``s_key_tready``
+is low when
 
+* the cycle is the second slot of a key with uRPF (see `Source lookup`_);
 * the block is in reset or its power-up clearing sweep is not done, or ``CTRL.LOOKUP_EN`` is 0;
 * all 64 result slots are reserved (a key is admitted only with a free slot in the result FIFO, so result
   backpressure never loses a result and never changes the latency of a result that finds ``m_res_tready`` high);
 * a forced write bubble is due (see `Write slots`_).
 
-``s_key_tready`` does not depend on ``s_key_tvalid`` in the same cycle.
+``s_key_tready`` does not depend on ``s_key_tvalid`` in the same cycle. A key without uRPF takes one lookup slot
+and a key with uRPF two, so the block checks up to one key with uRPF every two cycles (200 M keys/s at 400 MHz).
 
 Reset
 ~~~~~
@@ -519,6 +545,47 @@ Resolution
 4. When no candidate matched, a valid VRF default answers with length 0.
 5. Otherwise the status is miss, with result and length 0.
 
+Source lookup
+~~~~~~~~~~~~~
+
+A key with the URPF bit set is looked up twice, in two lookup slots in consecutive cycles. The destination half
+takes the cycle in which the key transfers and looks up the destination address as any key does. The source half
+takes the next cycle, the key's second slot, and looks up the source address in the same VRF and family, by the
+same steps and Resolution rules, the short-prefix table and the VRF default included. ``s_key_tready`` is low in
+the second slot, and nothing else enters the pipeline in it: no key, no token and no forced bubble. Both halves
+therefore read the same version of the table. The key takes one result slot, and its one result carries the
+destination answer in bits 47:0 and the source answer and the verdict in bits 79:48.
+
+The verdict is the loose uRPF check, decided from the source answer alone:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source answer
+     - Verdict
+   * - Poison
+     - 3, unknown
+   * - Hit with a result index in the discard range
+     - 2, fail
+   * - Hit of length 1 or more, index outside the discard range
+     - 1, pass
+   * - Hit of length 0, index outside the discard range, ALLOW_DEFAULT = 1
+     - 1, pass
+   * - Hit of length 0, ALLOW_DEFAULT = 0
+     - 2, fail
+   * - Miss
+     - 2, fail
+
+A hit of length 0 is normally the VRF default. The discard range holds the indices from ``URPF_DISCARD_LO`` to
+``URPF_DISCARD_HI``, both included, and is empty when the first is above the last, as after reset. It lets
+source-based blackhole and bogon routes whose result the forwarding pipe maps to a discard fail the check. The
+range in force is the one of the cycle 49 edges after the source half entered (stage 49 of the source half).
+
+A poisoned source answer is reported with result and length 0, like a poisoned destination answer, and its error
+is logged like that of any lookup. It never changes the destination answer, and a poisoned destination answer
+never changes the verdict. The strict check, that the source route points at the packet's ingress interface,
+needs the next-hop table and is left to the forwarding pipe, which reads the source result index.
+
 Memory and tile map
 -------------------
 
@@ -711,6 +778,22 @@ Requests that meet
      - The completion waits in the queue of pending completions; once 4 are pending, command execution waits too.
    * - Two commands in the ring
      - They execute in ring order; a command's effects are as if it ran alone, after every earlier one.
+   * - A token against a key with uRPF
+     - The token never enters between the two halves. It takes the next cycle in which no key is admitted, after
+       the second slot at the earliest, so both halves see the same version.
+   * - A forced bubble due at a key with uRPF
+     - The bubble follows the second half (see `Write slots`_).
+   * - ``CTRL.LOOKUP_EN`` cleared, or the last result slot taken, at the edge that accepts a key with uRPF
+     - The second half still enters in the next cycle and the key's result is delivered. The key takes one result
+       slot. ``s_key_tready`` stays low after the second slot while the cause lasts.
+   * - A SHAPE write while a second half is pending
+     - Refused, because the pipeline is not empty.
+   * - A reset between the two halves
+     - Both halves are lost with every other lookup in flight, as for any reset. The key port opens again after the
+       clearing sweep.
+   * - A write of ``URPF_DISCARD_LO`` or ``URPF_DISCARD_HI`` against keys in flight
+     - Each key's verdict uses the values of the cycle in which its source half is in stage 49. A key whose source
+       half is in stage 49 in the cycle after the accepting edge sees the new value.
 
 Completions
 ~~~~~~~~~~~
@@ -877,12 +960,20 @@ Write slots
 -----------
 
 Lookups always win a RAM. Posted writes and scrub accesses use tiles and RAMs that no lookup reads in that cycle,
-and commits use their own token slots. The key port counts consecutive admitted keys. When the count has reached
-``BUBBLE`` (1 to 63, 63 after reset) and a posted write, a commit, a token or a due scrub access (see `Scrubbing`_)
-is waiting, ``s_key_tready`` is low for one cycle. The cycle without a key passes every RAM of the lookup path in
-turn, one stage per cycle, so while anything waits every tile, both directory RAMs and the VRF-default RAM see a
-cycle without a lookup at least once in every ``BUBBLE`` + 1 cycles, and a token can enter. Below that load the
-natural gaps serve. A forced bubble is counted as a stall.
+and commits use their own token slots. The key port counts consecutive lookup slots, where a key without uRPF takes
+one slot and a key with uRPF two. Let *r* be that count at the end of cycle *t*. When a posted write, a commit, a
+token or a due scrub access (see `Scrubbing`_) is waiting in cycle *t*, *r* is at least ``BUBBLE`` − 1 (and at
+least 1), and cycle *t* is not the first half of a key with uRPF, ``s_key_tready`` is low in cycle *t* + 1 for a
+forced bubble. After a first half the rule is applied again in the second slot, so the bubble follows it.
+``BUBBLE`` is 1 to 63, 63 after reset.
+
+The bubble is decided one slot early because a key with uRPF accepted in the last slot before it would push it
+back by a cycle. While something waits, no run of lookup slots is longer than ``BUBBLE`` (or 2 when ``BUBBLE`` is
+1), and keys without uRPF see a forced bubble after ``BUBBLE`` − 1 of them (after 1 when ``BUBBLE`` is 1). The cycle
+without a key passes every RAM of the lookup path in turn, one stage per cycle, so while anything waits every tile,
+both directory RAMs and the VRF-default RAM see a cycle without a lookup at least once in every ``BUBBLE`` + 1
+cycles (3 when ``BUBBLE`` is 1), and a token can enter. Below that load the natural gaps serve. A forced bubble is
+counted as a stall.
 
 Registers
 ---------
@@ -913,7 +1004,7 @@ cycle *t* + 2, so a read accepted in cycle *t* + 2 or later returns it.
    * - 0x004
      - VERSION
      - RO
-     - 0x00010000
+     - 0x00010001
      - Major in 31:16, minor in 15:0
    * - 0x008
      - GEOMETRY
@@ -1007,6 +1098,16 @@ cycle *t* + 2, so a read accepted in cycle *t* + 2 or later returns it.
      - RW
      - 0x00000001
      - 7:0 COUNT, 31:16 TIMER
+   * - 0x070
+     - URPF_DISCARD_LO
+     - RW
+     - 0x000FFFFF
+     - 19:0 first result index of the discard range
+   * - 0x074
+     - URPF_DISCARD_HI
+     - RW
+     - 0
+     - 19:0 last result index of the discard range
    * - 0x100 + 8 *i*
      - COUNTER *i* LO, HI at +4
      - RO
@@ -1051,13 +1152,17 @@ cause.
 STATUS. RING_IDLE is 1 when nothing is fetched, in flight or executing, no commit waits for its token, no posted
 write waits to land and no completion is pending. A completion held after a failed write is pending, so RING_IDLE is
 0 while the ring is halted for it. PIPE_EMPTY is 1 when no lookup or token is
-in the pipeline and the result FIFO is empty.
+in the pipeline, no second half of a key with uRPF is pending, and the result FIFO is empty.
 
 Interrupt. ``irq`` is high while any bit of INT_STATUS & INT_ENABLE is set. COMPLETION is set when INT_COALESCE.COUNT
 completions have been written since it was last set (a COUNT of 0 acts as 1), or when TIMER cycles have passed since
 the first completion that has not yet set it (TIMER 0 disables the timer). The other causes are set by their events.
 
 Counters. Counter *i* is 64 bits; reading LO captures HI for the next read of HI. Counters clear on reset and wrap.
+Counters 0 to 4 count the destination answer of each key, so a key with uRPF counts once. A cycle with tvalid high
+and ``s_key_tready`` low counts in exactly one of counters 5, 6, 7 and 16, by the first reason that applies in the
+order 16 (second slot), 7, 5, 6. Counter 16 is not a stall: it is the cost of the second slot, which a forwarding
+pipe avoids by offering no key in it.
 
 .. list-table::
    :header-rows: 1
@@ -1065,7 +1170,7 @@ Counters. Counter *i* is 64 bits; reading LO captures HI for the next read of HI
    * - *i*
      - Counter
    * - 0
-     - Lookups (results delivered)
+     - Lookups (results delivered, one per key)
    * - 1
      - Hits
    * - 2
@@ -1090,6 +1195,14 @@ Counters. Counter *i* is 64 bits; reading LO captures HI for the next read of HI
      - Uncorrectable errors
    * - 12
      - Scrub passes completed, one for each pass of each of the 11 scrubbers (see `Scrubbing`_)
+   * - 13
+     - Keys checked by uRPF (results delivered with a verdict other than 0)
+   * - 14
+     - uRPF verdicts fail
+   * - 15
+     - uRPF verdicts unknown
+   * - 16
+     - Second slots of keys with uRPF in which tvalid was high
 
 Error log. Every corrected or uncorrectable error, format error and map fault found by a lookup or the scrubber is
 reported with its RAM (0 to 7 the memory levels, 8 bin records, 9 displacement, 10 VRF defaults), address (pointer,
