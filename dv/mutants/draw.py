@@ -2,6 +2,7 @@
 import argparse
 import random
 import re
+import subprocess
 import sys
 from pathlib import Path
 
@@ -354,16 +355,35 @@ def leave(results):
     TABLE.write_text("\n".join(lines) + "\n")
 
 
-def draw(unit, seed, rows, left):
+def changed_lines(name, base):
+    """Line numbers of a file that differ from revision base, as git's diff gives them."""
+    diff = subprocess.run(["git", "diff", "--unified=0", base, "--", name], cwd=ROOT, capture_output=True,
+                          text=True, check=True).stdout
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.MULTILINE):
+        first, count = int(match.group(1)), int(match.group(2) or 1)
+        numbers.update(range(first, first + count))
+    return numbers
+
+
+def draw(unit, seed, rows, left, changed=None, count=None):
+    """Rows that fill the unit's share; with count, that many more rows, drawn from the lines changed since
+    the revision changed, half of them (rounded up) in control logic."""
     folders, share, control_share = SHARES[unit]
-    own = [row for row in rows if row["unit"] == unit and is_drawn(row)]
-    wanted = {"control": control_share - sum(row["kind"] == "control" for row in own)}
-    wanted["data"] = share - control_share - sum(row["kind"] == "data" for row in own)
+    if count is None:
+        own = [row for row in rows if row["unit"] == unit and is_drawn(row)]
+        wanted = {"control": control_share - sum(row["kind"] == "control" for row in own)}
+        wanted["data"] = share - control_share - sum(row["kind"] == "data" for row in own)
+    else:
+        wanted = {"control": (count + 1) // 2, "data": count // 2}
     taken = {(row["file"], row["old"]) for row in rows + left}
     pools = {"control": [], "data": []}
     for path in sorted(path for folder in folders for path in (ROOT / folder).glob("*.v")):
         name = str(path.relative_to(ROOT))
+        fresh = changed_lines(name, changed) if changed else None
         for number, text, start in candidates(path):
+            if fresh is not None and number not in fresh:
+                continue
             if (name, text) not in taken and any(faults(text, start).values()):
                 pools[classify(text, start)].append((name, number, text, start))
 
@@ -389,10 +409,15 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--dry-run", action="store_true", help="print the rows, leave the table alone")
     parser.add_argument("--pool", action="store_true", help="print the units' candidate lines and their faults")
+    parser.add_argument("--changed", metavar="REV",
+                        help="draw only from lines changed since revision REV, --rows rows per unit")
+    parser.add_argument("--rows", type=int, default=2, help="rows per unit with --changed")
     arguments = parser.parse_args()
     for unit in arguments.units:
         if unit not in SHARES:
             parser.error(f"{unit} is not a unit")
+    if arguments.rows < 1:
+        parser.error("--rows must be at least 1")
 
     if arguments.pool:
         for unit in arguments.units:
@@ -416,8 +441,9 @@ def main():
     left = read_table(left=True)
 
     new_rows = []
+    count = arguments.rows if arguments.changed else None
     for unit in arguments.units:
-        new_rows += draw(unit, arguments.seed, rows + new_rows, left)
+        new_rows += draw(unit, arguments.seed, rows + new_rows, left, arguments.changed, count)
     numbers = [int(row["id"][1:]) for row in read_table() + left if re.fullmatch(r"M\d+", row["id"])]
     for offset, row in enumerate(new_rows, max(numbers, default=0) + 1):
         row["id"] = f"M{offset:02d}"
@@ -426,7 +452,8 @@ def main():
     if arguments.dry_run or not lines:
         return 0
     with open(TABLE, "a") as table:
-        table.write(f"# draw {' '.join(arguments.units)} seed {arguments.seed}\n" + "\n".join(lines) + "\n")
+        since = f" lines changed since {arguments.changed}, {count} rows each" if arguments.changed else ""
+        table.write(f"# draw {' '.join(arguments.units)} seed {arguments.seed}{since}\n" + "\n".join(lines) + "\n")
     print(f"{len(lines)} rows added")
     return 0
 
