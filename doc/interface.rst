@@ -973,7 +973,8 @@ back by a cycle. While something waits, no run of lookup slots is longer than ``
 without a key passes every RAM of the lookup path in turn, one stage per cycle, so while anything waits every tile,
 both directory RAMs and the VRF-default RAM see a cycle without a lookup at least once in every ``BUBBLE`` + 1
 cycles (3 when ``BUBBLE`` is 1), and a token can enter. Below that load the natural gaps serve. A forced bubble is
-counted as a stall.
+counted as a stall. These bounds hold while ``BUBBLE`` keeps its value; a run under way when ``BUBBLE`` is lowered
+can go on for up to two slots past the new bound.
 
 Registers
 ---------
@@ -1031,7 +1032,7 @@ cycle *t* + 2, so a read accepted in cycle *t* + 2 or later returns it.
      - BUBBLE
      - RW
      - 63
-     - 5:0 consecutive admitted keys before a forced bubble
+     - 5:0 longest run of lookup slots while a write waits (see `Write slots`_), 1 to 63
    * - 0x01C
      - SCRUB
      - RW
