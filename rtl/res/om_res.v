@@ -18,21 +18,31 @@ module om_res (
     input  wire        res_vdef_valid_s48,
     input  wire [19:0] res_vdef_result_s48,
     input  wire        res_vdef_poison_s48,
+    input  wire        res_urpf_s48,
+    input  wire        res_source_s48,
+    input  wire        res_allow_default_s48,
+    input  wire [19:0] res_discard_lo,
+    input  wire [19:0] res_discard_hi,
     output wire        m_res_tvalid,
     input  wire        m_res_tready,
-    output wire [47:0] m_res_tdata,
+    output wire [79:0] m_res_tdata,
     output wire        res_credit_return,
     output wire        res_empty,
     output wire        res_cnt_lookup,
     output wire        res_cnt_hit,
     output wire        res_cnt_miss,
     output wire        res_cnt_poison,
-    output wire        res_cnt_spt
+    output wire        res_cnt_spt,
+    output wire        res_cnt_urpf_checked,
+    output wire        res_cnt_urpf_fail,
+    output wire        res_cnt_urpf_unknown
 );
 
   `include "om_defs.vh"
 
   localparam FIFO_DEPTH_BITS = 6;
+  localparam DEST_BITS = OM_RES_TAG_MSB + 1;
+  localparam SOURCE_BITS = OM_RES_TDATA_BITS - DEST_BITS;
 
   // stage 49: best engine by pairs, then the two winners
   wire [   OM_LEN_BITS-1:0] eng_len   [0:OM_ENGINES-1];
@@ -94,6 +104,9 @@ module om_res (
   reg [OM_RESULT_BITS-1:0] res_spt_result_s49;
   reg                      res_vdef_valid_s49;
   reg [OM_RESULT_BITS-1:0] res_vdef_result_s49;
+  reg                      res_urpf_s49;
+  reg                      res_source_s49;
+  reg                      res_allow_default_s49;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -118,40 +131,58 @@ module om_res (
     res_spt_result_s49 <= res_spt_result_s48;
     res_vdef_valid_s49 <= res_vdef_valid_s48;
     res_vdef_result_s49 <= res_vdef_result_s48;
+    res_urpf_s49 <= res_urpf_s48;
+    res_source_s49 <= res_source_s48;
+    res_allow_default_s49 <= res_allow_default_s48;
   end
 
+  // loose check of each candidate, beside the selection below
+  function discarded;
+    input [OM_RESULT_BITS-1:0] result;
+    begin
+      discarded = (result >= res_discard_lo) && (result <= res_discard_hi);
+    end
+  endfunction
+
+  wire eng_pass_c = !discarded(res_eng_result_s49) && ((|res_eng_len_s49) || res_allow_default_s49);
+  wire def_pass_c = !discarded(res_def_result_s49) && ((|res_def_len_s49) || res_allow_default_s49);
+  wire spt_pass_c = !discarded(res_spt_result_s49) && ((|res_spt_len_s49) || res_allow_default_s49);
+  wire vdef_pass_c = !discarded(res_vdef_result_s49) && res_allow_default_s49;
+
   // stage 50: final answer
-  reg                      res_hit_c;
-  reg [   OM_LEN_BITS-1:0] res_len_c;
+  reg res_hit_c;
+  reg [OM_LEN_BITS-1:0] res_len_c;
   reg [OM_RESULT_BITS-1:0] res_result_c;
-  reg [               1:0] res_status_c;
-  reg                      res_from_spt_c;
+  reg [1:0] res_status_c;
+  reg res_from_spt_c;
+  reg res_pass_c;
 
   always @(*) begin
-    res_hit_c = 1'b0;
-    res_len_c = {OM_LEN_BITS{1'b0}};
-    res_result_c = {OM_RESULT_BITS{1'b0}};
-    res_from_spt_c = 1'b0;
+    {res_hit_c, res_len_c, res_result_c, res_from_spt_c, res_pass_c} =
+        {(OM_LEN_BITS + OM_RESULT_BITS + 3) {1'b0}};
     if (res_bin_hit_s49) begin
       if (res_eng_hit_s49 && (!res_def_valid_s49 || (res_eng_len_s49 >= res_def_len_s49))) begin
         res_hit_c = 1'b1;
         res_len_c = res_eng_len_s49;
         res_result_c = res_eng_result_s49;
+        res_pass_c = eng_pass_c;
       end else if (res_def_valid_s49) begin
         res_hit_c = 1'b1;
         res_len_c = res_def_len_s49;
         res_result_c = res_def_result_s49;
+        res_pass_c = def_pass_c;
       end
     end else if (res_spt_hit_s49) begin
       res_hit_c = 1'b1;
       res_len_c = res_spt_len_s49;
       res_result_c = res_spt_result_s49;
       res_from_spt_c = 1'b1;
+      res_pass_c = spt_pass_c;
     end
     if (!res_hit_c && res_vdef_valid_s49) begin
       res_hit_c = 1'b1;
-      res_len_c = {OM_LEN_BITS{1'b0}};
       res_result_c = res_vdef_result_s49;
+      res_pass_c = vdef_pass_c;
     end
     if (res_poison_s49) begin
       res_status_c = OM_STATUS_POISON;
@@ -165,9 +196,11 @@ module om_res (
     end
   end
 
-  reg                         res_valid_s50;
-  reg                         res_from_spt_s50;
-  reg [OM_RES_TDATA_BITS-1:0] res_tdata_s50;
+  reg                 res_valid_s50;
+  reg                 res_from_spt_s50;
+  reg                 res_urpf_s50;
+  reg                 res_source_s50;
+  reg [DEST_BITS-1:0] res_tdata_s50;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -179,18 +212,40 @@ module om_res (
 
   always @(posedge clk) begin
     res_from_spt_s50 <= res_from_spt_c;
+    res_urpf_s50 <= res_urpf_s49;
+    res_source_s50 <= res_source_s49;
     res_tdata_s50 <= {res_tag_s49, 2'b00, res_status_c, res_len_c, res_result_c};
   end
 
-  // counters
-  assign res_cnt_lookup = res_valid_s50;
-  assign res_cnt_hit = res_valid_s50 &&
+  // A destination half with uRPF in stage 50 has its source half in stage 49 behind it, so the
+  // source answer of this cycle joins it on the way into the output register or FIFO. The source
+  // half itself is never pushed.
+  wire                         res_push_s50;
+  wire                         res_merge_s50;
+  wire [                  1:0] res_verdict_c;
+  wire [      SOURCE_BITS-1:0] res_source_c;
+  wire [OM_RES_TDATA_BITS-1:0] res_push_data;
+
+  assign res_push_s50 = res_valid_s50 && !res_source_s50;
+  assign res_merge_s50 = res_push_s50 && res_urpf_s50;
+  assign res_verdict_c = res_poison_s49 ? OM_VERDICT_UNKNOWN :
+      res_pass_c ? OM_VERDICT_PASS : OM_VERDICT_FAIL;
+  assign res_source_c = res_urpf_s50 ? {res_verdict_c, res_status_c, res_len_c, res_result_c} :
+      {SOURCE_BITS{1'b0}};
+  assign res_push_data = {res_source_c, res_tdata_s50};
+
+  // counters, per key
+  assign res_cnt_lookup = res_push_s50;
+  assign res_cnt_hit = res_push_s50 &&
       (res_tdata_s50[OM_RES_STATUS_MSB:OM_RES_STATUS_LSB] == OM_STATUS_HIT);
-  assign res_cnt_miss = res_valid_s50 &&
+  assign res_cnt_miss = res_push_s50 &&
       (res_tdata_s50[OM_RES_STATUS_MSB:OM_RES_STATUS_LSB] == OM_STATUS_MISS);
-  assign res_cnt_poison = res_valid_s50 &&
+  assign res_cnt_poison = res_push_s50 &&
       (res_tdata_s50[OM_RES_STATUS_MSB:OM_RES_STATUS_LSB] == OM_STATUS_POISON);
-  assign res_cnt_spt = res_valid_s50 && res_from_spt_s50;
+  assign res_cnt_spt = res_push_s50 && res_from_spt_s50;
+  assign res_cnt_urpf_checked = res_merge_s50;
+  assign res_cnt_urpf_fail = res_merge_s50 && !res_poison_s49 && !res_pass_c;
+  assign res_cnt_urpf_unknown = res_merge_s50 && res_poison_s49;
 
   // output register with the FIFO behind it; an empty FIFO is bypassed
   reg                          res_out_valid_q;
@@ -205,7 +260,7 @@ module om_res (
 
   assign res_out_free  = !res_out_valid_q || m_res_tready;
   assign res_fifo_pop  = res_out_free && !res_fifo_empty;
-  assign res_fifo_push = res_valid_s50 && !(res_out_free && res_fifo_empty);
+  assign res_fifo_push = res_push_s50 && !(res_out_free && res_fifo_empty);
 
   om_fifo #(
       .WIDTH     (OM_RES_TDATA_BITS),
@@ -214,7 +269,7 @@ module om_res (
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (res_fifo_push),
-      .push_data(res_tdata_s50),
+      .push_data(res_push_data),
       .full     (res_fifo_full),
       .pop      (res_fifo_pop),
       .pop_data (res_fifo_head),
@@ -226,13 +281,13 @@ module om_res (
     if (!rst_n) begin
       res_out_valid_q <= 1'b0;
     end else if (res_out_free) begin
-      res_out_valid_q <= !res_fifo_empty || res_valid_s50;
+      res_out_valid_q <= !res_fifo_empty || res_push_s50;
     end
   end
 
   always @(posedge clk) begin
     if (res_out_free) begin
-      res_out_data_q <= !res_fifo_empty ? res_fifo_head : res_tdata_s50;
+      res_out_data_q <= !res_fifo_empty ? res_fifo_head : res_push_data;
     end
   end
 

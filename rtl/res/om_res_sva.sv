@@ -18,22 +18,32 @@ module om_res_sva (
     input logic        res_vdef_valid_s48,
     input logic [19:0] res_vdef_result_s48,
     input logic        res_vdef_poison_s48,
+    input logic        res_urpf_s48,
+    input logic        res_source_s48,
+    input logic        res_allow_default_s48,
+    input logic [19:0] res_discard_lo,
+    input logic [19:0] res_discard_hi,
     input logic        res_valid_s49,
     input logic        res_valid_s50,
     input logic [47:0] res_tdata_s50,
+    input logic        res_push_s50,
+    input logic [79:0] res_push_data,
     input logic        res_fifo_push,
     input logic        res_fifo_full,
     input logic        res_fifo_empty,
     input logic        m_res_tvalid,
     input logic        m_res_tready,
-    input logic [47:0] m_res_tdata,
+    input logic [79:0] m_res_tdata,
     input logic        res_credit_return,
     input logic        res_empty,
     input logic        res_cnt_lookup,
     input logic        res_cnt_hit,
     input logic        res_cnt_miss,
     input logic        res_cnt_poison,
-    input logic        res_cnt_spt
+    input logic        res_cnt_spt,
+    input logic        res_cnt_urpf_checked,
+    input logic        res_cnt_urpf_fail,
+    input logic        res_cnt_urpf_unknown
 );
 
   `include "om_defs.vh"
@@ -77,6 +87,11 @@ module om_res_sva (
   logic [15:0] tag_s50;
   logic valid_s49;
   logic valid_s50;
+  logic urpf_s49;
+  logic urpf_s50;
+  logic source_s49;
+  logic source_s50;
+  logic allow_default_s49;
 
   always_comb begin
     logic        found;
@@ -138,16 +153,61 @@ module om_res_sva (
     expected_s50 <= expected_s49;
     tag_s49 <= res_tag_s48;
     tag_s50 <= tag_s49;
+    urpf_s49 <= res_urpf_s48;
+    urpf_s50 <= urpf_s49;
+    source_s49 <= res_source_s48;
+    source_s50 <= source_s49;
+    allow_default_s49 <= res_allow_default_s48;
   end
+
+  // loose uRPF verdict of a source answer
+  function automatic logic [1:0] verdict_of(logic [1:0] status, logic [7:0] len,
+                                            logic [19:0] result, logic allow_default,
+                                            logic [19:0] lo, logic [19:0] hi);
+    if (status == OM_STATUS_POISON) return OM_VERDICT_UNKNOWN;
+    if (status == OM_STATUS_HIT && !(result >= lo && result <= hi) && (len != 8'd0 || allow_default))
+      return OM_VERDICT_PASS;
+    return OM_VERDICT_FAIL;
+  endfunction
+
+  // the result of the destination half in stage 50, with the source answer in stage 49 behind it
+  logic                         key_s50;
+  logic [                  1:0] verdict_s50;
+  logic [OM_RES_TDATA_BITS-1:0] word_s50;
+
+  assign key_s50 = valid_s50 && !source_s50;
+  assign verdict_s50 = verdict_of(
+      expected_s49.status,
+      expected_s49.len,
+      expected_s49.result,
+      allow_default_s49,
+      res_discard_lo,
+      res_discard_hi
+  );
+  assign word_s50 = {
+    urpf_s50 ? {verdict_s50, expected_s49.status, expected_s49.len, expected_s49.result} : 32'd0,
+    tag_s50,
+    2'b00,
+    expected_s50.status,
+    expected_s50.len,
+    expected_s50.result
+  };
 
   a_pipeline_valid :
   assert property (res_valid_s49 == valid_s49 && res_valid_s50 == valid_s50)
   else $error("result stage valid lost or invented");
 
+  // the bench or the intake must send each source half right behind its destination half
+  a_pair_source_follows :
+  assert property (valid_s50 && urpf_s50 && !source_s50 |-> valid_s49 && urpf_s49 && source_s49)
+  else $error("destination half with uRPF in stage 50 without its source half in stage 49");
+
+  a_pair_destination_leads :
+  assert property (valid_s49 && source_s49 |-> valid_s50 && urpf_s50 && !source_s50 && urpf_s49)
+  else $error("source half in stage 49 without its destination half in stage 50");
+
   a_resolution :
-  assert property (res_valid_s50 |-> res_tdata_s50 == {
-    tag_s50, 2'b00, expected_s50.status, expected_s50.len, expected_s50.result
-  })
+  assert property (res_valid_s50 |-> res_tdata_s50 == word_s50[OM_RES_TAG_MSB:0])
   else
     $error(
         "result %h, expected status %0d length %0d result %h",
@@ -157,9 +217,62 @@ module om_res_sva (
         expected_s50.result
     );
 
-  // counter strobes
+  a_push_per_key :
+  assert property (res_push_s50 == key_s50)
+  else $error("push in stage 50 differs from a destination half there");
+
+  a_source_never_pushed :
+  assert property (valid_s50 && source_s50 |-> !res_push_s50 && !res_fifo_push)
+  else $error("source half pushed as a result");
+
+  a_fifo_push_is_key :
+  assert property (res_fifo_push |-> key_s50)
+  else $error("FIFO pushed without a destination half in stage 50");
+
+  a_merged_word :
+  assert property (key_s50 |-> res_push_data == word_s50)
+  else $error("pushed result %h, expected %h", $sampled(res_push_data), $sampled(word_s50));
+
+  a_no_urpf_zero :
+  assert property (key_s50 && !urpf_s50 |-> res_push_data[OM_RES_VERDICT_MSB:OM_RES_SRC_RESULT_LSB] == '0)
+  else $error("source fields of a key without uRPF not zero: %h", res_push_data);
+
+  // the verdict from the pushed source fields alone, with the range of this cycle
+  a_verdict :
+  assert property (key_s50 && urpf_s50 |-> res_push_data[OM_RES_VERDICT_MSB:OM_RES_VERDICT_LSB] == verdict_of(
+      res_push_data[OM_RES_SRC_STATUS_MSB:OM_RES_SRC_STATUS_LSB],
+      res_push_data[OM_RES_SRC_LEN_MSB:OM_RES_SRC_LEN_LSB],
+      res_push_data[OM_RES_SRC_RESULT_MSB:OM_RES_SRC_RESULT_LSB],
+      allow_default_s49,
+      res_discard_lo,
+      res_discard_hi
+  ))
+  else
+    $error(
+        "verdict %0d against source status %0d length %0d result %h, range %h to %h",
+        $sampled(
+            res_push_data[OM_RES_VERDICT_MSB:OM_RES_VERDICT_LSB]
+        ),
+        $sampled(
+            res_push_data[OM_RES_SRC_STATUS_MSB:OM_RES_SRC_STATUS_LSB]
+        ),
+        $sampled(
+            res_push_data[OM_RES_SRC_LEN_MSB:OM_RES_SRC_LEN_LSB]
+        ),
+        $sampled(
+            res_push_data[OM_RES_SRC_RESULT_MSB:OM_RES_SRC_RESULT_LSB]
+        ),
+        $sampled(
+            res_discard_lo
+        ),
+        $sampled(
+            res_discard_hi
+        )
+    );
+
+  // counter strobes, one per key
   a_count_lookup :
-  assert property (res_cnt_lookup == res_valid_s50)
+  assert property (res_cnt_lookup == key_s50)
   else $error("lookup count strobe differs from a result");
 
   a_count_status :
@@ -168,16 +281,34 @@ module om_res_sva (
   ) : !(res_cnt_hit || res_cnt_miss || res_cnt_poison || res_cnt_spt))
   else $error("status count strobes wrong");
 
+  a_count_status_value :
+  assert property (key_s50 |-> res_cnt_hit == (expected_s50.status == OM_STATUS_HIT) &&
+                   res_cnt_poison == (expected_s50.status == OM_STATUS_POISON))
+  else $error("status count strobes differ from the destination answer");
+
   a_count_spt :
-  assert property (res_valid_s50 |-> res_cnt_spt == expected_s50.from_spt)
+  assert property (key_s50 |-> res_cnt_spt == expected_s50.from_spt)
   else $error("short-prefix answer count strobe wrong");
 
-  // results leave in the order they were resolved, each once
-  logic [          47:0] board       [0:BOARD_DEPTH-1];
-  logic [BOARD_BITS-1:0] board_head;
-  logic [BOARD_BITS-1:0] board_tail;
-  logic [  BOARD_BITS:0] board_count;
-  logic                  transfer;
+  a_count_urpf :
+  assert property (res_cnt_urpf_checked == (key_s50 && urpf_s50) &&
+                   res_cnt_urpf_fail == (key_s50 && urpf_s50 && verdict_s50 == OM_VERDICT_FAIL) &&
+                   res_cnt_urpf_unknown == (key_s50 && urpf_s50 && verdict_s50 == OM_VERDICT_UNKNOWN))
+  else
+    $error(
+        "uRPF count strobes %b%b%b wrong",
+        res_cnt_urpf_checked,
+        res_cnt_urpf_fail,
+        res_cnt_urpf_unknown
+    );
+
+  // results leave in key order, each once
+  logic [OM_RES_TDATA_BITS-1:0] board       [0:BOARD_DEPTH-1];
+  logic                         board_urpf  [0:BOARD_DEPTH-1];
+  logic [       BOARD_BITS-1:0] board_head;
+  logic [       BOARD_BITS-1:0] board_tail;
+  logic [         BOARD_BITS:0] board_count;
+  logic                         transfer;
 
   assign transfer = m_res_tvalid && m_res_tready;
 
@@ -187,14 +318,17 @@ module om_res_sva (
       board_tail  <= '0;
       board_count <= '0;
     end else begin
-      if (res_valid_s50) board_tail <= board_tail + 1'b1;
+      if (key_s50) board_tail <= board_tail + 1'b1;
       if (transfer) board_head <= board_head + 1'b1;
-      board_count <= board_count + (BOARD_BITS + 1)'(res_valid_s50) - (BOARD_BITS + 1)'(transfer);
+      board_count <= board_count + (BOARD_BITS + 1)'(key_s50) - (BOARD_BITS + 1)'(transfer);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (res_valid_s50) board[board_tail] <= res_tdata_s50;
+    if (key_s50) begin
+      board[board_tail] <= word_s50;
+      board_urpf[board_tail] <= urpf_s50;
+    end
   end
 
   a_transfer_has_result :
@@ -203,21 +337,36 @@ module om_res_sva (
 
   a_transfer_in_order :
   assert property (transfer |-> m_res_tdata == board[board_head])
-  else $error("result %h leaves out of order, expected %h", m_res_tdata, board[board_head]);
+  else
+    $error(
+        "result %h leaves out of order, expected %h",
+        $sampled(
+            m_res_tdata
+        ),
+        $sampled(
+            board[board_head]
+        )
+    );
 
+  a_transfer_no_urpf_zero :
+  assert property (transfer && board_count != 0 && !board_urpf[board_head] |->
+                   m_res_tdata[OM_RES_VERDICT_MSB:OM_RES_SRC_RESULT_LSB] == '0)
+  else $error("result %h of a key without uRPF has source fields", m_res_tdata);
+
+  // a key holds its credit from intake to the transfer, and its source half holds none
   a_within_credits :
-  assert property (board_count + (BOARD_BITS + 1)'(res_valid_s50) + (BOARD_BITS + 1)'(res_valid_s49) <=
+  assert property (board_count + (BOARD_BITS + 1)'(key_s50) + (BOARD_BITS + 1)'(valid_s49 && !source_s49) <=
                    (BOARD_BITS + 1)'(OM_RESULT_CREDITS))
-  else $error("more results in flight than result credits");
+  else $error("more keys in flight than result credits");
 
   a_fifo_no_overflow :
   assert property (res_fifo_push |-> !res_fifo_full)
   else $error("result pushed into a full FIFO");
 
   a_bypass :
-  assert property (res_valid_s50 && res_fifo_empty && (!m_res_tvalid || m_res_tready) |=>
+  assert property (key_s50 && res_fifo_empty && (!m_res_tvalid || m_res_tready) |=>
       m_res_tvalid && m_res_tdata == $past(
-      res_tdata_s50
+      word_s50
   ))
   else $error("result not presented the cycle after stage 50 with the path free");
 
@@ -236,13 +385,33 @@ module om_res_sva (
        m_res_tdata[OM_RES_LEN_MSB:OM_RES_RESULT_LSB] == '0))
   else $error("result word %h malformed", m_res_tdata);
 
+  a_result_source_format :
+  assert property (m_res_tvalid |-> (m_res_tdata[OM_RES_VERDICT_MSB:OM_RES_VERDICT_LSB] == OM_VERDICT_NONE ?
+      m_res_tdata[OM_RES_SRC_STATUS_MSB:OM_RES_SRC_RESULT_LSB] == '0 :
+      m_res_tdata[OM_RES_SRC_STATUS_MSB:OM_RES_SRC_STATUS_LSB] != 2'd3 &&
+      (m_res_tdata[OM_RES_SRC_STATUS_MSB:OM_RES_SRC_STATUS_LSB] == OM_STATUS_HIT ||
+       m_res_tdata[OM_RES_SRC_LEN_MSB:OM_RES_SRC_RESULT_LSB] == '0) &&
+      ((m_res_tdata[OM_RES_SRC_STATUS_MSB:OM_RES_SRC_STATUS_LSB] == OM_STATUS_POISON) ==
+       (m_res_tdata[OM_RES_VERDICT_MSB:OM_RES_VERDICT_LSB] == OM_VERDICT_UNKNOWN)) &&
+      (m_res_tdata[OM_RES_SRC_STATUS_MSB:OM_RES_SRC_STATUS_LSB] != OM_STATUS_MISS ||
+       m_res_tdata[OM_RES_VERDICT_MSB:OM_RES_VERDICT_LSB] == OM_VERDICT_FAIL)))
+  else $error("source fields of result word %h malformed", m_res_tdata);
+
   a_empty :
   assert property (res_empty == (!res_valid_s49 && !res_valid_s50 && board_count == 0))
   else $error("empty flag wrong with %0d results held", board_count);
 
   a_known :
   assert property (!$isunknown(
-      {m_res_tvalid, res_credit_return, res_empty, res_cnt_lookup}
+      {
+        m_res_tvalid,
+        res_credit_return,
+        res_empty,
+        res_cnt_lookup,
+        res_cnt_urpf_checked,
+        res_cnt_urpf_fail,
+        res_cnt_urpf_unknown
+      }
   ) && (!m_res_tvalid || !$isunknown(
       m_res_tdata
   )))
@@ -257,39 +426,49 @@ module om_res_sva (
 endmodule
 
 bind om_res om_res_sva u_om_res_sva (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .res_valid_s48      (res_valid_s48),
-    .res_tag_s48        (res_tag_s48),
-    .res_eng_hit_s48    (res_eng_hit_s48),
-    .res_eng_len_s48    (res_eng_len_s48),
-    .res_eng_result_s48 (res_eng_result_s48),
-    .res_eng_poison_s48 (res_eng_poison_s48),
-    .res_bin_hit_s48    (res_bin_hit_s48),
-    .res_dir_poison_s48 (res_dir_poison_s48),
-    .res_def_valid_s48  (res_def_valid_s48),
-    .res_def_len_s48    (res_def_len_s48),
-    .res_def_result_s48 (res_def_result_s48),
-    .res_spt_hit_s48    (res_spt_hit_s48),
-    .res_spt_len_s48    (res_spt_len_s48),
-    .res_spt_result_s48 (res_spt_result_s48),
-    .res_vdef_valid_s48 (res_vdef_valid_s48),
-    .res_vdef_result_s48(res_vdef_result_s48),
-    .res_vdef_poison_s48(res_vdef_poison_s48),
-    .res_valid_s49      (res_valid_s49),
-    .res_valid_s50      (res_valid_s50),
-    .res_tdata_s50      (res_tdata_s50),
-    .res_fifo_push      (res_fifo_push),
-    .res_fifo_full      (res_fifo_full),
-    .res_fifo_empty     (res_fifo_empty),
-    .m_res_tvalid       (m_res_tvalid),
-    .m_res_tready       (m_res_tready),
-    .m_res_tdata        (m_res_tdata),
-    .res_credit_return  (res_credit_return),
-    .res_empty          (res_empty),
-    .res_cnt_lookup     (res_cnt_lookup),
-    .res_cnt_hit        (res_cnt_hit),
-    .res_cnt_miss       (res_cnt_miss),
-    .res_cnt_poison     (res_cnt_poison),
-    .res_cnt_spt        (res_cnt_spt)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .res_valid_s48        (res_valid_s48),
+    .res_tag_s48          (res_tag_s48),
+    .res_eng_hit_s48      (res_eng_hit_s48),
+    .res_eng_len_s48      (res_eng_len_s48),
+    .res_eng_result_s48   (res_eng_result_s48),
+    .res_eng_poison_s48   (res_eng_poison_s48),
+    .res_bin_hit_s48      (res_bin_hit_s48),
+    .res_dir_poison_s48   (res_dir_poison_s48),
+    .res_def_valid_s48    (res_def_valid_s48),
+    .res_def_len_s48      (res_def_len_s48),
+    .res_def_result_s48   (res_def_result_s48),
+    .res_spt_hit_s48      (res_spt_hit_s48),
+    .res_spt_len_s48      (res_spt_len_s48),
+    .res_spt_result_s48   (res_spt_result_s48),
+    .res_vdef_valid_s48   (res_vdef_valid_s48),
+    .res_vdef_result_s48  (res_vdef_result_s48),
+    .res_vdef_poison_s48  (res_vdef_poison_s48),
+    .res_urpf_s48         (res_urpf_s48),
+    .res_source_s48       (res_source_s48),
+    .res_allow_default_s48(res_allow_default_s48),
+    .res_discard_lo       (res_discard_lo),
+    .res_discard_hi       (res_discard_hi),
+    .res_valid_s49        (res_valid_s49),
+    .res_valid_s50        (res_valid_s50),
+    .res_tdata_s50        (res_tdata_s50),
+    .res_push_s50         (res_push_s50),
+    .res_push_data        (res_push_data),
+    .res_fifo_push        (res_fifo_push),
+    .res_fifo_full        (res_fifo_full),
+    .res_fifo_empty       (res_fifo_empty),
+    .m_res_tvalid         (m_res_tvalid),
+    .m_res_tready         (m_res_tready),
+    .m_res_tdata          (m_res_tdata),
+    .res_credit_return    (res_credit_return),
+    .res_empty            (res_empty),
+    .res_cnt_lookup       (res_cnt_lookup),
+    .res_cnt_hit          (res_cnt_hit),
+    .res_cnt_miss         (res_cnt_miss),
+    .res_cnt_poison       (res_cnt_poison),
+    .res_cnt_spt          (res_cnt_spt),
+    .res_cnt_urpf_checked (res_cnt_urpf_checked),
+    .res_cnt_urpf_fail    (res_cnt_urpf_fail),
+    .res_cnt_urpf_unknown (res_cnt_urpf_unknown)
 );

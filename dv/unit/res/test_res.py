@@ -1,9 +1,13 @@
-"""Unit tests of om_res: resolution of the candidates, in-order output and result credits.
+"""Unit tests of om_res: resolution of the candidates, the source answer and verdict of keys with uRPF,
+in-order output and result credits.
 
-The model follows the Resolution section of the specification and the result stream rules: a
-lookup at stage 48 is presented at stage 51 when no earlier result waits, results leave in order,
-tdata holds until the transfer, and a credit returns with every transfer. The bench plays the
-intake: it sends a lookup only while it holds one of the 64 credits.
+The model follows the Resolution and Source lookup sections of the specification and the result stream
+rules: a key whose destination half is at stage 48 is presented at stage 51 when no earlier result waits,
+results leave in order, one per key, tdata holds until the transfer, and a credit returns with every
+transfer. A key with uRPF sends its source half to stage 48 in the next cycle; its result carries the
+source answer and the verdict, judged with the discard range of the cycle in which the source half is in
+stage 49. The bench plays the intake: it sends a key only while it holds one of the 64 credits, and a
+source half always follows its destination half, without a credit of its own.
 """
 
 import random
@@ -19,8 +23,15 @@ CLOCK_PS = 2500
 CREDITS = OM["OM_RESULT_CREDITS"]
 ENGINES = OM["OM_ENGINES"]
 MISS, HIT, POISON = OM["OM_STATUS_MISS"], OM["OM_STATUS_HIT"], OM["OM_STATUS_POISON"]
+NONE, PASS, FAIL, UNKNOWN = (OM["OM_VERDICT_NONE"], OM["OM_VERDICT_PASS"], OM["OM_VERDICT_FAIL"],
+                             OM["OM_VERDICT_UNKNOWN"])
 TO_RESULT = OM["OM_STAGE_RESULT"] - OM["OM_STAGE_WALK_DONE"]
 TO_COUNT = TO_RESULT - 1
+# the source half is in stage 49 when its destination half is counted
+TO_RANGE = TO_COUNT
+RESET_RANGE = (OM["OM_DISCARD_LO_RESET"], OM["OM_DISCARD_HI_RESET"])
+RESULT_MASK = (1 << OM["OM_RESULT_BITS"]) - 1
+COUNT_NAMES = ("lookup", "hit", "miss", "poison", "spt", "urpf_checked", "urpf_fail", "urpf_unknown")
 
 
 def resolve(c):
@@ -45,26 +56,100 @@ def resolve(c):
     return HIT, best[0], best[1], from_spt
 
 
-def random_candidates(rng, poison_rate):
+def verdict(status, length, result, allow_default, discard):
+    """The loose check of a source answer against the discard range (lo, hi)."""
+    lo, hi = discard
+    if status == POISON:
+        return UNKNOWN
+    if status == HIT and not lo <= result <= hi and (length > 0 or allow_default):
+        return PASS
+    return FAIL
+
+
+def empty_candidates(tag=0):
+    return {
+        "tag": tag,
+        "eng_hit": [0] * ENGINES,
+        "eng_len": [0] * ENGINES,
+        "eng_result": [0] * ENGINES,
+        "eng_poison": [0] * ENGINES,
+        "bin_hit": 0,
+        "dir_poison": 0,
+        "def_valid": 0,
+        "def_len": 0,
+        "def_result": 0,
+        "spt_hit": 0,
+        "spt_len": 0,
+        "spt_result": 0,
+        "vdef_valid": 0,
+        "vdef_result": 0,
+        "vdef_poison": 0,
+    }
+
+
+def random_result(rng, small):
+    # small indices make hits in a small discard range likely
+    return rng.randrange(64) if small and rng.random() < 0.5 else rng.getrandbits(20)
+
+
+def random_candidates(rng, poison_rate, small=False):
     lengths = (0, 8, 16, 24, 32, 48, 64, 96, 128)
     return {
         "tag": rng.getrandbits(16),
         "eng_hit": [int(rng.random() < 0.4) for _ in range(ENGINES)],
         "eng_len": [rng.choice(lengths) for _ in range(ENGINES)],
-        "eng_result": [rng.getrandbits(20) for _ in range(ENGINES)],
+        "eng_result": [random_result(rng, small) for _ in range(ENGINES)],
         "eng_poison": [int(rng.random() < poison_rate) for _ in range(ENGINES)],
         "bin_hit": int(rng.random() < 0.6),
         "dir_poison": int(rng.random() < poison_rate),
         "def_valid": int(rng.random() < 0.5),
         "def_len": rng.choice(lengths),
-        "def_result": rng.getrandbits(20),
+        "def_result": random_result(rng, small),
         "spt_hit": int(rng.random() < 0.5),
         "spt_len": rng.randint(1, 24),
-        "spt_result": rng.getrandbits(20),
+        "spt_result": random_result(rng, small),
         "vdef_valid": int(rng.random() < 0.5),
-        "vdef_result": rng.getrandbits(20),
+        "vdef_result": random_result(rng, small),
         "vdef_poison": int(rng.random() < poison_rate),
     }
+
+
+def random_range(rng):
+    roll = rng.random()
+    if roll < 0.1:
+        return RESET_RANGE
+    if roll < 0.15:
+        return 0, RESULT_MASK
+    lo, hi = rng.randrange(64), rng.randrange(64)
+    return (lo, hi) if rng.random() < 0.8 else (hi, lo)
+
+
+class Key:
+    """A key as the bench sent it: its destination candidates and, with uRPF, its source half."""
+
+    def __init__(self, dest, source, allow_default, sent):
+        self.dest = dest
+        self.source = source
+        self.allow_default = allow_default
+        self.sent = sent
+        self.answered = None
+
+    def answer(self, ranges):
+        """Return (result word, destination status, from short-prefix table, verdict)."""
+        if self.answered is None:
+            self.answered = self.judge(ranges)
+        return self.answered
+
+    def judge(self, ranges):
+        status, length, result, from_spt = resolve(self.dest)
+        word = result | length << 20 | status << 28 | self.dest["tag"] << 32
+        judged = NONE
+        if self.source is not None:
+            source_status, source_length, source_result, _ = resolve(self.source)
+            judged = verdict(source_status, source_length, source_result, self.allow_default,
+                             ranges[self.sent + TO_RANGE])
+            word |= source_result << 48 | source_length << 68 | source_status << 76 | judged << 78
+        return word, status, from_spt, judged
 
 
 class ResBench:
@@ -73,14 +158,22 @@ class ResBench:
         self.rng = random.Random(seed)
         self.cycle_number = 0
         self.clear()
-        self.settings = {"lookup_rate": 0.8, "ready_rate": 1.0, "poison_rate": 0.02}
-        self.stats = {"sent": 0, "taken": 0, "late": 0, "credit_wait": 0, "spt": 0, "ties": 0}
+        self.ranges = {}
+        self.discard = RESET_RANGE
+        self.script = deque()
+        self.settings = {"lookup_rate": 0.8, "ready_rate": 1.0, "poison_rate": 0.02, "urpf_rate": 0.0,
+                         "range_rate": 0.0, "small_results": False}
+        self.stats = {"sent": 0, "taken": 0, "late": 0, "credit_wait": 0, "spt": 0, "ties": 0, "pairs": 0,
+                      "back_to_back": 0, "last_credit_pair": 0, "pair_behind_stall": 0, "pass": 0, "fail": 0,
+                      "unknown": 0, "source_poison": 0, "dest_poison_checked": 0, "discarded": 0}
 
     def clear(self):
         self.pending = deque()
         self.counted = deque()
         self.credits = CREDITS
         self.shown = None
+        self.second = None
+        self.last_was_second = False
 
     async def reset(self):
         dut = self.dut
@@ -95,10 +188,10 @@ class ResBench:
         dut.rst_n.value = 1
         self.clear()
 
-    def drive(self, c):
-        dut = self.dut
+    def drive(self, c, urpf=None, source=None, allow_default=None):
+        dut, rng = self.dut, self.rng
         dut.res_valid_s48.value = int(c is not None)
-        c = c or random_candidates(self.rng, 0.5)
+        c = c or random_candidates(rng, 0.5)
         dut.res_tag_s48.value = c["tag"]
         dut.res_eng_hit_s48.value = sum(bit << e for e, bit in enumerate(c["eng_hit"]))
         dut.res_eng_len_s48.value = sum(value << (8 * e) for e, value in enumerate(c["eng_len"]))
@@ -107,41 +200,90 @@ class ResBench:
         for name in ("bin_hit", "dir_poison", "def_valid", "def_len", "def_result", "spt_hit", "spt_len",
                      "spt_result", "vdef_valid", "vdef_result", "vdef_poison"):
             getattr(dut, f"res_{name}_s48").value = c[name]
+        # flags of an idle stage are random and must be ignored
+        dut.res_urpf_s48.value = rng.getrandbits(1) if urpf is None else urpf
+        dut.res_source_s48.value = rng.getrandbits(1) if source is None else source
+        dut.res_allow_default_s48.value = rng.getrandbits(1) if allow_default is None else allow_default
+
+    def next_key(self):
+        """The key to send this cycle, from the script or drawn at random, or None."""
+        rng, settings = self.rng, self.settings
+        if self.script:
+            if self.script[0] is None:
+                self.script.popleft()
+                return None
+            if not self.credits:
+                self.stats["credit_wait"] += 1
+                return None
+            return self.script.popleft()
+        if rng.random() >= settings["lookup_rate"]:
+            return None
+        if not self.credits:
+            self.stats["credit_wait"] += 1
+            return None
+        small = settings["small_results"]
+        dest = random_candidates(rng, settings["poison_rate"], small)
+        if rng.random() < settings["urpf_rate"]:
+            return dest, random_candidates(rng, settings["poison_rate"], small), rng.getrandbits(1)
+        return dest, None, rng.getrandbits(1)
 
     async def cycle(self):
         dut, rng, settings = self.dut, self.rng, self.settings
         now = self.cycle_number
         await FallingEdge(dut.clk)
-        candidates = None
-        if rng.random() < settings["lookup_rate"]:
-            if self.credits:
-                candidates = random_candidates(rng, settings["poison_rate"])
+        if rng.random() < settings["range_rate"]:
+            self.discard = random_range(rng)
+        self.ranges[now] = self.discard
+        dut.res_discard_lo.value, dut.res_discard_hi.value = self.discard
+
+        key = None
+        if self.second is not None:
+            # the source half, with a tag of its own that must not reach the result
+            pair = self.second
+            self.drive(pair.source, urpf=1, source=1, allow_default=pair.allow_default)
+            self.second = None
+            self.last_was_second = True
+        else:
+            chosen = self.next_key()
+            if chosen is not None:
+                dest, source, allow_default = chosen
+                key = Key(dest, source, allow_default, now)
                 self.credits -= 1
+                urpf = int(source is not None)
+                # allow_default of a key without uRPF is ignored, so it is driven at random
+                self.drive(dest, urpf=urpf, source=0, allow_default=allow_default)
+                self.stats["sent"] += 1
+                if urpf:
+                    self.second = key
+                    self.stats["pairs"] += 1
+                    self.stats["back_to_back"] += int(self.last_was_second)
+                    self.stats["last_credit_pair"] += int(self.credits == 0)
+                    self.stats["pair_behind_stall"] += int(bool(self.pending) and self.pending[0][0] < now)
+                status = resolve(dest)[0]
+                self.stats["spt"] += resolve(dest)[3]
+                hits = [dest["eng_len"][e] for e in range(ENGINES) if dest["eng_hit"][e]]
+                self.stats["ties"] += int(len(hits) != len(set(hits)))
+                self.pending.append((now + TO_RESULT, key))
+                self.counted.append((now + TO_COUNT, key))
+                if urpf:
+                    self.stats["source_poison"] += int(resolve(source)[0] == POISON)
+                    self.stats["dest_poison_checked"] += int(status == POISON)
             else:
-                self.stats["credit_wait"] += 1
-        self.drive(candidates)
+                self.drive(None)
+            self.last_was_second = False
         ready = int(rng.random() < settings["ready_rate"])
         dut.m_res_tready.value = ready
-        if candidates is not None:
-            status, length, result, from_spt = resolve(candidates)
-            word = result | length << 20 | status << 28 | candidates["tag"] << 32
-            self.pending.append((now + TO_RESULT, word))
-            self.counted.append((now + TO_COUNT, status, from_spt))
-            self.stats["sent"] += 1
-            self.stats["spt"] += from_spt
-            hits = [candidates["eng_len"][e] for e in range(ENGINES) if candidates["eng_hit"][e]]
-            self.stats["ties"] += int(len(hits) != len(set(hits)))
 
         await ReadOnly()
-        empty = len(self.pending) == int(candidates is not None)
+        empty = len(self.pending) == int(key is not None)
         assert int(dut.res_empty.value) == int(empty), f"cycle {now}: res_empty {int(dut.res_empty.value)}"
         tvalid = int(dut.m_res_tvalid.value)
         tdata = int(dut.m_res_tdata.value) if tvalid else 0
         due = bool(self.pending) and self.pending[0][0] <= now
         assert tvalid == int(due), f"cycle {now}: tvalid {tvalid}, a result due {due}"
         if tvalid:
-            expected = self.pending[0][1]
-            assert tdata == expected, f"cycle {now}: result {tdata:#014x}, expected {expected:#014x}"
+            expected = self.pending[0][1].answer(self.ranges)[0]
+            assert tdata == expected, f"cycle {now}: result {tdata:#022x}, expected {expected:#022x}"
             if self.shown is not None:
                 assert self.shown == tdata, "tdata changed before the transfer"
             self.stats["late"] += int(self.pending[0][0] < now)
@@ -153,13 +295,20 @@ class ResBench:
             self.credits += 1
             self.stats["taken"] += 1
 
-        strobes = tuple(int(getattr(dut, "res_cnt_" + name).value) for name in ("lookup", "hit", "miss", "poison",
-                                                                                 "spt"))
+        strobes = tuple(int(getattr(dut, "res_cnt_" + name).value) for name in COUNT_NAMES)
         if self.counted and self.counted[0][0] == now:
-            _, status, from_spt = self.counted.popleft()
-            expected = (1, int(status == HIT), int(status == MISS), int(status == POISON), int(from_spt))
+            _, counted = self.counted.popleft()
+            _, status, from_spt, judged = counted.answer(self.ranges)
+            checked = int(judged != NONE)
+            expected = (1, int(status == HIT), int(status == MISS), int(status == POISON), int(from_spt), checked,
+                        int(judged == FAIL), int(judged == UNKNOWN))
+            if checked:
+                self.stats[{PASS: "pass", FAIL: "fail", UNKNOWN: "unknown"}[judged]] += 1
+                source_status, _, source_result, _ = resolve(counted.source)
+                lo, hi = self.ranges[now]
+                self.stats["discarded"] += int(source_status == HIT and lo <= source_result <= hi)
         else:
-            expected = (0, 0, 0, 0, 0)
+            expected = (0,) * len(COUNT_NAMES)
         assert strobes == expected, f"cycle {now}: count strobes {strobes}, expected {expected}"
         await RisingEdge(dut.clk)
         self.cycle_number += 1
@@ -167,6 +316,13 @@ class ResBench:
     async def run(self, cycles):
         for _ in range(cycles):
             await self.cycle()
+
+    async def drain(self):
+        self.settings.update(lookup_rate=0.0, ready_rate=1.0)
+        while self.script:
+            await self.cycle()
+        await self.run(2 * CREDITS + 10)
+        assert not self.pending and self.credits == CREDITS, f"{len(self.pending)} results never left"
 
 
 async def start(dut, seed):
@@ -179,6 +335,31 @@ async def start(dut, seed):
     bench = ResBench(dut, seed * 7919 + cocotb.RANDOM_SEED)
     await bench.reset()
     return bench
+
+
+def source_hit(length, result, tag=0):
+    """Source candidates that resolve to one engine's hit."""
+    c = empty_candidates(tag)
+    c["bin_hit"] = 1
+    c["eng_hit"][2] = 1
+    c["eng_len"][2] = length
+    c["eng_result"][2] = result
+    return c
+
+
+def source_vdef_only(result):
+    c = empty_candidates()
+    c["vdef_valid"] = 1
+    c["vdef_result"] = result
+    return c
+
+
+def dest_hit(tag):
+    c = source_hit(24, 0x12345, tag)
+    c["eng_hit"][1] = 1
+    c["eng_len"][1] = 16
+    c["eng_result"][1] = 0x54321
+    return c
 
 
 @cocotb.test()
@@ -209,11 +390,162 @@ async def backpressure(dut):
 
 
 @cocotb.test()
+async def verdicts(dut):
+    """Each row of the verdict table, the discard range at both ends, just outside, a single index, all
+    indices and empty, with and without ALLOW_DEFAULT, and poison on either half."""
+    bench = await start(dut, 4)
+    tag = 0x100
+    cases = []
+
+    def case(source, allow_default, discard, expected, dest=None):
+        nonlocal tag
+        tag += 1
+        cases.append((dest or dest_hit(tag), source, allow_default, discard, expected))
+
+    in_range = (0x1000, 0x1FFF)
+    for allow_default in (0, 1):
+        # hits above /0
+        case(source_hit(24, 0x0FFF), allow_default, in_range, PASS)
+        case(source_hit(24, 0x1000), allow_default, in_range, FAIL)
+        case(source_hit(128, 0x1800), allow_default, in_range, FAIL)
+        case(source_hit(1, 0x1FFF), allow_default, in_range, FAIL)
+        case(source_hit(32, 0x2000), allow_default, in_range, PASS)
+        # the VRF default alone
+        case(source_vdef_only(0x0FFF), allow_default, in_range, PASS if allow_default else FAIL)
+        case(source_vdef_only(0x1000), allow_default, in_range, FAIL)
+        case(source_vdef_only(0x1FFF), allow_default, in_range, FAIL)
+        case(source_vdef_only(0x2000), allow_default, in_range, PASS if allow_default else FAIL)
+        # an engine's hit of length 0 counts as the default
+        case(source_hit(0, 0x2000), allow_default, in_range, PASS if allow_default else FAIL)
+        # miss
+        case(empty_candidates(), allow_default, in_range, FAIL)
+        case(empty_candidates(), allow_default, RESET_RANGE, FAIL)
+        # empty range after reset, and empty with first above last
+        for result in (0, 1, 0x1000, RESULT_MASK):
+            case(source_hit(16, result), allow_default, RESET_RANGE, PASS)
+        case(source_vdef_only(0), allow_default, RESET_RANGE, PASS if allow_default else FAIL)
+        case(source_hit(16, 0x1000), allow_default, (0x1001, 0x1000), PASS)
+        # a single index, and every index
+        case(source_hit(16, 0x5555), allow_default, (0x5555, 0x5555), FAIL)
+        case(source_hit(16, 0x5556), allow_default, (0x5555, 0x5555), PASS)
+        case(source_hit(16, 0x5554), allow_default, (0x5555, 0x5555), PASS)
+        case(source_hit(16, 0), allow_default, (0, RESULT_MASK), FAIL)
+        case(source_hit(16, RESULT_MASK), allow_default, (0, RESULT_MASK), FAIL)
+        case(source_vdef_only(RESULT_MASK), allow_default, (0, RESULT_MASK), FAIL)
+        # the short-prefix table and the bin default answer the source too
+        spt = empty_candidates()
+        spt.update(spt_hit=1, spt_len=12, spt_result=0x1234)
+        case(spt, allow_default, in_range, FAIL)
+        case(spt, allow_default, RESET_RANGE, PASS)
+        bin_default = empty_candidates()
+        bin_default.update(bin_hit=1, def_valid=1, def_len=20, def_result=0x3000)
+        case(bin_default, allow_default, in_range, PASS)
+        # poison of the source half: unknown, whatever the range, and the destination answer stands
+        poisoned = source_hit(24, 0x1800)
+        poisoned["eng_poison"][0] = 1
+        case(poisoned, allow_default, in_range, UNKNOWN)
+        poisoned = source_vdef_only(0x10)
+        poisoned["vdef_poison"] = 1
+        case(poisoned, allow_default, RESET_RANGE, UNKNOWN)
+        poisoned = empty_candidates()
+        poisoned["dir_poison"] = 1
+        case(poisoned, allow_default, RESET_RANGE, UNKNOWN)
+        # poison of the destination half: the verdict comes from the source
+        dest = dest_hit(0)
+        dest["dir_poison"] = 1
+        case(source_hit(24, 0x0FFF), allow_default, in_range, PASS, dest)
+        case(source_hit(24, 0x1000), allow_default, in_range, FAIL, dest)
+        dest = dest_hit(0)
+        dest["eng_poison"][3] = 1
+        case(source_vdef_only(0x2000), allow_default, in_range, PASS if allow_default else FAIL, dest)
+
+    # one key a time, with the range held from its send to its count
+    bench.settings["lookup_rate"] = 0.0
+    for dest, source, allow_default, discard, expected in cases:
+        bench.discard = discard
+        bench.script.extend([(dest, source, allow_default), None, None, None])
+        while bench.script:
+            await bench.cycle()
+        await bench.run(TO_RESULT)
+        assert not bench.pending
+        judged = Key(dest, source, allow_default, 0).judge({TO_RANGE: discard})[3]
+        assert judged == expected, f"model verdict {judged} for {source}, table says {expected}"
+    # the same cases back to back as pairs
+    for dest, source, allow_default, _, _ in cases:
+        bench.script.append((dest, source, allow_default))
+    bench.settings["range_rate"] = 0.3
+    await bench.drain()
+    dut._log.info("stats %s", bench.stats)
+    assert bench.stats["late"] == 0 and bench.stats["back_to_back"] >= len(cases) - 1
+    assert min(bench.stats[name] for name in ("pass", "fail", "unknown", "dest_poison_checked")) > 0
+
+
+@cocotb.test()
+async def discard_range_each_cycle(dut):
+    """The range changes in every cycle, so a verdict judged with the range of any cycle but the one
+    in which the source half is in stage 49 would differ."""
+    bench = await start(dut, 5)
+    bench.settings.update(urpf_rate=0.7, range_rate=1.0, small_results=True, poison_rate=0.01)
+    await bench.run(3000)
+    await bench.drain()
+    dut._log.info("stats %s", bench.stats)
+    assert bench.stats["late"] == 0 and bench.stats["pairs"] > 1000
+    assert bench.stats["discarded"] > 50 and bench.stats["pass"] > 200
+
+
+@cocotb.test()
+async def pairs_back_to_back_and_mixed(dut):
+    """Every key with uRPF at full rate, then keys with and without uRPF mixed at random."""
+    bench = await start(dut, 6)
+    bench.settings.update(lookup_rate=1.0, urpf_rate=1.0, range_rate=0.05, small_results=True, poison_rate=0.03)
+    await bench.run(1500)
+    assert bench.stats["back_to_back"] > 600
+    bench.settings.update(lookup_rate=0.9, urpf_rate=0.5)
+    await bench.run(2500)
+    await bench.drain()
+    dut._log.info("stats %s", bench.stats)
+    assert bench.stats["late"] == 0 and bench.stats["sent"] == bench.stats["taken"]
+    assert bench.stats["source_poison"] > 20 and bench.stats["dest_poison_checked"] > 20
+    assert min(bench.stats[name] for name in ("pass", "fail", "unknown", "discarded")) > 20
+
+
+@cocotb.test()
+async def backpressure_with_pairs(dut):
+    """A stalled sink fills every result slot while pairs arrive; the last credit goes to a pair, the
+    source half still follows, and nothing is lost or reordered."""
+    bench = await start(dut, 7)
+    bench.settings.update(urpf_rate=0.5, range_rate=0.1, small_results=True)
+    for ready_rate, cycles in ((0.5, 400), (0.0, 150), (1.0, 100), (0.1, 600), (0.9, 300), (0.0, 100),
+                               (1.0, 200), (0.2, 800)):
+        bench.settings["ready_rate"] = ready_rate
+        await bench.run(cycles)
+    # the last free credit taken by a pair, directed
+    bench.settings.update(ready_rate=0.0, lookup_rate=0.0)
+    await bench.run(10)
+    while bench.credits > 1:
+        bench.script.append((random_candidates(bench.rng, 0.02), None, 0))
+        await bench.cycle()
+    bench.script.append((dest_hit(0xBEEF), source_hit(24, 7), 1))
+    await bench.run(20)
+    assert bench.credits == 0
+    await bench.drain()
+    dut._log.info("stats %s", bench.stats)
+    assert bench.stats["sent"] == bench.stats["taken"] and bench.credits == CREDITS
+    assert bench.stats["credit_wait"] > 0 and bench.stats["late"] > 0
+    assert bench.stats["last_credit_pair"] >= 1 and bench.stats["pair_behind_stall"] > 100
+
+
+@cocotb.test()
 async def reset_in_traffic(dut):
-    """Reset with results waiting empties the block; traffic resumes at once."""
+    """Reset with results waiting empties the block, also between the halves of a pair; traffic
+    resumes at once."""
     bench = await start(dut, 3)
-    bench.settings["ready_rate"] = 0.3
-    for _ in range(3):
+    bench.settings.update(ready_rate=0.3, urpf_rate=0.4, range_rate=0.1, small_results=True)
+    for round_number in range(4):
         await bench.run(bench.rng.randint(30, 200))
+        if round_number % 2:
+            while bench.second is None:
+                await bench.cycle()
         await bench.reset()
         await bench.run(150)
+    await bench.drain()
