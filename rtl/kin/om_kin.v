@@ -70,13 +70,14 @@ module om_kin (
   assign kin_run_next = !kin_slot ? 6'd0 : (kin_run_q == 6'd63) ? kin_run_q : kin_run_q + 6'd1;
 
   // The bubble is due one slot early, so that a pair starting on the last slot
-  // still ends within the limit; after a pair's first half it waits for the second.
+  // still ends within the limit. After a pair's first half the second slot
+  // takes precedence, and the rule is applied again in it.
   assign kin_run_limit = (kin_bubble_limit > 6'd1) ? kin_bubble_limit - 6'd1 : 6'd1;
 
   // next-cycle ready decision
   assign kin_enabled = kin_lookup_en && kin_init_done;
   assign kin_credit_ok = (kin_credits_next != {CREDIT_BITS{1'b0}});
-  assign kin_bubble_due = (kin_run_next >= kin_run_limit) && kin_write_waiting && !kin_pair_first;
+  assign kin_bubble_due = (kin_run_next >= kin_run_limit) && kin_write_waiting;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
