@@ -43,6 +43,8 @@ module om_csr #(
     output wire [  4:0] csr_w_ipv6,
     output wire [  5:0] csr_bubble_limit,
     output wire [ 15:0] csr_scrub_interval,
+    output wire [ 19:0] csr_discard_lo,
+    output wire [ 19:0] csr_discard_hi,
     input  wire         csr_init_done,
     input  wire         csr_pipe_empty,
     input  wire         csr_halted,
@@ -58,7 +60,7 @@ module om_csr #(
     input  wire         csr_reset_done_event,
     input  wire [ 10:0] csr_err_valid,
     input  wire [362:0] csr_err_info,
-    input  wire [ 12:0] csr_cnt_inc,
+    input  wire [ 16:0] csr_cnt_inc,
     input  wire [ 10:0] csr_scrub_pass
 );
 
@@ -113,6 +115,8 @@ module om_csr #(
   reg        csr_doorbell_q;
   reg        csr_cons_wr_q;
   reg [19:0] csr_cons_wdata_q;
+  reg [19:0] csr_discard_lo_q;
+  reg [19:0] csr_discard_hi_q;
 
   // merged write value of a register
   function [31:0] merge;
@@ -141,6 +145,8 @@ module om_csr #(
   wire [31:0] coalesce_new = merge(
       {csr_coal_timer_q, 8'd0, csr_coal_count_q}, s_axil_wdata, csr_wr_mask
   );
+  wire [31:0] discard_lo_new = merge({12'd0, csr_discard_lo_q}, s_axil_wdata, csr_wr_mask);
+  wire [31:0] discard_hi_new = merge({12'd0, csr_discard_hi_q}, s_axil_wdata, csr_wr_mask);
 
   // write decode
   reg wr_err_c;
@@ -155,7 +161,7 @@ module om_csr #(
       wr_err_c = 1'b0;
       OM_REG_CTRL, OM_REG_SCRUB, OM_REG_CMD_BASE_LO, OM_REG_CMD_BASE_HI, OM_REG_CMD_PROD, OM_REG_CPL_BASE_LO,
       OM_REG_CPL_BASE_HI, OM_REG_CPL_CONS, OM_REG_INT_STATUS, OM_REG_INT_ENABLE, OM_REG_INT_COALESCE,
-      OM_REG_ERRLOG_POP, OM_REG_UELOG_PENDING:
+      OM_REG_ERRLOG_POP, OM_REG_UELOG_PENDING, OM_REG_URPF_DISCARD_LO, OM_REG_URPF_DISCARD_HI:
       wr_err_c = 1'b0;
       OM_REG_SHAPE: begin
         wr_err_c = !shape_ok;
@@ -456,6 +462,8 @@ module om_csr #(
       csr_doorbell_q <= 1'b0;
       csr_cons_wr_q <= 1'b0;
       csr_cons_wdata_q <= 20'd0;
+      csr_discard_lo_q <= OM_DISCARD_LO_RESET;
+      csr_discard_hi_q <= OM_DISCARD_HI_RESET;
     end else begin
       csr_live_q <= 1'b1;
       csr_ring_reset_q <= 1'b0;
@@ -513,6 +521,8 @@ module om_csr #(
             csr_coal_count_q <= coalesce_new[7:0];
             csr_coal_timer_q <= coalesce_new[31:16];
           end
+          OM_REG_URPF_DISCARD_LO: csr_discard_lo_q <= discard_lo_new[19:0];
+          OM_REG_URPF_DISCARD_HI: csr_discard_hi_q <= discard_hi_new[19:0];
           default: ;
         endcase
       end
@@ -531,6 +541,11 @@ module om_csr #(
   wire csr_rd_fire = csr_live_q && s_axil_arvalid && !csr_rvalid_q && !rd_hold;
   wire [LOG_ENTRY_BITS-1:0] log_head_entry = log_mem[log_head_q];
   wire [11:0] cnt_offset = csr_rd_addr - OM_REG_COUNTER_BASE;
+
+  // The first 16 counters share one mux on four offset bits. The last one is decoded on its own
+  // address beside the other registers, to keep a fifth select bit off the counter mux.
+  localparam [11:0] CNT_LAST_LO = OM_REG_COUNTER_BASE + 12'd8 * (OM_COUNTERS[11:0] - 12'd1);
+  localparam [11:0] CNT_LAST_HI = CNT_LAST_LO + 12'd4;
   wire [11:0] ue_offset = csr_rd_addr - OM_REG_UELOG_BASE;
 
   // The latched high half takes its pending carry when HI is read, so the adder works from
@@ -573,6 +588,10 @@ module om_csr #(
       OM_REG_INT_STATUS: rd_data_c = {24'd0, csr_int_status_q};
       OM_REG_INT_ENABLE: rd_data_c = {24'd0, csr_int_enable_q};
       OM_REG_INT_COALESCE: rd_data_c = {csr_coal_timer_q, 8'd0, csr_coal_count_q};
+      OM_REG_URPF_DISCARD_LO: rd_data_c = {12'd0, csr_discard_lo_q};
+      OM_REG_URPF_DISCARD_HI: rd_data_c = {12'd0, csr_discard_hi_q};
+      CNT_LAST_LO: rd_data_c = cnt_low_q[OM_COUNTERS-1];
+      CNT_LAST_HI: rd_data_c = cnt_hi_value;
       OM_REG_ERRLOG_STATUS: rd_data_c = {8'd0, log_overflow_q, 8'd0, 3'd0, log_count_q};
       OM_REG_ERRLOG_DATA0:
       rd_data_c = (log_count_q != 0) ? {2'd0, log_head_entry[OM_ERRI_CW_MSB:OM_ERRI_ADDR_LSB]} : 32'd0;
@@ -583,8 +602,8 @@ module om_csr #(
       OM_REG_ERRLOG_POP: rd_data_c = 32'd0;
       OM_REG_UELOG_PENDING: rd_data_c = {{(32 - OM_RAMS) {1'b0}}, ue_pending_q};
       default: begin
-        if (csr_rd_addr >= OM_REG_COUNTER_BASE && csr_rd_addr < OM_REG_COUNTER_BASE + 8 * OM_COUNTERS) begin
-          rd_data_c = cnt_offset[2] ? cnt_hi_value : cnt_low_q[cnt_offset[6:3]];
+        if (csr_rd_addr >= OM_REG_COUNTER_BASE && csr_rd_addr < CNT_LAST_LO) begin
+          rd_data_c = cnt_offset[2] ? cnt_hi_value : cnt_low_q[{1'b0, cnt_offset[6:3]}];
         end else if (csr_rd_addr >= OM_REG_UELOG_BASE && csr_rd_addr < OM_REG_UELOG_BASE + 4 * OM_RAMS) begin
           rd_data_c = {12'd0, ue_addr_q[ue_offset[5:2]]};
         end else begin
@@ -607,10 +626,12 @@ module om_csr #(
         csr_rvalid_q <= 1'b1;
         csr_rdata_q  <= rd_data_c;
         csr_rresp_q  <= rd_err_c ? RESP_SLVERR : RESP_OKAY;
-        if (csr_rd_addr >= OM_REG_COUNTER_BASE && csr_rd_addr < OM_REG_COUNTER_BASE + 8 * OM_COUNTERS &&
-            !cnt_offset[2]) begin
-          cnt_hi_latch_q <= cnt_high_q[cnt_offset[6:3]];
-          cnt_hi_carry_q <= cnt_carry_q[cnt_offset[6:3]];
+        if (csr_rd_addr == CNT_LAST_LO) begin
+          cnt_hi_latch_q <= cnt_high_q[OM_COUNTERS-1];
+          cnt_hi_carry_q <= cnt_carry_q[OM_COUNTERS-1];
+        end else if (csr_rd_addr >= OM_REG_COUNTER_BASE && csr_rd_addr < CNT_LAST_LO && !cnt_offset[2]) begin
+          cnt_hi_latch_q <= cnt_high_q[{1'b0, cnt_offset[6:3]}];
+          cnt_hi_carry_q <= cnt_carry_q[{1'b0, cnt_offset[6:3]}];
         end
       end
     end
@@ -627,6 +648,7 @@ module om_csr #(
                       shape_new[31:13], shape_new[7:5],
                       cmd_size_new[31:5], cpl_size_new[31:5], cmd_cons_new[31:20], scrub_new[31:16],
                       cmd_prod_new[31:20], cpl_cons_new[31:20], int_enable_new[31:8], coalesce_new[15:8], k[LOG_DEPTH_BITS],
+                      discard_lo_new[31:20], discard_hi_new[31:20],
                       cnt_offset[11:7], cnt_offset[1:0], ue_offset[11:6], ue_offset[1:0]};
 
   // outputs
@@ -648,5 +670,7 @@ module om_csr #(
   assign csr_w_ipv6 = csr_w_ipv6_q;
   assign csr_bubble_limit = csr_bubble_q;
   assign csr_scrub_interval = csr_scrub_q;
+  assign csr_discard_lo = csr_discard_lo_q;
+  assign csr_discard_hi = csr_discard_hi_q;
 
 endmodule
