@@ -541,12 +541,12 @@ module om_csr #(
   wire csr_rd_fire = csr_live_q && s_axil_arvalid && !csr_rvalid_q && !rd_hold;
   wire [LOG_ENTRY_BITS-1:0] log_head_entry = log_mem[log_head_q];
   wire [11:0] cnt_offset = csr_rd_addr - OM_REG_COUNTER_BASE;
+  wire [11:0] ue_offset = csr_rd_addr - OM_REG_UELOG_BASE;
 
-  // The first 16 counters share one mux on four offset bits. The last one is decoded on its own
-  // address beside the other registers, to keep a fifth select bit off the counter mux.
+  // Counters 0 to 15 share one mux on four offset bits. Counter 16 is taken beside it, by its own
+  // addresses in the read mux and by offset bit 7 for the latch, so that mux gains no level.
   localparam [11:0] CNT_LAST_LO = OM_REG_COUNTER_BASE + 12'd8 * (OM_COUNTERS[11:0] - 12'd1);
   localparam [11:0] CNT_LAST_HI = CNT_LAST_LO + 12'd4;
-  wire [11:0] ue_offset = csr_rd_addr - OM_REG_UELOG_BASE;
 
   // The latched high half takes its pending carry when HI is read, so the adder works from
   // registers and not from the read address.
@@ -626,12 +626,9 @@ module om_csr #(
         csr_rvalid_q <= 1'b1;
         csr_rdata_q  <= rd_data_c;
         csr_rresp_q  <= rd_err_c ? RESP_SLVERR : RESP_OKAY;
-        if (csr_rd_addr == CNT_LAST_LO) begin
-          cnt_hi_latch_q <= cnt_high_q[OM_COUNTERS-1];
-          cnt_hi_carry_q <= cnt_carry_q[OM_COUNTERS-1];
-        end else if (csr_rd_addr >= OM_REG_COUNTER_BASE && csr_rd_addr < CNT_LAST_LO && !cnt_offset[2]) begin
-          cnt_hi_latch_q <= cnt_high_q[{1'b0, cnt_offset[6:3]}];
-          cnt_hi_carry_q <= cnt_carry_q[{1'b0, cnt_offset[6:3]}];
+        if (csr_rd_addr >= OM_REG_COUNTER_BASE && csr_rd_addr <= CNT_LAST_LO && !cnt_offset[2]) begin
+          cnt_hi_latch_q <= cnt_offset[7] ? cnt_high_q[OM_COUNTERS-1] : cnt_high_q[{1'b0, cnt_offset[6:3]}];
+          cnt_hi_carry_q <= cnt_offset[7] ? cnt_carry_q[OM_COUNTERS-1] : cnt_carry_q[{1'b0, cnt_offset[6:3]}];
         end
       end
     end
@@ -649,7 +646,7 @@ module om_csr #(
                       cmd_size_new[31:5], cpl_size_new[31:5], cmd_cons_new[31:20], scrub_new[31:16],
                       cmd_prod_new[31:20], cpl_cons_new[31:20], int_enable_new[31:8], coalesce_new[15:8], k[LOG_DEPTH_BITS],
                       discard_lo_new[31:20], discard_hi_new[31:20],
-                      cnt_offset[11:7], cnt_offset[1:0], ue_offset[11:6], ue_offset[1:0]};
+                      cnt_offset[11:8], cnt_offset[1:0], ue_offset[11:6], ue_offset[1:0]};
 
   // outputs
   assign irq = |(csr_int_status_q & csr_int_enable_q);
