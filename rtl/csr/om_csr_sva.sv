@@ -32,6 +32,8 @@ module om_csr_sva (
     input logic [  4:0] csr_w_ipv4,
     input logic [  4:0] csr_w_ipv6,
     input logic [  5:0] csr_bubble_limit,
+    input logic [ 19:0] csr_discard_lo,
+    input logic [ 19:0] csr_discard_hi,
     input logic         csr_pipe_empty,
     input logic         csr_halted,
     input logic         csr_halt_event,
@@ -87,7 +89,8 @@ module om_csr_sva (
       OM_REG_SCRUB, OM_REG_CMD_BASE_LO, OM_REG_CMD_BASE_HI, OM_REG_CMD_SIZE, OM_REG_CMD_PROD, OM_REG_CMD_CONS,
       OM_REG_HALT_INFO, OM_REG_CPL_BASE_LO, OM_REG_CPL_BASE_HI, OM_REG_CPL_SIZE, OM_REG_CPL_PROD, OM_REG_CPL_CONS,
       OM_REG_INT_STATUS, OM_REG_INT_ENABLE, OM_REG_INT_COALESCE, OM_REG_ERRLOG_STATUS, OM_REG_ERRLOG_DATA0,
-      OM_REG_ERRLOG_DATA1, OM_REG_ERRLOG_POP, OM_REG_UELOG_PENDING:
+      OM_REG_ERRLOG_DATA1, OM_REG_ERRLOG_POP, OM_REG_UELOG_PENDING, OM_REG_URPF_DISCARD_LO,
+      OM_REG_URPF_DISCARD_HI:
       mapped = 1'b1;
       default:
       mapped = (word >= OM_REG_COUNTER_BASE && word < OM_REG_COUNTER_BASE + 12'(8 * OM_COUNTERS)) ||
@@ -107,6 +110,14 @@ module om_csr_sva (
                   (word >= OM_REG_UELOG_BASE && word < OM_REG_UELOG_BASE + 12'(4 * OM_RAMS));
     endcase
   endfunction
+
+  // the read mux takes the last counter beside a 16-way mux
+  if (OM_COUNTERS != 17) begin : g_counter_map
+    $error(
+        "om_csr reads counters 0 to 15 through one mux and counter 16 beside it, not %0d counters",
+        OM_COUNTERS
+    );
+  end
 
   logic        live_q;
   logic        aw_fire;
@@ -282,6 +293,61 @@ module om_csr_sva (
                    csr_cmd_size >= 5'(OM_RING_SIZE_MIN) && csr_cmd_size <= 5'(OM_RING_SIZE_MAX) &&
                    csr_cpl_size >= 5'(OM_CPL_SIZE_MIN) && csr_cpl_size <= 5'(OM_CPL_SIZE_MAX))
   else $error("a register holds a value its write would refuse");
+
+  // discard range
+  function automatic logic [19:0] merged(input logic [19:0] old_value, input logic [31:0] data,
+                                         input logic [3:0] strobes);
+    logic [31:0] mask;
+    mask   = {{8{strobes[3]}}, {8{strobes[2]}}, {8{strobes[1]}}, {8{strobes[0]}}};
+    merged = 20'((32'(old_value) & ~mask) | (data & mask));
+  endfunction
+
+  logic [11:0] read_word;
+
+  assign read_word = {s_axil_araddr[11:2], 2'b00};
+
+  a_discard_reset :
+  assert property (disable iff (1'b0) !rst_n && edge_seen |->
+      csr_discard_lo == OM_DISCARD_LO_RESET && csr_discard_hi == OM_DISCARD_HI_RESET)
+  else $error("discard range not empty in reset");
+
+  a_discard_lo_write :
+  assert property (write_to && write_word == OM_REG_URPF_DISCARD_LO |=> s_axil_bresp == OKAY &&
+      csr_discard_lo == $past(
+      merged(csr_discard_lo, s_axil_wdata, s_axil_wstrb)
+  ))
+  else $error("URPF_DISCARD_LO write not taken at its accepting edge");
+
+  a_discard_hi_write :
+  assert property (write_to && write_word == OM_REG_URPF_DISCARD_HI |=> s_axil_bresp == OKAY &&
+      csr_discard_hi == $past(
+      merged(csr_discard_hi, s_axil_wdata, s_axil_wstrb)
+  ))
+  else $error("URPF_DISCARD_HI write not taken at its accepting edge");
+
+  a_discard_lo_held :
+  assert property (!(write_to && write_word == OM_REG_URPF_DISCARD_LO) |=> $stable(csr_discard_lo))
+  else $error("URPF_DISCARD_LO changed without a write");
+
+  a_discard_hi_held :
+  assert property (!(write_to && write_word == OM_REG_URPF_DISCARD_HI) |=> $stable(csr_discard_hi))
+  else $error("URPF_DISCARD_HI changed without a write");
+
+  a_discard_lo_read :
+  assert property (ar_fire && read_word == OM_REG_URPF_DISCARD_LO |=> s_axil_rdata == {12'd0, $past(
+      csr_discard_lo
+  )})
+  else $error("URPF_DISCARD_LO read differs from the register");
+
+  a_discard_hi_read :
+  assert property (ar_fire && read_word == OM_REG_URPF_DISCARD_HI |=> s_axil_rdata == {12'd0, $past(
+      csr_discard_hi
+  )})
+  else $error("URPF_DISCARD_HI read differs from the register");
+
+  a_version_read :
+  assert property (ar_fire && read_word == OM_REG_VERSION |=> s_axil_rdata == OM_VERSION_VALUE)
+  else $error("VERSION read differs from the release");
 
   // consumer index writes and control pulses
   a_cons_refused :
@@ -461,6 +527,8 @@ bind om_csr om_csr_sva u_om_csr_sva (
     .csr_w_ipv4            (csr_w_ipv4),
     .csr_w_ipv6            (csr_w_ipv6),
     .csr_bubble_limit      (csr_bubble_limit),
+    .csr_discard_lo        (csr_discard_lo),
+    .csr_discard_hi        (csr_discard_hi),
     .csr_pipe_empty        (csr_pipe_empty),
     .csr_halted            (csr_halted),
     .csr_halt_event        (csr_halt_event),
