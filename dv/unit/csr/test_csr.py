@@ -85,6 +85,8 @@ class CsrBench:
         sample = {name: int(getattr(dut, "s_axil_" + name).value)
                   for name in ("awready", "wready", "bvalid", "bresp", "arready", "rvalid", "rdata", "rresp")}
         sample["irq"] = int(dut.irq.value)
+        sample["discard_lo"] = int(dut.csr_discard_lo.value)
+        sample["discard_hi"] = int(dut.csr_discard_hi.value)
         for name in PULSE_PORTS:
             if int(getattr(dut, "csr_" + name).value):
                 self.seen.append((name, 1))
@@ -260,6 +262,8 @@ class CsrBench:
             "csr_w_ipv6": stored[regs.SHAPE] >> 8 & 0x1F,
             "csr_bubble_limit": stored[regs.BUBBLE],
             "csr_scrub_interval": stored[regs.SCRUB],
+            "csr_discard_lo": stored[regs.URPF_DISCARD_LO],
+            "csr_discard_hi": stored[regs.URPF_DISCARD_HI],
         }
         for port, value in expected.items():
             got = int(getattr(dut, port).value)
@@ -330,7 +334,8 @@ async def reset_values_and_access(dut):
         await bench.read_all()
 
     # byte strobes select bytes
-    for offset in (regs.CMD_BASE_HI, regs.CPL_BASE_LO, regs.SCRUB, regs.INT_COALESCE, regs.CMD_PROD):
+    for offset in (regs.CMD_BASE_HI, regs.CPL_BASE_LO, regs.SCRUB, regs.INT_COALESCE, regs.CMD_PROD,
+                   regs.URPF_DISCARD_LO, regs.URPF_DISCARD_HI):
         for strobes in (0x1, 0x2, 0x4, 0x8, 0x5, 0xA, 0x0):
             await bench.write(offset, rng.getrandbits(32), strobes)
             await bench.read(offset)
@@ -638,6 +643,140 @@ async def counters(dut):
 
 
 @cocotb.test()
+async def urpf_counters(dut):
+    """Counters 13 to 16 count their own strobes only, wrap at 64 bits, and a read of LO latches their HI."""
+    bench = await start(dut, 16)
+    rng = bench.rng
+    model = bench.model
+    urpf = (regs.CNT_URPF_CHECKED, regs.CNT_URPF_FAILS, regs.CNT_URPF_UNKNOWN, regs.CNT_STALL_SECOND_SLOT)
+
+    async def read_counters():
+        for index in range(regs.COUNTERS):
+            await bench.read(regs.COUNTER_BASE + 8 * index)
+            await bench.read(regs.COUNTER_BASE + 8 * index + 4)
+
+    # one strobe at a time, in a random pattern
+    for index in urpf:
+        pattern = [True] + [rng.random() < 0.5 for _ in range(rng.randint(20, 60))]
+        before = list(model.counters)
+        strobes = iter(pattern)
+        bench.count_source = lambda index=index, strobes=strobes: (1 << index) if next(strobes, False) else 0
+        await bench.idle(len(pattern) + 1)
+        bench.count_source = None
+        await bench.idle(2)
+        expected = [value + (sum(pattern) if counter == index else 0) for counter, value in enumerate(before)]
+        assert model.counters == expected, f"counter {index}: model holds {model.counters}, expected {expected}"
+        await read_counters()
+
+    # all four together, with the other strobes
+    bench.count_source = lambda: rng.getrandbits(regs.COUNTERS) & ~(1 << regs.CNT_CORRECTED
+                                                                    | 1 << regs.CNT_UNCORRECTABLE)
+    await bench.idle(100)
+    bench.count_source = None
+    await bench.idle(2)
+    await read_counters()
+
+    # the top of 64 bits wraps to zero
+    for index in urpf:
+        bench.set_counter(index, (1 << 64) - 3)
+        model.counters[index] = (1 << 64) - 3
+        bench.count_source = lambda index=index: 1 << index
+        await bench.idle(5)
+        bench.count_source = None
+        await bench.idle(2)
+        assert model.counters[index] == 2
+        await bench.read(regs.COUNTER_BASE + 8 * index)
+        await bench.read(regs.COUNTER_BASE + 8 * index + 4)
+
+    # HI reads the high half latched by the last read of a LO, whichever HI is read
+    values = {}
+    for index in range(regs.COUNTERS):
+        values[index] = rng.getrandbits(64)
+        bench.set_counter(index, values[index])
+        model.counters[index] = values[index]
+    await bench.idle(1)
+    for _ in range(40):
+        index = rng.choice(list(urpf) + [rng.randrange(regs.COUNTERS)])
+        await bench.read(regs.COUNTER_BASE + 8 * index)
+        if rng.random() < 0.3:
+            await bench.read(regs.COUNTER_BASE + 8 * rng.randrange(regs.COUNTERS) + 4)
+        await bench.idle(rng.randint(0, 3))
+        high, _ = await bench.read(regs.COUNTER_BASE + 8 * rng.randrange(regs.COUNTERS) + 4)
+        assert high == values[index] >> 32, f"HI after LO of counter {index}: {high:#x}"
+
+
+@cocotb.test()
+async def discard_range(dut):
+    """URPF_DISCARD_LO and HI hold 20 bits, start empty, and reach their ports at the edge that accepts a write."""
+    bench = await start(dut, 15)
+    rng = bench.rng
+    model = bench.model
+    await bench.read(regs.URPF_DISCARD_LO)
+    await bench.read(regs.URPF_DISCARD_HI)
+    await bench.check_ports()
+
+    def range_now():
+        return model.stored[regs.URPF_DISCARD_LO], model.stored[regs.URPF_DISCARD_HI]
+
+    async def timed_write(offset, data, strobes, address_delay, data_delay):
+        dut.s_axil_awaddr.value = offset
+        dut.s_axil_awprot.value = rng.getrandbits(3)
+        dut.s_axil_wdata.value = data
+        dut.s_axil_wstrb.value = strobes
+        before = range_now()
+        for cycle in range(TIMEOUT):
+            dut.s_axil_awvalid.value = int(cycle >= address_delay)
+            dut.s_axil_wvalid.value = int(cycle >= data_delay)
+            sample = await bench.tick()
+            assert (sample["discard_lo"], sample["discard_hi"]) == before, \
+                f"discard range {sample['discard_lo']:#x}..{sample['discard_hi']:#x} changed before the write"
+            if sample["awready"]:
+                assert sample["wready"]
+                break
+        else:
+            raise AssertionError(f"write to {offset:#05x} not accepted in {TIMEOUT} cycles")
+        expected = model.write(offset, data, strobes)
+        dut.s_axil_awvalid.value = 0
+        dut.s_axil_wvalid.value = 0
+        dut.s_axil_bready.value = 1
+        sample = await bench.tick()
+        dut.s_axil_bready.value = 0
+        assert sample["bvalid"] and sample["bresp"] == expected
+        assert (sample["discard_lo"], sample["discard_hi"]) == range_now(), \
+            f"discard range {sample['discard_lo']:#x}..{sample['discard_hi']:#x} after the accepting edge, " \
+            f"expected {range_now()[0]:#x}..{range_now()[1]:#x}"
+        await bench.idle(1)
+        bench.check_quiet_pulses()
+        return expected
+
+    cases = [
+        (regs.URPF_DISCARD_LO, 0x00000, 0xF), (regs.URPF_DISCARD_HI, 0xFFFFF, 0xF),
+        (regs.URPF_DISCARD_LO, 0xFFFFFFFF, 0xF), (regs.URPF_DISCARD_HI, 0, 0xF),
+        (regs.URPF_DISCARD_LO, 0x12345, 0x0), (regs.URPF_DISCARD_LO, 0xABCDEF01, 0x4),
+        (regs.URPF_DISCARD_HI, 0xFFFFFFFF, 0x8), (regs.URPF_DISCARD_HI, 0x5A5A5, 0x3),
+    ]
+    cases += [(rng.choice((regs.URPF_DISCARD_LO, regs.URPF_DISCARD_HI)), rng.getrandbits(32),
+               0xF if rng.random() < 0.5 else rng.getrandbits(4)) for _ in range(30)]
+    # neighbours leave the range alone
+    cases += [(regs.INT_COALESCE, 0x00050003, 0xF), (0x06C, 0xFFFFFFFF, 0xF), (0x078, 0xFFFFFFFF, 0xF),
+              (0x07C, 0, 0xF)]
+    rng.shuffle(cases)
+    for offset, data, strobes in cases:
+        response = await timed_write(offset, data, strobes, rng.choice((0, 0, 1, 2)), rng.choice((0, 0, 1, 2)))
+        assert response == (OKAY if regs.mapped(offset) else SLVERR)
+        await bench.read(regs.URPF_DISCARD_LO)
+        await bench.read(regs.URPF_DISCARD_HI)
+    await bench.check_ports()
+
+    # back to back, each write seen on the ports from its own edge
+    for _ in range(10):
+        offset = rng.choice((regs.URPF_DISCARD_LO, regs.URPF_DISCARD_HI))
+        await timed_write(offset, rng.getrandbits(20), 0xF, 0, 0)
+    await bench.read(regs.URPF_DISCARD_LO)
+    await bench.read(regs.URPF_DISCARD_HI)
+
+
+@cocotb.test()
 async def error_log(dut):
     """Entries, suppression of a repeated corrected address, pop, overflow, and the UELOG per RAM."""
     bench = await start(dut, 8)
@@ -829,7 +968,8 @@ async def unmapped_addresses(dut):
     """Unmapped offsets read 0 with SLVERR; writes to them change nothing and get SLVERR."""
     bench = await start(dut, 10)
     rng = bench.rng
-    holes = [0x038, 0x03C, 0x054, 0x05C, 0x06C, 0x070, 0x0FC, 0x100 + 8 * regs.COUNTERS, 0x1FC, 0x210, 0x21C,
+    holes = [0x038, 0x03C, 0x054, 0x05C, 0x06C, 0x078, 0x07C, 0x0FC, 0x100 + 8 * regs.COUNTERS,
+             0x104 + 8 * regs.COUNTERS, 0x1FC, 0x210, 0x21C,
              0x224, 0x23C, 0x240 + 4 * regs.RAMS, 0x300, 0x7FC, 0xFFC]
     holes += [offset for offset in rng.sample(range(0, 0x1000, 4), 60) if not regs.mapped(offset)]
     for offset in holes:
@@ -894,7 +1034,7 @@ async def random_accesses(dut):
     inputs = bench.model.inputs
     offsets = sorted(regs.STORED) + sorted(regs.READ_ONLY) + [regs.CMD_CONS, regs.INT_STATUS, regs.UELOG_PENDING,
                                                               regs.ERRLOG_POP]
-    offsets += regs.counter_offsets() + regs.uelog_offsets() + [0x038, 0x06C, 0x168, 0x26C, 0xFFC]
+    offsets += regs.counter_offsets() + regs.uelog_offsets() + [0x038, 0x06C, 0x078, 0x188, 0x26C, 0xFFC]
     for step in range(1500):
         choice = rng.random()
         offset = rng.choice(offsets)
