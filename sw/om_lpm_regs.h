@@ -26,6 +26,8 @@
 #define OM_REG_INT_STATUS       0x060u
 #define OM_REG_INT_ENABLE       0x064u
 #define OM_REG_INT_COALESCE     0x068u
+#define OM_REG_URPF_DISCARD_LO  0x070u
+#define OM_REG_URPF_DISCARD_HI  0x074u
 #define OM_REG_COUNTER_LO(i)    (0x100u + 8u * (uint32_t)(i))
 #define OM_REG_COUNTER_HI(i)    (0x104u + 8u * (uint32_t)(i))
 #define OM_REG_ERRLOG_STATUS    0x200u
@@ -36,6 +38,7 @@
 #define OM_REG_UELOG_ADDR(r)    (0x240u + 4u * (uint32_t)(r))
 
 #define OM_ID_VALUE             0x4F4C504Du
+#define OM_VERSION_VALUE        0x00010001u
 
 /* CTRL */
 #define OM_CTRL_LOOKUP_EN       (1u << 0)
@@ -67,6 +70,11 @@
 /* INT_COALESCE */
 #define OM_COALESCE(count, timer) (((uint32_t)(count) & 0xFFu) | (((uint32_t)(timer) & 0xFFFFu) << 16))
 
+/* URPF_DISCARD_LO and URPF_DISCARD_HI: source result indexes LO to HI fail the check */
+#define OM_DISCARD_MASK         0xFFFFFu
+#define OM_DISCARD_LO_RESET     0xFFFFFu
+#define OM_DISCARD_HI_RESET     0x00000u
+
 /* counters */
 enum om_counter {
   OM_CNT_LOOKUPS = 0,
@@ -81,7 +89,61 @@ enum om_counter {
   OM_CNT_NODE_WORDS = 9,
   OM_CNT_CORRECTED = 10,
   OM_CNT_UNCORRECTABLE = 11,
-  OM_CNT_SCRUB_PASSES = 12
+  OM_CNT_SCRUB_PASSES = 12,
+  OM_CNT_URPF_CHECKED = 13,
+  OM_CNT_URPF_FAILS = 14,
+  OM_CNT_URPF_UNKNOWN = 15,
+  OM_CNT_STALL_SECOND_SLOT = 16
+};
+
+#define OM_COUNTERS             17u
+
+/* key beat, bit positions in s_key_tdata */
+#define OM_KEY_TDATA_BITS       288u
+#define OM_KEY_ADDR_LSB         0u
+#define OM_KEY_ADDR_MSB         127u
+#define OM_KEY_TAG_LSB          128u
+#define OM_KEY_TAG_MSB          143u
+#define OM_KEY_VRF_LSB          144u
+#define OM_KEY_VRF_MSB          155u
+#define OM_KEY_FAMILY_BIT       156u
+#define OM_KEY_URPF_BIT         157u
+#define OM_KEY_ALLOW_DEFAULT_BIT 158u
+#define OM_KEY_SOURCE_LSB       160u
+#define OM_KEY_SOURCE_MSB       287u
+
+/* result beat, bit positions in m_res_tdata */
+#define OM_RES_TDATA_BITS       80u
+#define OM_RES_RESULT_LSB       0u
+#define OM_RES_RESULT_MSB       19u
+#define OM_RES_LEN_LSB          20u
+#define OM_RES_LEN_MSB          27u
+#define OM_RES_STATUS_LSB       28u
+#define OM_RES_STATUS_MSB       29u
+#define OM_RES_TAG_LSB          32u
+#define OM_RES_TAG_MSB          47u
+#define OM_RES_SRC_RESULT_LSB   48u
+#define OM_RES_SRC_RESULT_MSB   67u
+#define OM_RES_SRC_LEN_LSB      68u
+#define OM_RES_SRC_LEN_MSB      75u
+#define OM_RES_SRC_STATUS_LSB   76u
+#define OM_RES_SRC_STATUS_MSB   77u
+#define OM_RES_VERDICT_LSB      78u
+#define OM_RES_VERDICT_MSB      79u
+
+/* result status, destination and source */
+enum om_res_status {
+  OM_RES_MISS = 0,
+  OM_RES_HIT = 1,
+  OM_RES_POISON = 2
+};
+
+/* uRPF verdict */
+enum om_verdict {
+  OM_VERDICT_NONE = 0,
+  OM_VERDICT_PASS = 1,
+  OM_VERDICT_FAIL = 2,
+  OM_VERDICT_UNKNOWN = 3
 };
 
 /* RAM identifiers in the error logs */
