@@ -139,15 +139,21 @@ module om_res (
   // loose check of each candidate, beside the selection below
   function discarded;
     input [OM_RESULT_BITS-1:0] result;
+    input [OM_RESULT_BITS-1:0] first;
+    input [OM_RESULT_BITS-1:0] last;
     begin
-      discarded = (result >= res_discard_lo) && (result <= res_discard_hi);
+      discarded = (result >= first) && (result <= last);
     end
   endfunction
 
-  wire eng_pass_c = !discarded(res_eng_result_s49) && ((|res_eng_len_s49) || res_allow_default_s49);
-  wire def_pass_c = !discarded(res_def_result_s49) && ((|res_def_len_s49) || res_allow_default_s49);
-  wire spt_pass_c = !discarded(res_spt_result_s49) && ((|res_spt_len_s49) || res_allow_default_s49);
-  wire vdef_pass_c = !discarded(res_vdef_result_s49) && res_allow_default_s49;
+  wire eng_discard_c = discarded(res_eng_result_s49, res_discard_lo, res_discard_hi);
+  wire def_discard_c = discarded(res_def_result_s49, res_discard_lo, res_discard_hi);
+  wire spt_discard_c = discarded(res_spt_result_s49, res_discard_lo, res_discard_hi);
+  wire vdef_discard_c = discarded(res_vdef_result_s49, res_discard_lo, res_discard_hi);
+  wire eng_pass_c = !eng_discard_c && ((|res_eng_len_s49) || res_allow_default_s49);
+  wire def_pass_c = !def_discard_c && ((|res_def_len_s49) || res_allow_default_s49);
+  wire spt_pass_c = !spt_discard_c && ((|res_spt_len_s49) || res_allow_default_s49);
+  wire vdef_pass_c = !vdef_discard_c && res_allow_default_s49;
 
   // stage 50: final answer
   reg res_hit_c;
@@ -255,26 +261,47 @@ module om_res (
   wire                         res_fifo_pop;
   wire                         res_fifo_full;
   wire                         res_fifo_empty;
-  wire [OM_RES_TDATA_BITS-1:0] res_fifo_head;
+  wire [        DEST_BITS-1:0] res_fifo_head;
+  wire [      SOURCE_BITS-1:0] res_fifo_source_head;
   wire [    FIFO_DEPTH_BITS:0] res_fifo_count;
+  wire                         res_fifo_source_full;
+  wire                         res_fifo_source_empty;
+  wire [    FIFO_DEPTH_BITS:0] res_fifo_source_count;
 
   assign res_out_free  = !res_out_valid_q || m_res_tready;
   assign res_fifo_pop  = res_out_free && !res_fifo_empty;
   assign res_fifo_push = res_push_s50 && !(res_out_free && res_fifo_empty);
 
+  // The source fields have a FIFO of their own beside the destination fields, so that neither
+  // array exceeds the size that synthesis builds from flops. Both move together.
   om_fifo #(
-      .WIDTH     (OM_RES_TDATA_BITS),
+      .WIDTH     (DEST_BITS),
       .DEPTH_BITS(FIFO_DEPTH_BITS)
   ) u_res_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (res_fifo_push),
-      .push_data(res_push_data),
+      .push_data(res_push_data[DEST_BITS-1:0]),
       .full     (res_fifo_full),
       .pop      (res_fifo_pop),
       .pop_data (res_fifo_head),
       .empty    (res_fifo_empty),
       .count    (res_fifo_count)
+  );
+
+  om_fifo #(
+      .WIDTH     (SOURCE_BITS),
+      .DEPTH_BITS(FIFO_DEPTH_BITS)
+  ) u_res_source_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (res_fifo_push),
+      .push_data(res_push_data[OM_RES_TDATA_BITS-1:DEST_BITS]),
+      .full     (res_fifo_source_full),
+      .pop      (res_fifo_pop),
+      .pop_data (res_fifo_source_head),
+      .empty    (res_fifo_source_empty),
+      .count    (res_fifo_source_count)
   );
 
   always @(posedge clk or negedge rst_n) begin
@@ -287,12 +314,14 @@ module om_res (
 
   always @(posedge clk) begin
     if (res_out_free) begin
-      res_out_data_q <= !res_fifo_empty ? res_fifo_head : res_push_data;
+      res_out_data_q <= !res_fifo_empty ? {res_fifo_source_head, res_fifo_head} : res_push_data;
     end
   end
 
   // fullness is checked by the FIFO's own assertions
-  wire res_unused = &{1'b0, res_fifo_full, res_fifo_count};
+  wire res_unused = &{
+    1'b0, res_fifo_full, res_fifo_count, res_fifo_source_full, res_fifo_source_empty, res_fifo_source_count
+  };
 
   assign m_res_tvalid = res_out_valid_q;
   assign m_res_tdata = res_out_data_q;

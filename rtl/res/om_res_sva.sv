@@ -31,6 +31,8 @@ module om_res_sva (
     input logic        res_fifo_push,
     input logic        res_fifo_full,
     input logic        res_fifo_empty,
+    input logic [ 6:0] res_fifo_count,
+    input logic [ 6:0] res_fifo_source_count,
     input logic        m_res_tvalid,
     input logic        m_res_tready,
     input logic [79:0] m_res_tdata,
@@ -363,6 +365,10 @@ module om_res_sva (
   assert property (res_fifo_push |-> !res_fifo_full)
   else $error("result pushed into a full FIFO");
 
+  a_fifos_together :
+  assert property (res_fifo_source_count == res_fifo_count)
+  else $error("source field FIFO out of step with the result FIFO");
+
   a_bypass :
   assert property (key_s50 && res_fifo_empty && (!m_res_tvalid || m_res_tready) |=>
       m_res_tvalid && m_res_tdata == $past(
@@ -458,6 +464,8 @@ bind om_res om_res_sva u_om_res_sva (
     .res_fifo_push        (res_fifo_push),
     .res_fifo_full        (res_fifo_full),
     .res_fifo_empty       (res_fifo_empty),
+    .res_fifo_count       (res_fifo_count),
+    .res_fifo_source_count(res_fifo_source_count),
     .m_res_tvalid         (m_res_tvalid),
     .m_res_tready         (m_res_tready),
     .m_res_tdata          (m_res_tdata),
