@@ -8,10 +8,10 @@ module om_top #(
     input  wire         rst_n,
     input  wire         s_key_tvalid,
     output wire         s_key_tready,
-    input  wire [159:0] s_key_tdata,
+    input  wire [287:0] s_key_tdata,
     output wire         m_res_tvalid,
     input  wire         m_res_tready,
-    output wire [ 47:0] m_res_tdata,
+    output wire [ 79:0] m_res_tdata,
     input  wire         s_axil_awvalid,
     output wire         s_axil_awready,
     input  wire [ 11:0] s_axil_awaddr,
@@ -103,6 +103,8 @@ module om_top #(
   wire [  4:0] csr_w_ipv6;
   wire [  5:0] csr_bubble_limit;
   wire [ 15:0] csr_scrub_interval;
+  wire [ 19:0] csr_discard_lo;
+  wire [ 19:0] csr_discard_hi;
 
   // intake
   wire         kin_tok_valid;
@@ -116,6 +118,10 @@ module om_top #(
   wire [ 11:0] kin_vrf_s1;
   wire         kin_family_s1;
   wire [ 23:0] kin_bin_s1;
+  wire         kin_urpf_s1;
+  wire         kin_source_s1;
+  wire         kin_allow_default_s1;
+  wire         kin_stall_second;
   wire         kin_stall_credit;
   wire         kin_stall_bubble;
   wire         kin_stall_disabled;
@@ -124,10 +130,13 @@ module om_top #(
   wire         top_init_done;
 
   // context pipeline, stages 2 to CTX_LAST; stage 1 is the intake's own register
-  reg          ctx_valid          [2:CTX_LAST];
-  reg  [ 20:0] ctx_tok_mask       [2:CTX_LAST];
-  reg  [127:0] ctx_key            [2:CTX_LAST];
-  reg  [ 15:0] ctx_tag            [2:CTX_LAST];
+  reg          ctx_valid            [2:CTX_LAST];
+  reg  [ 20:0] ctx_tok_mask         [2:CTX_LAST];
+  reg  [127:0] ctx_key              [2:CTX_LAST];
+  reg  [ 15:0] ctx_tag              [2:CTX_LAST];
+  reg          ctx_urpf             [2:CTX_LAST];
+  reg          ctx_source           [2:CTX_LAST];
+  reg          ctx_allow_default    [2:CTX_LAST];
 
   always @(posedge clk or negedge rst_sync_n) begin
     if (!rst_sync_n) begin
@@ -148,9 +157,15 @@ module om_top #(
   always @(posedge clk) begin
     ctx_key[2] <= kin_key_s1;
     ctx_tag[2] <= kin_tag_s1;
+    ctx_urpf[2] <= kin_urpf_s1;
+    ctx_source[2] <= kin_source_s1;
+    ctx_allow_default[2] <= kin_allow_default_s1;
     for (n = 3; n <= CTX_LAST; n = n + 1) begin
       ctx_key[n] <= ctx_key[n-1];
       ctx_tag[n] <= ctx_tag[n-1];
+      ctx_urpf[n] <= ctx_urpf[n-1];
+      ctx_source[n] <= ctx_source[n-1];
+      ctx_allow_default[n] <= ctx_allow_default[n-1];
     end
   end
 
@@ -182,32 +197,36 @@ module om_top #(
   end
 
   om_kin u_kin (
-      .clk               (clk),
-      .rst_n             (rst_sync_n),
-      .s_key_tvalid      (s_key_tvalid),
-      .s_key_tready      (s_key_tready),
-      .s_key_tdata       (s_key_tdata),
-      .kin_lookup_en     (csr_lookup_en),
-      .kin_init_done     (top_init_done),
-      .kin_bubble_limit  (csr_bubble_limit),
-      .kin_w_ipv4        (csr_w_ipv4),
-      .kin_w_ipv6        (csr_w_ipv6),
-      .kin_write_waiting (top_write_waiting),
-      .kin_tok_valid     (kin_tok_valid),
-      .kin_tok_mask      (kin_tok_mask),
-      .kin_tok_ready     (kin_tok_ready),
-      .kin_credit_return (kin_credit_return),
-      .kin_valid_s1      (kin_valid_s1),
-      .kin_tok_mask_s1   (kin_tok_mask_s1),
-      .kin_key_s1        (kin_key_s1),
-      .kin_tag_s1        (kin_tag_s1),
-      .kin_vrf_s1        (kin_vrf_s1),
-      .kin_family_s1     (kin_family_s1),
-      .kin_bin_s1        (kin_bin_s1),
-      .kin_stall_credit  (kin_stall_credit),
-      .kin_stall_bubble  (kin_stall_bubble),
-      .kin_stall_disabled(kin_stall_disabled),
-      .kin_busy          (kin_busy)
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .s_key_tvalid        (s_key_tvalid),
+      .s_key_tready        (s_key_tready),
+      .s_key_tdata         (s_key_tdata),
+      .kin_lookup_en       (csr_lookup_en),
+      .kin_init_done       (top_init_done),
+      .kin_bubble_limit    (csr_bubble_limit),
+      .kin_w_ipv4          (csr_w_ipv4),
+      .kin_w_ipv6          (csr_w_ipv6),
+      .kin_write_waiting   (top_write_waiting),
+      .kin_tok_valid       (kin_tok_valid),
+      .kin_tok_mask        (kin_tok_mask),
+      .kin_tok_ready       (kin_tok_ready),
+      .kin_credit_return   (kin_credit_return),
+      .kin_valid_s1        (kin_valid_s1),
+      .kin_tok_mask_s1     (kin_tok_mask_s1),
+      .kin_key_s1          (kin_key_s1),
+      .kin_tag_s1          (kin_tag_s1),
+      .kin_vrf_s1          (kin_vrf_s1),
+      .kin_family_s1       (kin_family_s1),
+      .kin_bin_s1          (kin_bin_s1),
+      .kin_urpf_s1         (kin_urpf_s1),
+      .kin_source_s1       (kin_source_s1),
+      .kin_allow_default_s1(kin_allow_default_s1),
+      .kin_stall_second    (kin_stall_second),
+      .kin_stall_credit    (kin_stall_credit),
+      .kin_stall_bubble    (kin_stall_bubble),
+      .kin_stall_disabled  (kin_stall_disabled),
+      .kin_busy            (kin_busy)
   );
 
   // directory
@@ -496,37 +515,48 @@ module om_top #(
   wire res_cnt_miss;
   wire res_cnt_poison;
   wire res_cnt_spt;
+  wire res_cnt_urpf_checked;
+  wire res_cnt_urpf_fail;
+  wire res_cnt_urpf_unknown;
 
   om_res u_res (
-      .clk                (clk),
-      .rst_n              (rst_sync_n),
-      .res_valid_s48      (ctx_valid[OM_STAGE_WALK_DONE]),
-      .res_tag_s48        (ctx_tag[OM_STAGE_WALK_DONE]),
-      .res_eng_hit_s48    (eng_hit_s48),
-      .res_eng_len_s48    (eng_len_s48),
-      .res_eng_result_s48 (eng_result_s48),
-      .res_eng_poison_s48 (eng_poison_s48),
-      .res_bin_hit_s48    (dir_hit_s48),
-      .res_dir_poison_s48 (dir_poison_s48),
-      .res_def_valid_s48  (dir_def_valid_s48),
-      .res_def_len_s48    (dir_def_len_s48),
-      .res_def_result_s48 (dir_def_result_s48),
-      .res_spt_hit_s48    (spt_hit_s48),
-      .res_spt_len_s48    (spt_len_s48),
-      .res_spt_result_s48 (spt_result_s48),
-      .res_vdef_valid_s48 (spt_vdef_valid_s48),
-      .res_vdef_result_s48(spt_vdef_result_s48),
-      .res_vdef_poison_s48(spt_vdef_poison_s48),
-      .m_res_tvalid       (m_res_tvalid),
-      .m_res_tready       (m_res_tready),
-      .m_res_tdata        (m_res_tdata),
-      .res_credit_return  (kin_credit_return),
-      .res_empty          (res_empty),
-      .res_cnt_lookup     (res_cnt_lookup),
-      .res_cnt_hit        (res_cnt_hit),
-      .res_cnt_miss       (res_cnt_miss),
-      .res_cnt_poison     (res_cnt_poison),
-      .res_cnt_spt        (res_cnt_spt)
+      .clk                  (clk),
+      .rst_n                (rst_sync_n),
+      .res_valid_s48        (ctx_valid[OM_STAGE_WALK_DONE]),
+      .res_tag_s48          (ctx_tag[OM_STAGE_WALK_DONE]),
+      .res_eng_hit_s48      (eng_hit_s48),
+      .res_eng_len_s48      (eng_len_s48),
+      .res_eng_result_s48   (eng_result_s48),
+      .res_eng_poison_s48   (eng_poison_s48),
+      .res_bin_hit_s48      (dir_hit_s48),
+      .res_dir_poison_s48   (dir_poison_s48),
+      .res_def_valid_s48    (dir_def_valid_s48),
+      .res_def_len_s48      (dir_def_len_s48),
+      .res_def_result_s48   (dir_def_result_s48),
+      .res_spt_hit_s48      (spt_hit_s48),
+      .res_spt_len_s48      (spt_len_s48),
+      .res_spt_result_s48   (spt_result_s48),
+      .res_vdef_valid_s48   (spt_vdef_valid_s48),
+      .res_vdef_result_s48  (spt_vdef_result_s48),
+      .res_vdef_poison_s48  (spt_vdef_poison_s48),
+      .res_urpf_s48         (ctx_urpf[OM_STAGE_WALK_DONE]),
+      .res_source_s48       (ctx_source[OM_STAGE_WALK_DONE]),
+      .res_allow_default_s48(ctx_allow_default[OM_STAGE_WALK_DONE]),
+      .res_discard_lo       (csr_discard_lo),
+      .res_discard_hi       (csr_discard_hi),
+      .m_res_tvalid         (m_res_tvalid),
+      .m_res_tready         (m_res_tready),
+      .m_res_tdata          (m_res_tdata),
+      .res_credit_return    (kin_credit_return),
+      .res_empty            (res_empty),
+      .res_cnt_lookup       (res_cnt_lookup),
+      .res_cnt_hit          (res_cnt_hit),
+      .res_cnt_miss         (res_cnt_miss),
+      .res_cnt_poison       (res_cnt_poison),
+      .res_cnt_spt          (res_cnt_spt),
+      .res_cnt_urpf_checked (res_cnt_urpf_checked),
+      .res_cnt_urpf_fail    (res_cnt_urpf_fail),
+      .res_cnt_urpf_unknown (res_cnt_urpf_unknown)
   );
 
   // update engine
@@ -673,10 +703,10 @@ module om_top #(
     end
   end
 
-  wire [ 10:0] csr_err_valid = {spt_err_valid, dir_err_valid, lvl_err_valid};
+  wire [10:0] csr_err_valid = {spt_err_valid, dir_err_valid, lvl_err_valid};
   wire [362:0] csr_err_info = {spt_err_info, dir_err_info, lvl_err_info};
-  wire [ 12:0] csr_cnt_inc;
-  wire [ 10:0] csr_scrub_pass = {spt_scrub_pass, dir_scrub_pass, mem_scrub_pass};
+  wire [OM_COUNTERS-1:0] csr_cnt_inc;
+  wire [10:0] csr_scrub_pass = {spt_scrub_pass, dir_scrub_pass, mem_scrub_pass};
 
   assign csr_cnt_inc[OM_CNT_LOOKUPS] = res_cnt_lookup;
   assign csr_cnt_inc[OM_CNT_HITS] = res_cnt_hit;
@@ -692,6 +722,10 @@ module om_top #(
   assign csr_cnt_inc[OM_CNT_CORRECTED] = 1'b0;
   assign csr_cnt_inc[OM_CNT_UNCORRECTABLE] = 1'b0;
   assign csr_cnt_inc[OM_CNT_SCRUB_PASSES] = 1'b0;
+  assign csr_cnt_inc[OM_CNT_URPF_CHECKED] = res_cnt_urpf_checked;
+  assign csr_cnt_inc[OM_CNT_URPF_FAILS] = res_cnt_urpf_fail;
+  assign csr_cnt_inc[OM_CNT_URPF_UNKNOWN] = res_cnt_urpf_unknown;
+  assign csr_cnt_inc[OM_CNT_STALL_SECOND_SLOT] = kin_stall_second;
 
   om_csr #(
       .TILE_BITS  (TILE_BITS),
@@ -738,6 +772,8 @@ module om_top #(
       .csr_w_ipv6            (csr_w_ipv6),
       .csr_bubble_limit      (csr_bubble_limit),
       .csr_scrub_interval    (csr_scrub_interval),
+      .csr_discard_lo        (csr_discard_lo),
+      .csr_discard_hi        (csr_discard_hi),
       .csr_init_done         (top_init_done),
       .csr_pipe_empty        (!ctx_busy && res_empty),
       .csr_halted            (upd_halted),

@@ -3,10 +3,10 @@ module om_top_sva (
     input logic          rst_sync_n,
     input logic          s_key_tvalid,
     input logic          s_key_tready,
-    input logic [ 159:0] s_key_tdata,
+    input logic [ 287:0] s_key_tdata,
     input logic          m_res_tvalid,
     input logic          m_res_tready,
-    input logic [  15:0] m_res_tag,
+    input logic [  79:0] m_res_tdata,
     input logic          m_axi_arvalid,
     input logic          m_axi_awvalid,
     input logic          m_axi_wvalid,
@@ -17,8 +17,14 @@ module om_top_sva (
     input logic [  20:0] kin_tok_mask,
     input logic          kin_valid_s1,
     input logic [  20:0] kin_tok_mask_s1,
-    input logic          ctx_valid      [2:48],
-    input logic [  20:0] ctx_tok_mask   [2:48],
+    input logic          kin_urpf_s1,
+    input logic          kin_source_s1,
+    input logic          kin_allow_default_s1,
+    input logic          ctx_valid           [2:48],
+    input logic [  20:0] ctx_tok_mask        [2:48],
+    input logic          ctx_urpf            [2:48],
+    input logic          ctx_source          [2:48],
+    input logic          ctx_allow_default   [2:48],
     input logic          tok_flip_s2,
     input logic          tok_record_s5,
     input logic          tok_spt_s5,
@@ -58,27 +64,49 @@ module om_top_sva (
 
   default disable iff (in_reset);
 
-  // reference pipeline driven from the handshakes alone
+  // reference pipeline driven from the handshakes alone; a key with uRPF takes the cycle of its
+  // transfer and the next one, its second slot
   logic                   key_fire;
+  logic                   key_urpf;
   logic                   token_fire;
   logic                   result_fire;
+  logic                   second_slot;
+  logic                   slot_fire;
   logic [OM_KEY_BITS-1:0] key_norm;
-  logic                   lookup_at   [ 0:DUE];
-  logic [           20:0] mask_at     [0:LAST];
-  logic [OM_KEY_BITS-1:0] key_at      [0:LAST];
+  logic [OM_KEY_BITS-1:0] source_norm;
+  logic [OM_KEY_BITS-1:0] held_source;
+  logic                   held_family;
+  logic                   held_allow_default;
+  logic                   lookup_at          [ 0:DUE];
+  logic                   source_at          [ 0:DUE];
+  logic                   urpf_at            [0:LAST];
+  logic                   allow_default_at   [0:LAST];
+  logic [           20:0] mask_at            [0:LAST];
+  logic [OM_KEY_BITS-1:0] key_at             [0:LAST];
+
+  function automatic logic [OM_KEY_BITS-1:0] normalized(logic [OM_KEY_BITS-1:0] address,
+                                                        logic family);
+    return (family == OM_FAMILY_IPV4) ? {address[31:0], 96'd0} : address;
+  endfunction
 
   assign key_fire = s_key_tvalid && s_key_tready;
+  assign key_urpf = s_key_tdata[OM_KEY_URPF_BIT];
   assign token_fire = kin_tok_valid && kin_tok_ready;
   assign result_fire = m_res_tvalid && m_res_tready;
-  assign key_norm = (s_key_tdata[OM_KEY_FAMILY_BIT] == OM_FAMILY_IPV4) ? {s_key_tdata[31:0], 96'd0} :
-      s_key_tdata[OM_KEY_ADDR_MSB:OM_KEY_ADDR_LSB];
+  assign slot_fire = key_fire || second_slot;
+  assign key_norm = normalized(
+      s_key_tdata[OM_KEY_ADDR_MSB:OM_KEY_ADDR_LSB], s_key_tdata[OM_KEY_FAMILY_BIT]
+  );
+  assign source_norm = normalized(held_source, held_family);
 
   always_ff @(posedge clk or negedge rst_sync_n) begin
     if (!rst_sync_n) begin
+      second_slot <= 1'b0;
       for (int n = 0; n <= DUE; n++) lookup_at[n] <= 1'b0;
       for (int n = 0; n <= LAST; n++) mask_at[n] <= '0;
     end else begin
-      lookup_at[0] <= key_fire;
+      second_slot  <= key_fire && key_urpf;
+      lookup_at[0] <= slot_fire;
       mask_at[0]   <= token_fire ? kin_tok_mask : '0;
       for (int n = 1; n <= DUE; n++) lookup_at[n] <= lookup_at[n-1];
       for (int n = 1; n <= LAST; n++) mask_at[n] <= mask_at[n-1];
@@ -86,15 +114,38 @@ module om_top_sva (
   end
 
   always_ff @(posedge clk) begin
-    key_at[0] <= key_norm;
-    for (int n = 1; n <= LAST; n++) key_at[n] <= key_at[n-1];
+    if (key_fire) begin
+      held_source <= s_key_tdata[OM_KEY_SOURCE_MSB:OM_KEY_SOURCE_LSB];
+      held_family <= s_key_tdata[OM_KEY_FAMILY_BIT];
+      held_allow_default <= s_key_tdata[OM_KEY_ALLOW_DEFAULT_BIT];
+    end
+    key_at[0] <= second_slot ? source_norm : key_norm;
+    source_at[0] <= second_slot;
+    urpf_at[0] <= second_slot || key_urpf;
+    allow_default_at[0] <= second_slot ? held_allow_default : s_key_tdata[OM_KEY_ALLOW_DEFAULT_BIT];
+    for (int n = 1; n <= DUE; n++) source_at[n] <= source_at[n-1];
+    for (int n = 1; n <= LAST; n++) begin
+      key_at[n] <= key_at[n-1];
+      urpf_at[n] <= urpf_at[n-1];
+      allow_default_at[n] <= allow_default_at[n-1];
+    end
   end
+
+  // nothing else enters in the second slot
+  a_second_slot_closed :
+  assert property (second_slot |-> !s_key_tready && !kin_tok_ready)
+  else $error("key port or token slot open in the second slot of a key with uRPF");
 
   // one lookup or one token per stage, each where the handshakes put it
   a_stage1 :
   assert property (kin_valid_s1 == lookup_at[1] && kin_tok_mask_s1 == mask_at[1] &&
                    !(kin_valid_s1 && kin_tok_mask_s1 != '0))
   else $error("stage 1 holds the wrong lookup or token");
+
+  a_stage1_flags :
+  assert property (kin_valid_s1 |-> kin_source_s1 == source_at[1] && kin_urpf_s1 == urpf_at[1] &&
+                   (!urpf_at[1] || kin_allow_default_s1 == allow_default_at[1]))
+  else $error("stage 1 holds the wrong uRPF, source or allow-default flag");
 
   genvar stage;
   generate
@@ -106,6 +157,12 @@ module om_top_sva (
       a_context :
       assert property (ctx_valid[stage] == lookup_at[stage] && ctx_tok_mask[stage] == mask_at[stage])
       else $error("stage %0d holds the wrong lookup or token", stage);
+
+      a_context_flags :
+      assert property (lookup_at[stage] |-> ctx_source[stage] == source_at[stage] &&
+                       ctx_urpf[stage] == urpf_at[stage] &&
+                       (!urpf_at[stage] || ctx_allow_default[stage] == allow_default_at[stage]))
+      else $error("stage %0d holds the wrong uRPF, source or allow-default flag", stage);
     end
   endgenerate
 
@@ -155,13 +212,20 @@ module om_top_sva (
     end
   endgenerate
 
-  // every admitted key gives one result, in order, on time when nothing waits ahead of it
+  // every admitted key gives one result, in order, on time when nothing waits ahead of it; the
+  // source half of a key with uRPF gives none
   logic [OM_TAG_BITS-1:0] board            [0:BOARD_DEPTH-1];
+  logic                   board_urpf       [0:BOARD_DEPTH-1];
   logic [ BOARD_BITS-1:0] board_head;
   logic [ BOARD_BITS-1:0] board_tail;
   logic [   BOARD_BITS:0] open_keys;
   logic [   BOARD_BITS:0] waiting;
   logic                   tokens_in_flight;
+  logic                   result_due;
+  logic [OM_TAG_BITS-1:0] m_res_tag;
+
+  assign result_due = lookup_at[DUE] && !source_at[DUE];
+  assign m_res_tag  = m_res_tdata[OM_RES_TAG_MSB:OM_RES_TAG_LSB];
 
   always_ff @(posedge clk or negedge rst_sync_n) begin
     if (!rst_sync_n) begin
@@ -173,12 +237,15 @@ module om_top_sva (
       if (key_fire) board_tail <= board_tail + 1'b1;
       if (result_fire) board_head <= board_head + 1'b1;
       open_keys <= open_keys + (BOARD_BITS + 1)'(key_fire) - (BOARD_BITS + 1)'(result_fire);
-      waiting   <= waiting + (BOARD_BITS + 1)'(lookup_at[DUE]) - (BOARD_BITS + 1)'(result_fire);
+      waiting   <= waiting + (BOARD_BITS + 1)'(result_due) - (BOARD_BITS + 1)'(result_fire);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (key_fire) board[board_tail] <= s_key_tdata[OM_KEY_TAG_MSB:OM_KEY_TAG_LSB];
+    if (key_fire) begin
+      board[board_tail] <= s_key_tdata[OM_KEY_TAG_MSB:OM_KEY_TAG_LSB];
+      board_urpf[board_tail] <= key_urpf;
+    end
   end
 
   always_comb begin
@@ -191,15 +258,21 @@ module om_top_sva (
   else $error("%0d keys admitted without a result", open_keys);
 
   a_result_has_key :
-  assert property (result_fire |-> open_keys != 0 && (waiting != 0 || lookup_at[DUE]))
+  assert property (result_fire |-> open_keys != 0 && (waiting != 0 || result_due))
   else $error("result transferred before any key was due");
 
   a_result_order :
   assert property (result_fire |-> m_res_tag == board[board_head])
   else $error("result tag %h out of order, expected %h", m_res_tag, board[board_head]);
 
+  a_result_source_fields :
+  assert property (result_fire && open_keys != 0 |-> (board_urpf[board_head] ?
+      m_res_tdata[OM_RES_VERDICT_MSB:OM_RES_VERDICT_LSB] != OM_VERDICT_NONE :
+      m_res_tdata[OM_RES_VERDICT_MSB:OM_RES_SRC_RESULT_LSB] == '0))
+  else $error("result %h has the wrong source fields for its key", $sampled(m_res_tdata));
+
   a_latency :
-  assert property (lookup_at[DUE] && waiting == 0 |-> m_res_tvalid)
+  assert property (result_due && waiting == 0 |-> m_res_tvalid)
   else $error("result not presented %0d cycles after its key", DUE);
 
   // status and reset
@@ -225,33 +298,39 @@ module om_top_sva (
 endmodule
 
 bind om_top om_top_sva u_om_top_sva (
-    .clk            (clk),
-    .rst_sync_n     (rst_sync_n),
-    .s_key_tvalid   (s_key_tvalid),
-    .s_key_tready   (s_key_tready),
-    .s_key_tdata    (s_key_tdata),
-    .m_res_tvalid   (m_res_tvalid),
-    .m_res_tready   (m_res_tready),
-    .m_res_tag      (m_res_tdata[OM_RES_TAG_MSB:OM_RES_TAG_LSB]),
-    .m_axi_arvalid  (m_axi_arvalid),
-    .m_axi_awvalid  (m_axi_awvalid),
-    .m_axi_wvalid   (m_axi_wvalid),
-    .irq            (irq),
-    .top_init_done  (top_init_done),
-    .kin_tok_valid  (kin_tok_valid),
-    .kin_tok_ready  (kin_tok_ready),
-    .kin_tok_mask   (kin_tok_mask),
-    .kin_valid_s1   (kin_valid_s1),
-    .kin_tok_mask_s1(kin_tok_mask_s1),
-    .ctx_valid      (ctx_valid),
-    .ctx_tok_mask   (ctx_tok_mask),
-    .tok_flip_s2    (tok_flip_s2),
-    .tok_record_s5  (tok_record_s5),
-    .tok_spt_s5     (tok_spt_s5),
-    .tok_vdef_s5    (tok_vdef_s5),
-    .tok_fence_done (tok_fence_done),
-    .tok_node       (tok_node),
-    .tok_map        (tok_map),
-    .eng_key        (eng_key),
-    .pipe_empty     (u_csr.csr_pipe_empty)
+    .clk                 (clk),
+    .rst_sync_n          (rst_sync_n),
+    .s_key_tvalid        (s_key_tvalid),
+    .s_key_tready        (s_key_tready),
+    .s_key_tdata         (s_key_tdata),
+    .m_res_tvalid        (m_res_tvalid),
+    .m_res_tready        (m_res_tready),
+    .m_res_tdata         (m_res_tdata),
+    .m_axi_arvalid       (m_axi_arvalid),
+    .m_axi_awvalid       (m_axi_awvalid),
+    .m_axi_wvalid        (m_axi_wvalid),
+    .irq                 (irq),
+    .top_init_done       (top_init_done),
+    .kin_tok_valid       (kin_tok_valid),
+    .kin_tok_ready       (kin_tok_ready),
+    .kin_tok_mask        (kin_tok_mask),
+    .kin_valid_s1        (kin_valid_s1),
+    .kin_tok_mask_s1     (kin_tok_mask_s1),
+    .kin_urpf_s1         (kin_urpf_s1),
+    .kin_source_s1       (kin_source_s1),
+    .kin_allow_default_s1(kin_allow_default_s1),
+    .ctx_valid           (ctx_valid),
+    .ctx_tok_mask        (ctx_tok_mask),
+    .ctx_urpf            (ctx_urpf),
+    .ctx_source          (ctx_source),
+    .ctx_allow_default   (ctx_allow_default),
+    .tok_flip_s2         (tok_flip_s2),
+    .tok_record_s5       (tok_record_s5),
+    .tok_spt_s5          (tok_spt_s5),
+    .tok_vdef_s5         (tok_vdef_s5),
+    .tok_fence_done      (tok_fence_done),
+    .tok_node            (tok_node),
+    .tok_map             (tok_map),
+    .eng_key             (eng_key),
+    .pipe_empty          (u_csr.csr_pipe_empty)
 );
