@@ -73,9 +73,10 @@ async def latency_under_stalls(dut):
     bench.check(top.intake.other > 0, "no forced bubble was seen while updates waited")
     bench.check(all(length == 1 for length in stretches),
                 f"forced bubbles of {sorted(set(stretches))} cycles, expected 1")
+    # keys without uRPF see the bubble after BUBBLE - 1 of them while a write waits
     runs = top.keys.runs[1:-1]
-    short = [length for length in runs if length < 3]
-    bench.check(not short, f"{len(short)} runs of fewer than BUBBLE = 3 keys between bubbles")
+    short = [length for length in runs if length < 2]
+    bench.check(not short, f"{len(short)} runs of fewer than BUBBLE - 1 = 2 keys between bubbles")
     bench.check(bubble_after - bubble_before == top.intake.other,
                 f"bubble stall counter moved by {bubble_after - bubble_before}, {top.intake.other} bubbles seen")
     bench.notes.append(f"bubble phase: {top.intake.other} bubbles, {len(runs)} runs between them")
