@@ -189,7 +189,9 @@ is low when
   backpressure never loses a result and never changes the latency of a result that finds ``m_res_tready`` high);
 * a forced write bubble is due (see `Write slots`_).
 
-``s_key_tready`` does not depend on ``s_key_tvalid`` in the same cycle. A key without uRPF takes one lookup slot
+``s_key_tready`` does not depend on ``s_key_tvalid`` in the same cycle. It is decided one cycle ahead, so it
+follows a write of ``CTRL.LOOKUP_EN`` one cycle late: after a write that clears it, accepted at edge *n*, a key can
+still transfer at edge *n* + 1, and none after that. A key without uRPF takes one lookup slot
 and a key with uRPF two, so the block checks up to one key with uRPF every two cycles (200 M keys/s at 400 MHz).
 
 Reset
