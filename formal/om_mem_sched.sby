@@ -4,10 +4,9 @@ pnr_geometry
 
 [options]
 mode prove
-depth 1
 
 [engines]
-smtbmc bitwuzla
+abc pdr
 
 [script]
 sim_geometry: read_slang -DFORMAL -I include -G TILE_BITS=4 -G WORD_BITS=8 om_mem_sched.v om_mem_sched_formal.sv --top om_mem_sched_formal

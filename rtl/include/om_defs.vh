@@ -61,6 +61,10 @@ localparam OM_STAGE_RESULT = 51;
 localparam OM_LATENCY = 52;
 localparam OM_RESULT_CREDITS = 64;
 
+// free cycles that updates may take from a waiting scrub access before it goes first
+localparam OM_SCRUB_AGE = 4;
+localparam OM_SCRUB_AGE_BITS = 3;
+
 // memory word types
 localparam [1:0] OM_TYPE_INVALID = 2'b00;
 localparam [1:0] OM_TYPE_NODE = 2'b01;

@@ -251,6 +251,7 @@ module om_mem_level #(
   wire [              TILES-1:0] tile_read;
   wire [    TILES*WORD_BITS-1:0] tile_read_word;
   wire [              TILES-1:0] tile_commit;
+  wire [              TILES-1:0] tile_posted_target;
   wire [              TILES-1:0] tile_posted;
   wire [              TILES-1:0] tile_scrub;
 
@@ -258,27 +259,30 @@ module om_mem_level #(
       .TILE_BITS(TILE_BITS),
       .WORD_BITS(WORD_BITS)
   ) u_sched (
-      .sched_init_done     (level_init_done),
-      .sched_req_valid     (level_req_valid),
-      .sched_req_ptr       (level_req_ptr),
-      .sched_map           (map_engine),
-      .sched_tok_node      (level_tok_node),
-      .sched_commit_valid  (~commit_empty),
-      .sched_commit_tile   (commit_tile),
-      .sched_posted_valid  (~posted_empty),
-      .sched_posted_tile   (posted_tile),
-      .sched_scrub_valid   (scrub_req_valid),
-      .sched_scrub_tile    (scrub_req_tile),
-      .sched_fault         (fault),
-      .sched_read_select   (read_select),
-      .sched_tile_read     (tile_read),
-      .sched_tile_read_word(tile_read_word),
-      .sched_tile_commit   (tile_commit),
-      .sched_tile_posted   (tile_posted),
-      .sched_tile_scrub    (tile_scrub),
-      .sched_commit_write  (commit_write),
-      .sched_posted_land   (posted_land),
-      .sched_scrub_grant   (scrub_grant)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .sched_init_done         (level_init_done),
+      .sched_req_valid         (level_req_valid),
+      .sched_req_ptr           (level_req_ptr),
+      .sched_map               (map_engine),
+      .sched_tok_node          (level_tok_node),
+      .sched_commit_valid      (~commit_empty),
+      .sched_commit_tile       (commit_tile),
+      .sched_posted_valid      (~posted_empty),
+      .sched_posted_tile       (posted_tile),
+      .sched_scrub_valid       (scrub_req_valid),
+      .sched_scrub_tile        (scrub_req_tile),
+      .sched_fault             (fault),
+      .sched_read_select       (read_select),
+      .sched_tile_read         (tile_read),
+      .sched_tile_read_word    (tile_read_word),
+      .sched_tile_commit       (tile_commit),
+      .sched_tile_posted_target(tile_posted_target),
+      .sched_tile_posted       (tile_posted),
+      .sched_tile_scrub        (tile_scrub),
+      .sched_commit_write      (commit_write),
+      .sched_posted_land       (posted_land),
+      .sched_scrub_grant       (scrub_grant)
   );
 
   // tiles
@@ -288,7 +292,6 @@ module om_mem_level #(
   generate
     for (tile_index = 0; tile_index < TILES; tile_index = tile_index + 1) begin : g_tile
       wire commit_target = commit_write & (commit_tile == tile_index);
-      wire posted_target = ~posted_empty & (posted_tile == tile_index);
 
       om_mem_tile #(
           .WORD_BITS(WORD_BITS)
@@ -302,7 +305,7 @@ module om_mem_level #(
           .tile_commit       (tile_commit[tile_index]),
           .tile_commit_word  (commit_word),
           .tile_commit_code  (commit_code),
-          .tile_posted_target(posted_target),
+          .tile_posted_target(tile_posted_target[tile_index]),
           .tile_posted       (tile_posted[tile_index]),
           .tile_posted_word  (posted_word),
           .tile_posted_code  (posted_code),

@@ -34,8 +34,12 @@ module om_mem_level_sva #(
     input logic [ (1<<TILE_BITS)-1:0] tile_scrub,
     input logic                       scrub_req_valid,
     input logic                       scrub_req_write,
+    input logic [      TILE_BITS-1:0] scrub_req_tile,
+    input logic [      TILE_BITS-1:0] posted_tile,
     input logic                       level_write_waiting
 );
+
+  `include "om_defs.vh"
 
   localparam TILES = 1 << TILE_BITS;
   localparam ENGINES = 4;
@@ -152,6 +156,38 @@ module om_mem_level_sva #(
   a_scrub_request_waits :
   assert property (scrub_req_valid |-> level_write_waiting);
 
+  // A scrub access takes the first cycle in which no lookup reads its tile, no commit writes it
+  // and the posted head targets another tile. The posted head can take the tile from a waiting
+  // scrub access at most OM_SCRUB_AGE times between two accesses, and then the access goes first.
+  logic [7:0] scrub_passed_count;
+  wire scrub_tile_free = level_init_done && !tile_read[scrub_req_tile] &&
+      !tile_commit[scrub_req_tile];
+  wire scrub_passed = scrub_req_valid && tile_posted[scrub_req_tile];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) scrub_passed_count <= '0;
+    else if (|tile_scrub) scrub_passed_count <= '0;
+    else if (scrub_passed) scrub_passed_count <= scrub_passed_count + 8'd1;
+  end
+
+  a_scrub_takes_free_tile :
+  assert property (scrub_req_valid && scrub_tile_free &&
+                   (posted_empty || posted_tile != scrub_req_tile) |-> tile_scrub[scrub_req_tile]);
+
+  a_scrub_passed_at_most_age :
+  assert property (scrub_passed |-> scrub_passed_count < 8'(OM_SCRUB_AGE));
+
+  a_scrub_aged_goes_first :
+  assert property (scrub_req_valid && scrub_tile_free && scrub_passed_count == 8'(OM_SCRUB_AGE) |->
+                   tile_scrub[scrub_req_tile]);
+
+  a_scrub_only_own_tile :
+  assert property ((|tile_scrub) |-> scrub_req_valid && tile_scrub == TILES'(1) << scrub_req_tile);
+
+  c_scrub_aged :
+  cover property (scrub_req_valid && scrub_passed_count == 8'(OM_SCRUB_AGE) && (|tile_scrub) &&
+                  !posted_empty && posted_tile == scrub_req_tile);
+
   c_posted_blocked :
   cover property (!posted_empty && !posted_land);
 
@@ -194,5 +230,7 @@ bind om_mem_level om_mem_level_sva #(
     .tile_scrub         (tile_scrub),
     .scrub_req_valid    (scrub_req_valid),
     .scrub_req_write    (scrub_req_write),
+    .scrub_req_tile     (scrub_req_tile),
+    .posted_tile        (posted_tile),
     .level_write_waiting(level_write_waiting)
 );

@@ -2,6 +2,8 @@ module om_mem_sched #(
     parameter TILE_BITS = 4,
     parameter WORD_BITS = 10
 ) (
+    input  wire                              clk,
+    input  wire                              rst_n,
     input  wire                              sched_init_done,
     input  wire [                       3:0] sched_req_valid,
     input  wire [                      55:0] sched_req_ptr,
@@ -18,6 +20,7 @@ module om_mem_sched #(
     output wire [        (1<<TILE_BITS)-1:0] sched_tile_read,
     output wire [(WORD_BITS<<TILE_BITS)-1:0] sched_tile_read_word,
     output wire [        (1<<TILE_BITS)-1:0] sched_tile_commit,
+    output wire [        (1<<TILE_BITS)-1:0] sched_tile_posted_target,
     output wire [        (1<<TILE_BITS)-1:0] sched_tile_posted,
     output wire [        (1<<TILE_BITS)-1:0] sched_tile_scrub,
     output wire                              sched_commit_write,
@@ -94,7 +97,22 @@ module om_mem_sched #(
     end
   endgenerate
 
-  // Write slots, lookups first, then the commit, the posted head and the scrubber. Each tile
+  // scrub age, free cycles of the scrub tile that the posted head took
+  reg [OM_SCRUB_AGE_BITS-1:0] scrub_age_q;
+  wire scrub_aged = scrub_age_q == OM_SCRUB_AGE[OM_SCRUB_AGE_BITS-1:0];
+  wire scrub_passed = sched_scrub_valid & sched_tile_posted[sched_scrub_tile];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_age_q <= {OM_SCRUB_AGE_BITS{1'b0}};
+    end else if (sched_scrub_grant) begin
+      scrub_age_q <= {OM_SCRUB_AGE_BITS{1'b0}};
+    end else if (scrub_passed) begin
+      scrub_age_q <= scrub_age_q + {{(OM_SCRUB_AGE_BITS - 1) {1'b0}}, 1'b1};
+    end
+  end
+
+  // Write slots, lookups first, then the commit, then the posted head and the scrubber. Each tile
   // decides its own write, so a lookup's tile decode reaches the RAM through a few gates instead
   // of a choice by the writer's tile and a fan-out back to every tile.
   generate
@@ -102,15 +120,16 @@ module om_mem_sched #(
       wire posted_here = sched_posted_valid & (sched_posted_tile == tile);
       wire scrub_here = sched_scrub_valid & (sched_scrub_tile == tile);
 
+      // An aged scrub access takes the posted head's place as the tile's target, whether or not
+      // the tile is free, which keeps the landing decision off both writers' paths.
+      assign sched_tile_posted_target[tile] = posted_here & ~(scrub_here & scrub_aged);
+
       assign sched_tile_commit[tile] = sched_commit_write & (sched_commit_tile == tile) &
           ~sched_tile_read[tile];
-      assign sched_tile_posted[tile] = sched_init_done & posted_here & ~sched_tile_read[tile] &
-          ~sched_tile_commit[tile];
-
-      // The scrubber yields to the posted head's tile even when the head cannot land, which keeps
-      // the landing decision off the scrubber's path.
+      assign sched_tile_posted[tile] = sched_init_done & sched_tile_posted_target[tile] &
+          ~sched_tile_read[tile] & ~sched_tile_commit[tile];
       assign sched_tile_scrub[tile] = sched_init_done & scrub_here & ~sched_tile_read[tile] &
-          ~sched_tile_commit[tile] & ~posted_here;
+          ~sched_tile_commit[tile] & ~sched_tile_posted_target[tile];
     end
   endgenerate
 
