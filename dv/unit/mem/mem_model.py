@@ -17,6 +17,7 @@ COMMIT_DEPTH = 16
 MAP_DEPTH = 4
 RESP_DELAY = 2
 EVENT_DELAY = RESP_DELAY + 1
+SCRUB_AGE = 4
 
 ERRK_CORRECTED = 0
 ERRK_UNCORRECTABLE = 1
@@ -93,10 +94,13 @@ class MemModel:
         self.cycle = 0
         self.expected = {}
         self.stats = {"reads": 0, "faults": 0, "corrected": 0, "ue": 0, "posted": 0, "commits": 0,
-                      "landed": 0, "maps": 0, "events": 0, "scrub_events": 0, "blocked": 0}
+                      "landed": 0, "maps": 0, "events": 0, "scrub_events": 0, "blocked": 0,
+                      "scrub_passed": 0, "scrub_access": 0, "scrub_first": 0}
         self.scrub_events = []
         self.allow_scrub_events = False
         self.scrub_on = False
+        # free cycles of the scrubber's tile that the posted head took since its last access
+        self.scrub_age = [0] * LEVELS
 
     # storage
     def code(self, level, tile, word):
@@ -233,9 +237,12 @@ class MemModel:
         if next_events:
             self._expect(now + EVENT_DELAY, "events", next_events)
 
-        # commits, map updates and posted landings, written at the end of the cycle
+        # Commits, map updates, posted landings and scrub accesses, written at the end of the cycle.
+        # The scrubber's wish (its request and tile) is taken from the design; where it lands is
+        # checked here.
         writes = []
         landed_bits = 0
+        scrub = obs.get("scrub", [(0, 0, 0)] * LEVELS)
         for level in range(LEVELS):
             commit_tile = None
             if (stim.get("tok_node", 0) >> level) & 1:
@@ -255,15 +262,34 @@ class MemModel:
                     tile, engine = self.mapq[level].popleft()
                     self.map[level][tile] = engine
                     self.stats["maps"] += 1
-            if self.posted[level] and self.init_done():
+            scrub_valid, scrub_tile, scrub_grant = scrub[level]
+            aged = self.scrub_age[level] == SCRUB_AGE
+            head_tile = self.posted[level][0][0] if self.posted[level] else None
+
+            def free(tile):
+                return self.init_done() and tile not in read_tiles[level] and tile != commit_tile
+
+            if head_tile is not None and self.init_done():
                 tile, word, data = self.posted[level][0]
-                if tile not in read_tiles[level] and tile != commit_tile:
+                if free(tile) and not (scrub_valid and scrub_tile == tile and aged):
                     self.posted[level].popleft()
                     writes.append((level, tile, word, encode_word(data)))
                     landed_bits |= 1 << level
                     self.stats["landed"] += 1
+                    if scrub_valid and scrub_tile == tile:
+                        self.scrub_age[level] += 1
+                        self.stats["scrub_passed"] += 1
                 else:
                     self.stats["blocked"] += 1
+            granted = bool(scrub_valid and free(scrub_tile) and (aged or head_tile != scrub_tile))
+            if bool(scrub_grant) != granted:
+                errors.append(f"level {level} scrub access to tile {scrub_tile} granted {scrub_grant}, expected "
+                              f"{int(granted)} (age {self.scrub_age[level]}, posted head tile {head_tile})")
+            if granted:
+                self.scrub_age[level] = 0
+                self.stats["scrub_access"] += 1
+                if head_tile == scrub_tile:
+                    self.stats["scrub_first"] += 1
         for level, tile, word, code in writes:
             self.set_code(level, tile, word, code)
         if landed_bits:

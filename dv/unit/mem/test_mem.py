@@ -87,7 +87,14 @@ class Bench:
             "fault": int(dut.mem_resp_fault.value),
             "err_valid": int(dut.mem_err_valid.value),
             "err_info": int(dut.mem_err_info.value),
+            "scrub": [self.scrub_wish(level) for level in range(LEVELS)],
         }
+
+    def scrub_wish(self, level):
+        """The level's scrub request, its tile and whether it was granted."""
+        unit = self.dut.g_level[level].u_level
+        valid = int(unit.scrub_req_valid.value)
+        return valid, int(unit.scrub_req_tile.value) if valid else 0, int(unit.scrub_grant.value)
 
     async def cycle(self, stim=None):
         # drive at the falling edge, after the rising edge has updated every register and RAM word
@@ -987,3 +994,106 @@ async def commit_posted_and_scrub_meet(dut):
     await bench.idle(RESP_WAIT)
     assert bench.peek(level, tile, 24) == bench.model.code(level, tile, 24) ^ masks[24], "word 24 not repaired"
     bench.compare_memory([(level, tile, 30), (level, tile, 9), (level, tile, 5)])
+
+
+@cocotb.test()
+async def posted_stream_beside_scrub_at_full_load(dut):
+    """At 100% read load a posted write is offered to one tile of one level in every cycle, so that the
+    posted head waits for that tile without a break. The level's scrubber still crosses the tile: once the
+    head has taken four free cycles from a scrub access, the access goes first, so each access is made
+    within 5 x (BUBBLE + 1) + s cycles and each write-back within 5 x (BUBBLE + 1) + s + 4 cycles of its
+    read. The other levels keep the bounds without updates, the posted writes land in order and the planted
+    single-bit errors of the tile are repaired."""
+    bench = Bench(dut, 239)
+    await bench.start()
+    rng = bench.rng
+    bench.model.allow_scrub_events = True
+    bubble = 3
+    interval = 1
+    level, tile = 3, 0
+    hot = list(range(16))
+    stream_words = list(range(64, 96))
+    tile_words = 1 << WORD_BITS
+
+    planted = {}
+    for word in (20, tile_words - 1):
+        planted[(level, tile, word)] = 1 << (72 * rng.randrange(4) + rng.randrange(72))
+    await bench.cycle({"inject": [(*key, mask) for key, mask in planted.items()]})
+
+    gaps = IntakeGaps(bubble)
+    bench.scrub_interval = interval
+    bench.probe = lambda: scrub_probe(dut)
+    pending = [None] * LEVELS
+    read_at = {}
+    repaired = set()
+    longest = [0] * LEVELS
+    accesses_in_tile = 0
+    start = bench.model.cycle
+    pending_write = None
+    written = {}
+    limit = 6 * (bubble + 1) * (tile_words + 4 * len(planted)) + 400
+    crossed = False
+    for _ in range(limit):
+        number = bench.model.cycle
+        if pending_write is None:
+            word = rng.choice(stream_words)
+            pending_write = (level, tile, word, rng.getrandbits(256), False)
+
+        def stim():
+            stim = full_load_stim(bench, gaps, hot)
+            stim["wr"] = pending_write
+            return stim
+
+        obs, accept, _ = await bench.cycle(stim)
+        if accept:
+            written[pending_write[2]] = pending_write[3]
+            pending_write = None
+        gaps.decide(number, obs["write_waiting"])
+        levels, _ = bench.probed
+        for index, (request, grant, write, address) in enumerate(levels):
+            stage = level_stage(index)
+            bound = (5 * (bubble + 1) if index == level else bubble + 1) + stage
+            if request and pending[index] is None:
+                pending[index] = number
+            if not request:
+                pending[index] = None
+            if not grant:
+                assert pending[index] is None or number - pending[index] < bound, \
+                    f"level {index}: scrub access still waiting after {number - pending[index]} cycles, bound {bound}"
+                continue
+            wait = number - pending[index]
+            longest[index] = max(longest[index], wait)
+            assert wait <= bound, f"level {index}: scrub access waited {wait} cycles, bound {bound}"
+            pending[index] = None
+            if index != level:
+                continue
+            key = (index, address >> WORD_BITS, address & (tile_words - 1))
+            accesses_in_tile += key[1] == tile
+            if write:
+                assert key in planted and key in read_at, f"write-back of {key}, which holds no error"
+                delay = number - read_at[key]
+                assert delay <= bound + 4, f"{key}: write-back {delay} cycles after its read, bound {bound + 4}"
+                repaired.add(key)
+            elif key in planted and key not in repaired:
+                read_at[key] = number
+            if not write and address == tile_words + 8:
+                crossed = True
+        assert bench.model.posted[level] or number < start + 20, f"cycle {number}: the posted queue ran dry"
+        if crossed:
+            break
+    bench.probe = None
+    assert crossed, f"level {level}: the scrubber did not cross tile {tile} in {limit} cycles"
+    stats = bench.model.stats
+    ahead, passed = stats["scrub_first"], stats["scrub_passed"]
+    assert ahead > 0 and passed >= 4 * ahead, \
+        f"{ahead} scrub accesses went ahead of the posted head, which took {passed} cycles from waiting ones"
+    bench.scrub_interval = 0
+    await bench.drain()
+    for key, mask in planted.items():
+        assert key in repaired, f"{key} never written back"
+        assert bench.peek(*key) == bench.model.code(*key) ^ mask, f"{key} not repaired"
+    bench.compare_memory([(level, tile, word) for word in stream_words])
+    for word, data in written.items():
+        assert decode_word(bench.peek(level, tile, word))[0] == data, f"word {word} does not hold its last write"
+    dut._log.info("longest waits %s, %d scrub accesses in tile %d, %d of them ahead of the posted head, which "
+                  "took %d cycles from waiting ones; stats %s", longest, accesses_in_tile, tile, ahead, passed, stats)
