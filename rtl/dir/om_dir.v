@@ -368,7 +368,11 @@ module om_dir #(
       .count    (dir_commit_count)
   );
 
-  assign dir_rec_wr_ready = dir_running_q && !dir_commit_full;
+  // An aged record scrub access holds new record writes back until it is made, so that the queue
+  // drains and a cycle without a lookup soon comes without a commit as well.
+  wire dir_rscrub_aged;
+
+  assign dir_rec_wr_ready = dir_running_q && !dir_commit_full && !dir_rscrub_aged;
 
   genvar cw;
   generate
@@ -412,6 +416,18 @@ module om_dir #(
   wire [  OM_REC_CODEWORDS-1:0] dir_rec_double_s7;
 
   assign dir_rscrub_grant = dir_rscrub_req && !dir_valid_s5 && !dir_commit_write;
+
+  // record scrub age, free stage-5 cycles that a commit took from a waiting access
+  reg [OM_SCRUB_AGE_BITS-1:0] dir_rscrub_age_q;
+
+  assign dir_rscrub_aged = dir_rscrub_age_q == OM_SCRUB_AGE[OM_SCRUB_AGE_BITS-1:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) dir_rscrub_age_q <= {OM_SCRUB_AGE_BITS{1'b0}};
+    else if (dir_rscrub_grant) dir_rscrub_age_q <= {OM_SCRUB_AGE_BITS{1'b0}};
+    else if (dir_rscrub_req && !dir_valid_s5 && dir_commit_write && !dir_rscrub_aged)
+      dir_rscrub_age_q <= dir_rscrub_age_q + 1'b1;
+  end
 
   om_dir_scrub #(
       .ADDR_BITS(RECORD_BITS),

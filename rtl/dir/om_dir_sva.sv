@@ -33,9 +33,11 @@ module om_dir_sva #(
     input logic         dir_commit_write,
     input logic         dir_dscrub_grant,
     input logic         dir_dscrub_write,
+    input logic         dir_rscrub_req,
     input logic         dir_rscrub_grant
 );
 
+  `include "om_defs.vh"
   `include "om_cmd.vh"
 
   `include "om_sva_reset.vh"
@@ -130,6 +132,31 @@ module om_dir_sva #(
   assert property (dir_rscrub_grant |-> !dir_valid_s5 && !dir_commit_write)
   else $error("record scrub access beside a lookup or commit");
 
+  // A waiting record scrub access lets OM_SCRUB_AGE commits take its free cycles, then the record
+  // write port stays closed until the access is made, so at most the 9 commits already held in
+  // the queue and its head register pass it after that.
+  localparam RECORD_COMMITS_HELD = 9;
+
+  logic [7:0] rscrub_passed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rscrub_passed <= '0;
+    else if (dir_rscrub_grant) rscrub_passed <= '0;
+    else if (dir_rscrub_req && !dir_valid_s5 && dir_commit_write && rscrub_passed != 8'hff)
+      rscrub_passed <= rscrub_passed + 8'd1;
+  end
+
+  a_record_port_held_when_aged :
+  assert property (rscrub_passed >= 8'(OM_SCRUB_AGE) |-> !dir_rec_wr_ready)
+  else $error("record write taken while an aged scrub access waits");
+
+  a_record_scrub_passed_bounded :
+  assert property (rscrub_passed <= 8'(OM_SCRUB_AGE + RECORD_COMMITS_HELD))
+  else $error("record scrub access passed over by more commits than the queue held");
+
+  c_record_scrub_aged :
+  cover property (rscrub_passed >= 8'(OM_SCRUB_AGE) && dir_rscrub_grant);
+
   a_disp_scrub_read_slot :
   assert property (dir_dscrub_grant && !dir_dscrub_write |-> !dir_valid_s2)
   else $error("displacement scrub read beside a lookup");
@@ -200,5 +227,6 @@ bind om_dir om_dir_sva #(
     .dir_commit_write  (dir_commit_write),
     .dir_dscrub_grant  (dir_dscrub_grant),
     .dir_dscrub_write  (dir_dscrub_write),
+    .dir_rscrub_req    (dir_rscrub_req),
     .dir_rscrub_grant  (dir_rscrub_grant)
 );

@@ -140,7 +140,11 @@ module om_spt (
       .count    (spt_commit_count)
   );
 
-  assign spt_wr_ready = spt_running_q && !spt_commit_full;
+  // An aged VRF-default scrub access holds new entry writes back until it is made, so that the
+  // queue drains and a cycle without a lookup soon comes without a commit as well.
+  wire spt_scrub_aged;
+
+  assign spt_wr_ready = spt_running_q && !spt_commit_full && !spt_scrub_aged;
   assign {spt_head_table, spt_head_index, spt_head_data} = spt_commit_head;
 
   // a token of the wrong kind still retires the head, so later commits stay in step
@@ -273,6 +277,18 @@ module om_spt (
 
   assign spt_scrub_on = spt_init_done && (spt_scrub_interval != {SCRUB_BITS{1'b0}});
   assign spt_scrub_grant = spt_scrub_req && !spt_valid_s5 && !spt_vdef_write;
+
+  // scrub age, free stage-5 cycles that a VRF-default commit took from a waiting access
+  reg [OM_SCRUB_AGE_BITS-1:0] spt_scrub_age_q;
+
+  assign spt_scrub_aged = spt_scrub_age_q == OM_SCRUB_AGE[OM_SCRUB_AGE_BITS-1:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) spt_scrub_age_q <= {OM_SCRUB_AGE_BITS{1'b0}};
+    else if (spt_scrub_grant) spt_scrub_age_q <= {OM_SCRUB_AGE_BITS{1'b0}};
+    else if (spt_scrub_req && !spt_valid_s5 && spt_vdef_write && !spt_scrub_aged)
+      spt_scrub_age_q <= spt_scrub_age_q + 1'b1;
+  end
 
   om_dir_scrub #(
       .ADDR_BITS(OM_VDEF_INDEX_BITS),

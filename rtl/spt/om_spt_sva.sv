@@ -19,6 +19,7 @@ module om_spt_sva (
     input logic        spt_vdef_poison_s8,
     input logic        spt_err_valid,
     input logic        spt_vdef_write,
+    input logic        spt_scrub_req,
     input logic        spt_scrub_grant
 );
 
@@ -84,6 +85,31 @@ module om_spt_sva (
   assert property (spt_scrub_grant |-> !spt_valid_s5 && !spt_vdef_write)
   else $error("scrub access beside a lookup or commit");
 
+  // A waiting scrub access lets OM_SCRUB_AGE VRF-default commits take its free cycles, then the
+  // write port stays closed until the access is made, so at most the 8 entries already queued
+  // pass it after that.
+  localparam ENTRIES_HELD = 8;
+
+  logic [7:0] scrub_passed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) scrub_passed <= '0;
+    else if (spt_scrub_grant) scrub_passed <= '0;
+    else if (spt_scrub_req && !spt_valid_s5 && spt_vdef_write && scrub_passed != 8'hff)
+      scrub_passed <= scrub_passed + 8'd1;
+  end
+
+  a_port_held_when_aged :
+  assert property (scrub_passed >= 8'(OM_SCRUB_AGE) |-> !spt_wr_ready)
+  else $error("entry write taken while an aged scrub access waits");
+
+  a_scrub_passed_bounded :
+  assert property (scrub_passed <= 8'(OM_SCRUB_AGE + ENTRIES_HELD))
+  else $error("scrub access passed over by more commits than the queue held");
+
+  c_scrub_aged :
+  cover property (scrub_passed >= 8'(OM_SCRUB_AGE) && spt_scrub_grant);
+
   // results
   a_len_with_hit :
   assert property (spt_hit_s8 == (spt_len_s8 != 0) && spt_len_s8 <= OM_SPT_LEN_MAX)
@@ -129,5 +155,6 @@ bind om_spt om_spt_sva u_om_spt_sva (
     .spt_vdef_poison_s8(spt_vdef_poison_s8),
     .spt_err_valid     (spt_err_valid),
     .spt_vdef_write    (spt_vdef_write),
+    .spt_scrub_req     (spt_scrub_req),
     .spt_scrub_grant   (spt_scrub_grant)
 );

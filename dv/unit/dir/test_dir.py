@@ -965,3 +965,107 @@ async def record_commit_and_scrub_meet(dut):
     dut.dir_scrub_interval.value = 0
     await bench.drain()
     bench.finish()
+
+
+# with commits waiting, a record scrub access waits for at most this many free stage-5 cycles: the commits
+# that age it, the commits held in the queue and its head register once the record port closes, and its own
+RECORD_WAIT_SLOTS = 4 + COMMIT_DEPTH + 1
+
+
+@cocotb.test()
+async def record_stream_beside_scrub_at_full_load(dut):
+    """Keys every cycle and a record write offered in every cycle, each committed by a token in the next
+    cycle without a lookup, so that without the scrub age every free stage-5 cycle would carry a commit.
+    Once four commits have passed a waiting record scrub access, the record port stays closed until the
+    access is made: each access within 14 x (BUBBLE + 1) + s cycles, each write-back within that and 4
+    cycles more of its read, planted errors repaired and every lookup and commit as the model says."""
+    bench = await start(dut, 97)
+    bench.scrub = True
+    rng = bench.rng
+    table = Table(bench, 60, 0)
+    table.load()
+    bubble = 3
+    interval = 1
+    records = 1 << RECORD_BITS
+    used_slots = {table.current_slot(key) for key in table.bins}
+    spare = [slot for slot in range(records) if slot not in used_slots]
+    planted = {slot: 1 << (72 * rng.randrange(3) + rng.randrange(72)) for slot in spare[3:40:12]}
+    targets = [slot for slot in spare if slot not in planted][:48]
+    for slot, mask in planted.items():
+        bench.load_rec(slot, bench.model.rec[slot] ^ mask)
+    last_slot = max(planted) + 8
+
+    gaps = IntakeGaps(bubble)
+
+    def policy(bench):
+        if bench.cycle > 0:
+            gaps.decide(bench.cycle - 1, bench.last_waiting)
+        if not gaps.gap(bench.cycle, 1):
+            return (LOOKUP, bench.rng.choice(table.bins))
+        if bench.commits_accepted > bench.record_tokens:
+            bench.record_tokens += 1
+            return (RECORD, None)
+        return (IDLE, None)
+
+    bench.slot_policy = policy
+    bench.probe = lambda: scrubber_probe(dut)
+    dut.dir_scrub_interval.value = interval
+    bounds = {"rec": RECORD_WAIT_SLOTS * (bubble + 1) + RECORD_STAGE, "disp": bubble + 1 + DISP_STAGE}
+    pending = {"rec": None, "disp": None}
+    longest = {"rec": 0, "disp": 0}
+    read_at = {}
+    repaired = set()
+    accesses = 0
+    commits_before = bench.stats["records"]
+    held = 0
+    done = False
+    for _ in range(RECORD_WAIT_SLOTS * (bubble + 1) * (last_slot + 4 * len(planted)) + 400):
+        if len(bench.rec_queue) < 2:
+            slot = rng.choice(targets)
+            bench.rec_queue.append((slot, table.random_record(rng.choice(table.bins))))
+        await bench.step()
+        number = bench.cycle - 1
+        seen = bench.probed
+        held += bool(bench.rec_queue) and not int(dut.dir_rec_wr_ready.value) and \
+            int(dut.dir_commit_count.value) < COMMIT_DEPTH - 1
+        for name in ("rec", "disp"):
+            request, grant, write, address = seen[name]
+            if request and pending[name] is None:
+                pending[name] = number
+            if not request:
+                pending[name] = None
+            if not grant:
+                assert pending[name] is None or number - pending[name] < bounds[name], \
+                    f"{name} scrub access still waiting after {number - pending[name]} cycles, bound {bounds[name]}"
+                continue
+            wait = number - pending[name]
+            longest[name] = max(longest[name], wait)
+            assert wait <= bounds[name], f"{name} scrub access waited {wait} cycles, bound {bounds[name]}"
+            pending[name] = None
+            if name != "rec":
+                continue
+            accesses += 1
+            if write:
+                assert address in planted and address in read_at, f"record write-back of slot {address}"
+                delay = number - read_at[address]
+                assert delay <= bounds[name] + 4, f"slot {address}: write-back {delay} cycles after its read"
+                repaired.add(address)
+            elif address in planted and address not in repaired:
+                read_at[address] = number
+            done = done or (not write and address == last_slot)
+        if done:
+            break
+    bench.probe = None
+    commits = bench.stats["records"] - commits_before
+    assert done, f"the record scrubber did not reach slot {last_slot}"
+    assert repaired == set(planted), f"repaired {sorted(repaired)} of {sorted(planted)}"
+    assert held > 0, "the record port never held a write back for the scrubber"
+    assert commits >= 4 * accesses, f"{commits} record commits beside {accesses} scrub accesses"
+    dut.dir_scrub_interval.value = 0
+    await bench.drain()
+    for slot in planted:
+        bench.model.write_rec(slot, bench.model.scrubbed(bench.model.rec[slot], 3))
+    bench.compare_images()
+    dut._log.info("longest waits %s, %d record scrub accesses, %d record commits, %d cycles with the port held",
+                  longest, accesses, commits, held)
+    bench.finish()

@@ -491,3 +491,98 @@ async def vdef_scrub_at_full_load(dut):
         assert int(bench.vdef_handle(index).value) == repaired(bench.model.vdef[index]), index
     dut._log.info("bubbles %d, longest wait %d", len(gaps.decided), watch.longest)
     bench.finish()
+
+
+# with commits waiting, a scrub access waits for at most this many free stage-5 cycles: the VRF-default
+# commits that age it, the entries already queued once the write port closes, and its own
+ENTRY_WAIT_SLOTS = 4 + COMMIT_DEPTH + 1
+
+
+@cocotb.test()
+async def entry_stream_beside_vdef_scrub_at_full_load(dut):
+    """Keys every cycle and a VRF-default write offered in every cycle, each committed by a token in the next
+    cycle without a lookup, so that without the scrub age every free stage-5 cycle would carry a commit.
+    Once four commits have passed a waiting scrub access, the write port stays closed until the access is
+    made: each access within 13 x (BUBBLE + 1) + s cycles, each write-back within that and 4 cycles more of
+    its read, planted errors repaired and every lookup and commit as the model says."""
+    bench = await start(dut, 31)
+    bench.scrub = True
+    rng = bench.rng
+    bubble = 3
+    interval = 1
+    traffic = Traffic(bench, vrfs=[5, 6, 4000])
+    looked_up = {(family << 12) | vrf for vrf in traffic.vrfs for family in (0, 1)}
+    spare = [index for index in range(256) if index not in looked_up]
+    planted = {index: 1 << rng.randrange(72) for index in spare[3:40:12]}
+    targets = [index for index in spare[64:] if index not in planted][:48]
+    for index, mask in planted.items():
+        bench.load_vdef(index, bench.model.vdef[index] ^ mask)
+    last_index = max(planted) + 8
+
+    gaps = IntakeGaps(bubble)
+
+    def choose(bench):
+        if bench.cycle > 0:
+            gaps.decide(bench.cycle - 1, bench.last_waiting)
+        if not gaps.gap(bench.cycle, 1):
+            return (LOOKUP, traffic.key())
+        if bench.token_due():
+            return bench.token()
+        return (IDLE, None)
+
+    bench.policy = choose
+    bench.probe = lambda: (int(dut.spt_scrub_req.value), int(dut.spt_scrub_grant.value),
+                           int(dut.spt_scrub_write.value), int(dut.spt_scrub_addr.value),
+                           int(dut.spt_wr_ready.value), int(dut.spt_commit_count.value))
+    dut.spt_scrub_interval.value = interval
+    bound = ENTRY_WAIT_SLOTS * (bubble + 1) + VDEF_STAGE
+    pending = None
+    longest = 0
+    read_at = {}
+    fixed = set()
+    accesses = 0
+    held = 0
+    writes_before = bench.stats["vdef_writes"]
+    done = False
+    for _ in range(bound * (last_index + 4 * len(planted)) + 400):
+        if len(bench.write_queue) < 2:
+            bench.write_queue.append((TABLE_VDEF, rng.choice(targets), vdef_data(1, rng.getrandbits(20))))
+        await bench.step()
+        number = bench.cycle - 1
+        request, grant, write, address, ready, queued = bench.probed
+        held += bool(bench.write_queue) and not ready and queued < COMMIT_DEPTH
+        if request and pending is None:
+            pending = number
+        if not request:
+            pending = None
+        assert grant or pending is None or number - pending < bound, \
+            f"scrub access still waiting after {number - pending} cycles, bound {bound}"
+        if grant:
+            wait = number - pending
+            longest = max(longest, wait)
+            assert wait <= bound, f"scrub access waited {wait} cycles, bound {bound}"
+            pending = None
+            accesses += 1
+            if write:
+                assert address in planted and address in read_at, f"write-back of VRF default {address}"
+                delay = number - read_at[address]
+                assert delay <= bound + 4, f"VRF default {address}: write-back {delay} cycles after its read"
+                fixed.add(address)
+            elif address in planted and address not in fixed:
+                read_at[address] = number
+            done = not write and address == last_index
+        if done:
+            break
+    bench.probe = None
+    writes = bench.stats["vdef_writes"] - writes_before
+    assert done, f"the scrubber did not reach VRF default {last_index}"
+    assert fixed == set(planted), f"repaired {sorted(fixed)} of {sorted(planted)}"
+    assert held > 0, "the write port never held a write back for the scrubber"
+    assert writes >= 4 * accesses, f"{writes} VRF-default commits beside {accesses} scrub accesses"
+    dut.spt_scrub_interval.value = 0
+    await bench.drain()
+    for index in planted:
+        assert int(bench.vdef_handle(index).value) == repaired(bench.model.vdef[index]), index
+    dut._log.info("longest wait %d, %d scrub accesses, %d VRF-default commits, %d cycles with the port held",
+                  longest, accesses, writes, held)
+    bench.finish()
