@@ -1,4 +1,5 @@
-"""Scrubbers at full load: a key in every cycle, the result sink always ready and no updates."""
+"""Scrubbers at full load (a key in every cycle, the result sink always ready and no updates), and beside a steady
+stream of posted writes at 75% load."""
 
 import cocotb
 
@@ -6,7 +7,8 @@ from model.omodel import commands as cmd
 from model.omodel import image
 
 from tb import defs
-from tb.backdoor import Backdoor
+from tb.backdoor import Backdoor, syndrome_of_bit
+from tb.bench import read
 from tb.env import LOOKUP_EN, RING_EN, Top
 from tb.tables import IPV4, Fib, KeyStream, Route, generate_table, keys_in
 
@@ -226,3 +228,205 @@ async def scrub_at_default_bubble(dut):
     """The same at the BUBBLE of 63 that reset leaves, in which the directory and VRF-default RAMs are free in one
     cycle of 64. The planted words sit early in their RAMs, so that the run stays short."""
     await scrub_case(dut, "scrub_at_default_bubble", 62, 63)
+
+
+# with posted writes waiting, an aged scrub access waits for at most SCRUB_AGE + 1 free cycles of its tile
+SCRUB_AGE = 4
+LOAD = 0.75
+STREAM_WORDS = 64
+FLIPPED_BIT = 33
+
+
+def stream_step(stage, bubble):
+    """Bound on the cycles per word of a pass while posted writes wait for the scrubber's tile."""
+    return SCRUB + (SCRUB_AGE + 1) * (bubble + 1) + stage + 3
+
+
+class StreamWatch:
+    """Each cycle: pass pulses of the 11 scrubbers, reads of the streamed tile, and scrub accesses of its level
+    that went ahead of the posted head."""
+
+    def __init__(self, dut, level, tile):
+        self.level = level
+        self.tile = tile
+        self.mem_pass = dut.u_mem.mem_scrub_pass
+        self.dir_pass = dut.u_dir.dir_scrub_pass
+        self.spt_pass = dut.u_spt.spt_scrub_pass
+        unit = dut.u_mem.g_level[level].u_level
+        self.tile_read = unit.tile_read
+        self.grant = unit.scrub_grant
+        self.scrub_tile = unit.scrub_req_tile
+        self.head_valid = unit.posted_head_valid
+        self.head_tile = unit.posted_tile
+        self.pulses = 0
+        self.level_passes = []
+        self.cycles = 0
+        self.reads = 0
+        self.ahead = 0
+        self.counting = False
+
+    def drive(self):
+        pass
+
+    def sample(self, edge):
+        mem = read(self.mem_pass)
+        self.pulses += bin(mem).count("1") + bin(read(self.dir_pass)).count("1") + read(self.spt_pass)
+        if mem >> self.level & 1:
+            self.level_passes.append(edge)
+        if not self.counting:
+            return
+        self.cycles += 1
+        self.reads += read(self.tile_read) >> self.tile & 1
+        if read(self.grant) and read(self.head_valid) and read(self.head_tile) == read(self.scrub_tile):
+            self.ahead += 1
+
+
+async def posted_stream(top, level, tile, words, state):
+    """Posted writes of the given free words of one tile, over and over, until state["stop"]; then a fence,
+    whose completion shows that every write has landed."""
+    rng = top.rng
+    ring = top.ring
+    while not state["stop"]:
+        data = {(level, tile, word): rng.getrandbits(256) for word in words}
+        commands = [cmd.node_write(targets, version=top.versions.latest, note="stream")
+                    for targets in cmd.node_targets(data, beats_max=64)]
+        await ring.post(commands)
+        state["last"].update(data)
+        state["offered"] += len(data)
+    entries = await ring.post([cmd.fence(rng.getrandbits(64), version=top.versions.latest)])
+    await ring.wait_done(entries[-1])
+    state["done"] = top.bench.edge
+
+
+@cocotb.test()
+async def scrub_beside_posted_stream(dut):
+    """At 75% offered load a steady stream of posted writes goes to one tile that lookups read often, so that
+    its posted head waits for the tile without a break. The level's scrubber still completes its pass within
+    the bound with updates waiting and corrects a single-bit error planted in a free word of that tile
+    (counters 12 and 10, the error log), while the node-word rate stays at one or more every 4 cycles with no
+    intake stall."""
+    top = Top(dut, "scrub_beside_posted_stream", 63)
+    bench = top.bench
+    rng = top.rng
+    csr = top.csr
+    await top.start()
+    routes = generate_table(ipv6=1500, ipv4=600, vrfs=2, seed=top.seed)
+    fib = Fib(routes, top.geometry, seed=top.seed)
+    await top.configure(shape=(fib.shape.width[0], fib.shape.width[1]))
+    await top.set_ctrl(LOOKUP_EN | RING_EN)
+    await top.load(fib, routes)
+    backdoor = Backdoor(dut, top.log)
+    bubble = await csr.read(defs.OM_REG_BUBBLE)
+    top.host.read_latency = (20, 120)
+    top.host.arready_chance = 1.0
+    top.host.rvalid_chance = 1.0
+
+    # the tile that holds the most roots, read by the keys of their bins, and its free words
+    tile_words = 1 << top.geometry.word_bits
+    rooted = {}
+    for item in fib.bins.values():
+        for root in item.roots:
+            if root is not None and root[2] == 1:
+                tile, _ = image.pointer_fields(root[4])
+                rooted.setdefault((root[1], tile), []).append(item)
+    used = fib.memory.used
+    places = [place for place in rooted if used[place[0]][place[1]].count(0) > STREAM_WORDS]
+    if not places:
+        bench.fail(f"no tile holds a root and more than {STREAM_WORDS} free words")
+    level, tile = max(places, key=lambda place: len(rooted[place]))
+    free = [word for word in range(tile_words) if not used[level][tile][word]]
+    planted = free[len(free) // 2]
+    words = [word for word in free if word != planted][:STREAM_WORDS]
+    stage = level_stage(level)
+
+    # the layout of stored codewords, learnt from a word of the table
+    (known_level, target), known_data = next(iter(fib.words.items()))
+    known_tile, known_word = image.pointer_fields(target)
+    bench.check(backdoor.learn_word(known_level, known_tile, known_word, known_data),
+                f"level {known_level} tile {known_tile} word {known_word} does not hold its table data")
+
+    focus = []
+    for item in rooted[(level, tile)]:
+        for route in routes_of_bin(fib, item):
+            focus += keys_in(route, rng, 4)
+        focus += bin_keys(fib, item, rng, 4)
+    stream = KeyStream(rng, routes, focus_share=0.5)
+    stream.focus = focus
+    top.keys.rate = LOAD
+    top.keys.source = stream.lookup
+    await bench.cycles(300)
+
+    await bench.writable()
+    bench.check(backdoor.word_intact(level, tile, planted, 0), f"free word {planted} is not the zero codeword")
+    backdoor.flip_word(level, tile, planted, 0, [(1, FLIPPED_BIT)])
+    await bench.cycles(1)
+    bench.check(not backdoor.word_intact(level, tile, planted, 0), "the planted error did not land")
+    passes_before = await top.counter(defs.OM_CNT_SCRUB_PASSES)
+    corrected_before = await top.counter(defs.OM_CNT_CORRECTED)
+    words_before = await top.counter(defs.OM_CNT_NODE_WORDS)
+    stalls_before = top.keys.ready_low_with_valid
+
+    watch = bench.add(StreamWatch(dut, level, tile))
+    state = {"stop": False, "last": {}, "offered": 0, "done": None}
+    start = bench.edge
+    watch.counting = True
+    runner = cocotb.start_soon(posted_stream(top, level, tile, words, state))
+    await bench.cycles(200)
+    await csr.write(defs.OM_REG_SCRUB, SCRUB)
+    enabled = bench.edge
+
+    # the level's first pass, with the stream running throughout
+    first = (SCRUB_AGE + 1) * (bubble + 1) + stage
+    bound = first + ((1 << (top.geometry.tile_bits + top.geometry.word_bits)) + 4) * stream_step(stage, bubble)
+    fixed = None
+    while not watch.level_passes and bench.edge - enabled <= bound:
+        await bench.cycles(64)
+        if fixed is None and backdoor.word_intact(level, tile, planted, 0):
+            fixed = bench.edge - enabled
+    passed = watch.level_passes[0] - enabled if watch.level_passes else None
+    state["stop"] = True
+    await runner
+    watch.counting = False
+    stream_cycles = state["done"] - start
+    stalls = top.keys.ready_low_with_valid - stalls_before
+    words_after = await top.counter(defs.OM_CNT_NODE_WORDS)
+    await csr.write(defs.OM_REG_SCRUB, 0)
+    await bench.cycles(50)
+    await top.quiesce()
+    if fixed is None and backdoor.word_intact(level, tile, planted, 0):
+        fixed = bench.edge - enabled
+
+    bench.check(passed is not None and passed <= bound,
+                f"level {level}: first scrub pass {'took ' + str(passed) if passed else 'not done in ' + str(bound)} "
+                f"cycles, the bound with posted writes waiting at BUBBLE {bubble} is {bound}")
+    bench.check(fixed is not None, f"level {level} tile {tile} word {planted}: the planted error was not corrected")
+    bench.check(watch.ahead > 0, "no scrub access of the level went ahead of the posted head")
+    passes = await top.counter(defs.OM_CNT_SCRUB_PASSES)
+    bench.check(passes - passes_before == watch.pulses and watch.level_passes,
+                f"counter 12 moved by {passes - passes_before}, {watch.pulses} scrub passes ended")
+    corrected = await top.counter(defs.OM_CNT_CORRECTED)
+    bench.check(corrected - corrected_before == 1, f"counter 10 moved by {corrected - corrected_before}, "
+                                                   "one corrected error was planted")
+    log = await top.error_log()
+    pointer = image.pointer(tile, planted)
+    bench.check(log == [(level, pointer, 0, 1, syndrome_of_bit(FLIPPED_BIT), 1)],
+                f"error log {log}, expected the corrected error of level {level} address {pointer:#x} from the "
+                "scrubber alone")
+
+    # the stream's last data in every word, and the write rate
+    for (_, _, word), data in state["last"].items():
+        bench.check(backdoor.word_intact(level, tile, word, data), f"word {word} does not hold its last write")
+    written = words_after - words_before
+    rate = written / stream_cycles
+    bench.check(stalls == 0, f"{stalls} cycles with s_key_tready low while a key waited at 75% load")
+    bench.check(written == state["offered"], f"node-word counter moved by {written}, {state['offered']} words "
+                                             "were written")
+    bench.check(rate >= 0.25, f"{rate:.3f} node words per cycle, the target is at least 0.25")
+    bench.notes.append(
+        f"level {level} tile {tile} (stage {stage}), read by lookups in {watch.reads / max(1, watch.cycles):.2f} of "
+        f"the cycles: first pass in {passed} cycles, the bound with posted writes waiting at BUBBLE {bubble} is "
+        f"{bound}; planted error corrected by {fixed} cycles; {watch.ahead} scrub accesses went ahead of the posted "
+        f"head; {written} node words in {stream_cycles} cycles ({rate:.3f} per cycle, one every "
+        f"{stream_cycles / max(1, written):.2f} cycles), {stalls} intake stall cycles")
+    await top.report_errors()
+    top.finish()
