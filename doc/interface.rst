@@ -1121,8 +1121,9 @@ memory level a posted write to the word that waits at the head of the posted que
 stops the reads, and a write-back that is already due still completes.
 
 A due access is made in the first cycle in which its tile or RAM is free: no lookup reads it, no commit writes it
-and, in a memory level, the posted-queue head does not target that tile. A due access counts as waiting in the
-bubble rule (see `Write slots`_), so the scrubbers also make progress at 100% offered load.
+and, in a memory level, the posted-queue head does not target that tile (an aged access excepted, see below). A due
+access counts as waiting in the bubble rule (see `Write slots`_), so the scrubbers also make progress at 100% offered
+load.
 
 The bounds below hold with a key offered in every cycle and no update waiting. In a memory level they also assume
 that no lookup reports an error at that level meanwhile, because a lookup's error event goes ahead of the
@@ -1148,5 +1149,26 @@ at which lookups read the RAM.
   in a memory level, for up to three reads that are repeated because the write-back buffer was full.
 
 A pass ends when the scrubber has read and checked the last word of its RAM, and counter 12 then counts one. The
-write-back of that word can follow. With fewer keys offered the accesses are made sooner. Cycles taken by commits
-or posted writes to the same tile or RAM are not counted in these bounds.
+write-back of that word can follow. With fewer keys offered the accesses are made sooner. Cycles in which flip
+entries are written into the displacement RAM are not counted in these bounds.
+
+Updates take free cycles from a due access only a limited number of times. Each scrubber counts the free cycles
+that updates take from its due access. In a memory level these are the cycles in which the posted-queue head lands
+on the tile of the due access, and in the record and VRF-default RAMs the cycles without a lookup in which a commit
+writes the RAM. The count returns to 0 when the scrubber makes an access, and once it reaches 4 the access has
+aged. An aged access in a memory level takes the next cycle in which no lookup reads its tile and no commit writes
+it, and the posted-queue head waits. While an aged access waits in the record or VRF-default RAM, the block takes no
+further record write, or no further short-prefix or VRF-default entry write, into that RAM's commit queue, and the
+commits already queued keep their token cycles. The displacement scrubber has no count, because no flip entry is
+written and no lookup reads the RAM in the cycle of a flip's toggle token.
+
+With updates waiting the bounds below hold, under the assumptions above and, in a memory level, with no commit to
+the tile of the due access meanwhile. Here *K* is 5 in a memory level, 14 for the records and 13 for the VRF
+defaults: 4 cycles before the access ages, the 9 record commits or 8 entries that a commit queue can hold, and the
+access itself.
+
+* A due access is made within *K* × (``BUBBLE`` + 1) + *s* cycles.
+* A correctable word is written back within *K* × (``BUBBLE`` + 1) + *s* + 4 cycles of its scrub read.
+* A pass over a RAM of *N* words ends within *N* × (``SCRUB`` + *K* × (``BUBBLE`` + 1) + *s* + 3) cycles of its
+  first read. Each correctable word met in the pass adds at most 4 × (``SCRUB`` + *K* × (``BUBBLE`` + 1) +
+  *s* + 3) cycles.
