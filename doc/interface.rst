@@ -756,7 +756,8 @@ Requests that meet
      - The map changes as the token passes the level. Lookups before it use the old map, lookups after it the new.
    * - A token's commit, the posted-queue head and a scrub access on one tile or RAM in one cycle
      - The commit writes. The posted write and the scrub access skip that tile or RAM in that cycle and use a later
-       free cycle. A scrub access also leaves a tile free for the posted-queue head that targets it.
+       free cycle. A scrub access also leaves a tile free for the posted-queue head that targets it, unless the access has
+       aged (see `Scrubbing`_).
    * - Scrub write-back against a commit, posted write or flip entry written to the same word after the scrub read
      - The write-back is dropped and the word keeps the written value. A write to another word of the tile or RAM
        only delays the write-back.
