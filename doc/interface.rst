@@ -1244,7 +1244,8 @@ load.
 
 The bounds below hold with a key offered in every cycle and no update waiting. In a memory level they also assume
 that no lookup reports an error at that level meanwhile, because a lookup's error event goes ahead of the
-scrubber's in the level's error report, and the scrubber waits for its own report to go out. Here *s* is the stage
+scrubber's in the level's error report, and the scrubber waits for its own report to go out. Keys with uRPF change
+them only when ``BUBBLE`` is 1, where a run can be two slots long: read ``BUBBLE`` as 2 then. Here *s* is the stage
 at which lookups read the RAM.
 
 .. list-table::
