@@ -11,7 +11,8 @@ SLVERR = 2
 
 
 class Access:
-    __slots__ = ("write", "address", "data", "strobe", "expect", "response", "done", "event", "edge", "started")
+    __slots__ = ("write", "address", "data", "strobe", "expect", "response", "done", "event", "edge", "started",
+                 "accepted")
 
     def __init__(self, write, address, data=0, strobe=0xF, expect=OKAY):
         self.write = write
@@ -24,6 +25,7 @@ class Access:
         self.event = Event()
         self.edge = 0
         self.started = 0
+        self.accepted = None
 
 
 class AxiLiteMaster:
@@ -64,6 +66,8 @@ class AxiLiteMaster:
         self.skew = 2
         self.last_b = None
         self.last_r = None
+        # called with (access, edge) at the edge that takes the later of a write's address and data
+        self.write_listeners = []
         bench.on_reset.append(self.reset)
 
     def reset(self):
@@ -153,6 +157,10 @@ class AxiLiteMaster:
             self.aw_done = True
         if driven[self.wvalid] and read(self.wready):
             self.w_done = True
+        if access is not None and access.accepted is None and self.aw_done and self.w_done:
+            access.accepted = edge
+            for listener in self.write_listeners:
+                listener(access, edge)
         bvalid = read(self.bvalid)
         if self.last_b is not None:
             if not bvalid or read(self.bresp) != self.last_b:

@@ -4,13 +4,15 @@ The points are counted from the reference model's own walk of each checked looku
 replays every command of the ring in order, with the node words that a load stores by the backdoor, and takes
 the bin widths from the SHAPE writes that were accepted. A
 lookup counts only when the model's answer equals the answer checked, so that its features are those of the walk
-that gave it. Uncorrectable words are known to the walk only where a test marks them.
+that gave it. Uncorrectable words are known to the walk only where a test marks them. The source half of a key
+with uRPF is walked too; it counts where its answer came from and the rule that decided the verdict.
 """
 
 import os
 from pathlib import Path
 
 from model.omodel import commands as cmd
+from model.omodel import urpf
 from model.omodel.device import Device
 from model.omodel.shape import GEOMETRIES, W_DEFAULT, W_LIMITS
 from model.omodel.walker import HIT, MISS, POISON, POISON_CAUSES, SUFFIX_BUCKETS, Walker
@@ -35,7 +37,9 @@ POINTS = ([f"stride {value}" for value in range(1, 11)]
           + [f"bin width {family} {value}" for family in FAMILY_NAMES
              for value in range(W_LIMITS[0], W_LIMITS[1] + 1)]
           + [f"source {source}" for source in SOURCES]
-          + [f"poison {cause}" for cause in POISON_CAUSES])
+          + [f"poison {cause}" for cause in POISON_CAUSES]
+          + [f"urpf source {source}" for source in SOURCES]
+          + [f"urpf {reason}" for reason in urpf.REASONS])
 
 NAMES = {"ltoh": "nL", "htol": "nH", "start": "start level", "suffix": "suffix width"}
 
@@ -145,6 +149,23 @@ class Cover:
         for point in {point_of(feature) for feature in notes}:
             if point in points:
                 points[point] += 1
+
+    def count_source(self, lookup, got, reason):
+        """The source half of a key with uRPF, with the verdict rule that its checked answer meets."""
+        self._catch_up(lookup.edge)
+        notes = []
+        status, length, result = self.walker.lookup(lookup.vrf, lookup.family, lookup.source, notes)
+        model = (STATUS_CODES[status], length, result)
+        _TOTALS["lookups"] += 1
+        if model != got:
+            _TOTALS["disagreed"] += 1
+            return
+        _TOTALS["counted"] += 1
+        points = _TOTALS["points"]
+        for feature in notes:
+            if feature[0] == "source":
+                points[f"urpf source {feature[1]}"] += 1
+        points[f"urpf {reason}"] += 1
 
     def write(self):
         path = report_path()

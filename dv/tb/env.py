@@ -8,7 +8,7 @@ from model.omodel.shape import GEOMETRIES, Geometry
 from model.omodel.updates import initial_load
 
 from . import defs
-from .axil import AxiLiteMaster
+from .axil import OKAY, AxiLiteMaster
 from .backdoor import Backdoor
 from .bench import Bench, IrqMonitor, ResetMonitor
 from .hostmem import READ_BURSTS_MAX, HostMemory
@@ -17,6 +17,7 @@ from .scoreboard import Scoreboard, Versions
 from .stream import IntakeMonitor, KeyDriver, Lookup, ResultSink
 
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
+LATENCY_MAX = 56
 SWEEP_LIMIT = 8192
 LOOKUP_EN = 1 << defs.OM_CTRL_LOOKUP_EN
 RING_EN = 1 << defs.OM_CTRL_RING_EN
@@ -49,6 +50,7 @@ class Top:
         for component in (self.intake, self.keys, self.sink, self.csr, self.host, self.irq, ResetMonitor(bench)):
             bench.add(component)
         self.geometry = None
+        self.latency = None
         self.ctrl = 0
         self.halt_delays = []
 
@@ -75,7 +77,7 @@ class Top:
         bench = self.bench
         ident = await self.csr.read(defs.OM_REG_ID)
         version = await self.csr.read(defs.OM_REG_VERSION)
-        geometry = await self.csr.read(defs.OM_REG_GEOMETRY)
+        geometry = await self.read_latency()
         bench.check(ident == defs.OM_ID_VALUE, f"ID {ident:#010x}")
         bench.check(version == defs.OM_VERSION_VALUE, f"VERSION {version:#010x}")
         fields = {"levels": geometry & 0xF, "engines": geometry >> 12 & 0xF, "latency": geometry >> 24}
@@ -85,6 +87,21 @@ class Top:
                                  geometry >> 20 & 0xF)
         if self.geometry != expected_geometry():
             bench.fail(f"GEOMETRY {geometry:#010x} gives {self.geometry}, the test expects {expected_geometry()}")
+
+    async def read_latency(self):
+        """GEOMETRY, whose bits 31:24 give the latency that every result of the test is then checked against."""
+        bench = self.bench
+        access = self.csr.start_read(defs.OM_REG_GEOMETRY)
+        await access.event.wait()
+        if not access.done or access.response != OKAY:
+            bench.fail(f"GEOMETRY could not be read (response {access.response})")
+        latency = access.data >> 24
+        if not 0 < latency <= LATENCY_MAX:
+            bench.fail(f"GEOMETRY {access.data:#010x} gives a latency of {latency} cycles, outside "
+                       f"1 to {LATENCY_MAX}")
+        self.latency = latency
+        self.sink.latency = latency
+        return access.data
 
     async def configure(self, shape=None, bubble=None, int_enable=0, scrub=0):
         csr = self.csr
@@ -207,7 +224,9 @@ class Top:
     # lookups
 
     def lookups(self, keys, expect=None):
-        return [Lookup(vrf, family, address, expect) for vrf, family, address in keys]
+        """Lookups of (vrf, family, address) keys, or of (vrf, family, address, source, allow_default) keys with
+        uRPF."""
+        return [Lookup(*key[:3], expect, *key[3:]) for key in keys]
 
     async def quiesce(self, limit=100_000):
         """Stop offering keys and wait for every result; returns the key source to resume with."""
@@ -226,8 +245,10 @@ class Top:
         high = await self.csr.read(defs.OM_REG_COUNTER_BASE + 8 * index + 4)
         return (high << 32) | low
 
-    async def check_counters(self):
-        """The lookup, hit, miss and poison counters against the results the sink received."""
+    async def check_counters(self, second_slot=True):
+        """The lookup, hit, miss and poison counters against the results the sink received, the uRPF counters
+        against the verdicts received, and, unless second_slot is False (a test that does not know every cycle
+        since reset), the second-slot counter against the cycles with a key waiting in a pair's second slot."""
         results = await self.counter(defs.OM_CNT_LOOKUPS)
         hits = await self.counter(defs.OM_CNT_HITS)
         misses = await self.counter(defs.OM_CNT_MISSES)
@@ -236,6 +257,24 @@ class Top:
         got = (results, hits, misses, poisoned)
         want = (self.sink.received, statuses[1], statuses[0], statuses[2])
         self.bench.check(got == want, f"counters lookups, hits, misses, poisoned {got}, results seen {want}")
+        got = tuple([await self.counter(index) for index in (defs.OM_CNT_URPF_CHECKED, defs.OM_CNT_URPF_FAILS,
+                                                            defs.OM_CNT_URPF_UNKNOWN)])
+        want = self.scoreboard.urpf_counts
+        self.bench.check(got == want, f"uRPF counters checked, fails, unknown {got}, results seen {want}")
+        if second_slot:
+            got = await self.counter(defs.OM_CNT_STALL_SECOND_SLOT)
+            want = self.keys.second_slot_waits
+            self.bench.check(got == want, f"second-slot counter {got}, {want} cycles with a key waiting in a "
+                                          "pair's second slot")
+
+    async def set_discard(self, low, high, order=None):
+        """Write URPF_DISCARD_LO and HI (low first unless order is "high first"); the scoreboard takes each write
+        at the edge that accepts it."""
+        registers = [(defs.OM_REG_URPF_DISCARD_LO, low), (defs.OM_REG_URPF_DISCARD_HI, high)]
+        if order == "high first":
+            registers.reverse()
+        for address, value in registers:
+            await self.csr.write(address, value)
 
     async def status(self):
         return await self.csr.read(defs.OM_REG_STATUS)

@@ -1,8 +1,15 @@
-"""Expected results from the versioned brute-force LPM, checked against each lookup's window of versions."""
+"""Expected results from the versioned brute-force LPM, checked against each lookup's window of versions.
 
+A key with uRPF gets its source answer from the same brute force, and both answers must come from one version
+that the key could see; the verdict is computed from the source answer with the discard range in force.
+"""
+
+from model.omodel import urpf
 from model.omodel.lpm import VersionedLpm
 from model.omodel.routes import FAMILY_WIDTH
 
+from . import defs
+from .axil import OKAY
 from .cover import Cover
 
 STATUS_MISS = 0
@@ -21,6 +28,70 @@ def show(result):
     if status == STATUS_HIT:
         return f"hit /{length} -> {value}"
     return STATUS_NAMES[status]
+
+
+def runs_of(profile, got, high_version):
+    """Version ranges of a profile over which the answer is got."""
+    runs = []
+    for number, (first, answer) in enumerate(profile):
+        last = profile[number + 1][0] - 1 if number + 1 < len(profile) else high_version
+        if answer == got:
+            runs.append((first, last))
+    return runs
+
+
+def meet(first_runs, second_runs):
+    joint = []
+    for low, high in first_runs:
+        for other_low, other_high in second_runs:
+            if max(low, other_low) <= min(high, other_high):
+                joint.append((max(low, other_low), min(high, other_high)))
+    return joint
+
+
+def touches(runs, state):
+    return any(first <= state[1] and state[0] <= last for first, last in runs)
+
+
+class DiscardRange:
+    """URPF_DISCARD_LO and HI as the register port wrote them: (edge, low, high) for each accepted write, with the
+    reset values (an empty range) from each reset on."""
+
+    def __init__(self, bench, csr):
+        self.bench = bench
+        self.reset_value = (defs.OM_DISCARD_LO_RESET, defs.OM_DISCARD_HI_RESET)
+        self.history = [(0,) + self.reset_value]
+        self.writes = 0
+        csr.write_listeners.append(self._written)
+        bench.on_reset.append(self._reset)
+
+    @property
+    def in_force(self):
+        return self.history[-1][1:]
+
+    def _reset(self):
+        self.history = [(self.bench.edge,) + self.reset_value]
+
+    def _written(self, access, edge):
+        if access.address not in (defs.OM_REG_URPF_DISCARD_LO, defs.OM_REG_URPF_DISCARD_HI):
+            return
+        if access.expect != OKAY:
+            return
+        mask = sum(0xFF << (8 * byte) for byte in range(4) if access.strobe >> byte & 1)
+        low, high = self.in_force
+        if access.address == defs.OM_REG_URPF_DISCARD_LO:
+            low = ((low & ~mask) | (access.data & mask)) & urpf.RESULT_MASK
+        else:
+            high = ((high & ~mask) | (access.data & mask)) & urpf.RESULT_MASK
+        self.history.append((edge, low, high))
+        self.writes += 1
+
+    def at(self, edge):
+        """The range in force in the cycle after edge."""
+        for written, low, high in reversed(self.history):
+            if written <= edge:
+                return low, high
+        return self.history[0][1:]
 
 
 class Versions:
@@ -70,6 +141,10 @@ class Versions:
 
 
 class Scoreboard:
+    # the verdict uses the discard range of the cycle after the edge 49 edges past the source half's slot, which
+    # is the edge after the key's
+    SOURCE_STAGE = 49
+
     def __init__(self, bench, versions, ring, label=""):
         self.bench = bench
         self.versions = versions
@@ -87,12 +162,25 @@ class Scoreboard:
         self.widest = 0
         self.barred = 0
         self.cover = Cover(bench, ring, label)
+        self.discard = DiscardRange(bench, ring.csr)
+        self.urpf_keys = 0
+        self.verdicts = [0, 0, 0, 0]
+        self.source_statuses = [0, 0, 0, 0]
+        self.reasons = dict.fromkeys(urpf.REASONS, 0)
+        self.pairs_checked = 0
+        self.pairs_one_version = 0
+        self.pairs_between = 0
 
     def key_sent(self, lookup):
         lookup.low = self.ring.jlo
         lookup.high = self.ring.high
         if lookup.high < self.ring.jhi:
             self.barred += 1
+
+    @property
+    def urpf_counts(self):
+        """Results received with a verdict other than 0, fails and unknown verdicts, as counters 13 to 15 count."""
+        return sum(self.verdicts[1:]), self.verdicts[urpf.FAIL], self.verdicts[urpf.UNKNOWN]
 
     def result(self, lookup, data, edge):
         status = (data >> 28) & 3
@@ -104,56 +192,122 @@ class Scoreboard:
         if tag != lookup.tag:
             bench.error(f"result tag {tag:04x} for key {lookup.describe()}")
         if (data >> 30) & 3:
-            bench.error(f"result bits 31:30 set in {data:012x}")
+            bench.error(f"result bits 31:30 set in {data:020x}")
         if status != STATUS_HIT and (length or value):
             bench.error(f"{STATUS_NAMES[status]} result with length {length} and index {value}")
         got = (status, length, value)
+        source = None
+        if lookup.source is None:
+            if data >> 48:
+                bench.error(f"key {lookup.describe()} without uRPF has result bits 79:48 {data >> 48:08x}")
+        else:
+            source = self._source_fields(lookup, data, edge)
 
-        if lookup.expect is not None:
+        halves = [(lookup.address, got, lookup.expect, "")]
+        if source is not None:
+            halves.append((lookup.source, source, lookup.source_expect, "source "))
+        version_checked = []
+        window = None
+        for address, answer, allowed, what in halves:
+            if allowed is None:
+                version_checked.append((address, answer, what))
+                continue
             self.special += 1
-            allowed = lookup.expect
             if allowed is ANY:
-                return
-            self.cover.count(lookup, got)
-            if got not in allowed:
-                self._mismatch(lookup, got, allowed, edge, "")
+                continue
+            if what:
+                self._count_source(lookup, answer)
+            else:
+                self.cover.count(lookup, answer)
+            if answer not in allowed:
+                self._mismatch(lookup, answer, allowed, edge, "", what)
+        if not version_checked:
             return
-
         window = self._window(lookup.low, lookup.high)
         if window is None:
-            self.unchecked += 1
+            self.unchecked += len(version_checked)
             return
         low_version, high_version = window
         self.widest = max(self.widest, high_version - low_version)
-        profile = self.versions.profile(lookup.vrf, lookup.family, lookup.address, low_version, high_version)
-        answers = {answer for _, answer in profile}
-        self.checked += 1
-        self.cover.count(lookup, got)
-        if got not in answers:
-            self._mismatch(lookup, got, answers, edge, f"versions {low_version} to {high_version}")
-            return
+        runs = []
+        single = True
+        for address, answer, what in version_checked:
+            profile = self.versions.profile(lookup.vrf, lookup.family, address, low_version, high_version)
+            answers = {item for _, item in profile}
+            self.checked += 1
+            if what:
+                self._count_source(lookup, answer)
+            else:
+                self.cover.count(lookup, answer)
+            if answer not in answers:
+                self._mismatch(lookup, answer, answers, edge, f"versions {low_version} to {high_version}", what)
+                return
+            single = single and len(answers) == 1
+            runs.append(runs_of(profile, answer, high_version))
 
         start = max(lookup.low, self.low)
         cause = f"key {lookup.describe()} got {show(got)}"
-        if len(answers) == 1:
+        pair = len(runs) == 2
+        if pair:
+            self.pairs_checked += 1
+        if single:
             self._advance(start, edge, cause)
             return
-        runs = []
-        for number, (first, answer) in enumerate(profile):
-            last = profile[number + 1][0] - 1 if number + 1 < len(profile) else high_version
-            if answer == got:
-                runs.append((first, last))
+        joint = meet(*runs) if pair else runs[0]
         states = self.ring.states
         for commits in range(start, lookup.high + 1):
             state = states[commits]
-            if any(first <= state[1] and state[0] <= last for first, last in runs):
+            if touches(joint, state):
+                if pair:
+                    self.pairs_one_version += 1
                 self._advance(commits, edge, cause)
                 return
-        states = ", ".join(f"{number}: {self.ring.states[number]}" for number in range(lookup.low, lookup.high + 1))
-        self._mismatch(lookup, got, answers, edge,
+            # between the commits of one version each key sees the version before or after it, so the two halves,
+            # which see the same commits, may answer from each of the two
+            if pair and state[0] < state[1] and touches(runs[0], state) and touches(runs[1], state):
+                self.pairs_between += 1
+                self._advance(commits, edge, cause)
+                return
+        listed = ", ".join(f"{number}: {self.ring.states[number]}" for number in range(lookup.low, lookup.high + 1))
+        if pair and not joint:
+            self._mismatch(lookup, source, [], edge,
+                           f"with destination {show(got)}: no version from {low_version} to {high_version} gives "
+                           f"both answers (destination in versions {runs[0]}, source in versions {runs[1]}), "
+                           f"commits {lookup.low} to {lookup.high}, versions after each {listed}", "source ")
+            return
+        self._mismatch(lookup, got, [got], edge,
                        f"but an earlier lookup ({self.low_cause}, result at edge {self.low_edge}) already saw "
-                       f"{self.low} commits, and this answer holds only before that (commits {lookup.low} to "
-                       f"{lookup.high}, versions after each {states})")
+                       f"{self.low} commits, and this answer{' pair' if pair else ''} holds only before that "
+                       f"(commits {lookup.low} to {lookup.high}, versions after each {listed})")
+
+    def _source_fields(self, lookup, data, edge):
+        bench = self.bench
+        status, length, value, verdict = urpf.unpack(data)
+        self.urpf_keys += 1
+        self.verdicts[verdict] += 1
+        self.source_statuses[status] += 1
+        if status == 3:
+            bench.error(f"key {lookup.describe()}: source status 3 in result {data:020x}")
+        if status != STATUS_HIT and (length or value):
+            bench.error(f"key {lookup.describe()}: source {STATUS_NAMES[status]} with length {length} and index "
+                        f"{value}")
+        source = (status, length, value)
+        used = lookup.edge + 1 + self.SOURCE_STAGE
+        discard = self.discard.at(used)
+        wanted = urpf.verdict(source, lookup.allow_default, discard)
+        if verdict != wanted:
+            self.mismatches += 1
+            bench.error(f"{self.label} key {lookup.describe()} sent at edge {lookup.edge}, result at edge {edge}: "
+                        f"verdict {urpf.VERDICT_NAMES[verdict]} for source {show(source)}, expected "
+                        f"{urpf.VERDICT_NAMES[wanted]} (discard range {discard[0]:#x} to {discard[1]:#x} after edge "
+                        f"{used})")
+        return source
+
+    def _count_source(self, lookup, source):
+        discard = self.discard.at(lookup.edge + 1 + self.SOURCE_STAGE)
+        reason = urpf.reason(source, lookup.allow_default, discard)
+        self.reasons[reason] += 1
+        self.cover.count_source(lookup, source, reason)
 
     def _advance(self, commits, edge, cause):
         if commits > self.low:
@@ -177,17 +331,25 @@ class Scoreboard:
         self.window_cache[key] = window
         return window
 
-    def _mismatch(self, lookup, got, allowed, edge, context):
+    def _mismatch(self, lookup, got, allowed, edge, context, what=""):
         self.mismatches += 1
         choices = ", ".join(sorted(show(answer) for answer in allowed))
         self.bench.error(f"{self.label} key {lookup.describe()} sent at edge {lookup.edge}, result at edge {edge}: "
-                         f"got {show(got)}, expected one of [{choices}] {context}".strip())
+                         f"got {what}{show(got)}, expected one of [{choices}] {context}".strip())
 
     def summary(self):
         self.cover.write()
-        return (f"{self.cover.summary()}; {self.checked} results checked against the brute force, {self.special} against fixed answers, "
-                f"{self.unchecked} unchecked (window inside a table load), statuses "
+        text = (f"{self.cover.summary()}; {self.checked} answers checked against the brute force, {self.special} "
+                f"against fixed answers, {self.unchecked} unchecked (window inside a table load), statuses "
                 f"hit {self.statuses[1]} miss {self.statuses[0]} poison {self.statuses[2]}, "
                 f"widest window {self.widest} versions, {self.barred} keys held below fetched commits by a "
                 f"failing command, {self.mismatches} mismatches")
-
+        if self.urpf_keys:
+            reasons = ", ".join(f"{name} {count}" for name, count in self.reasons.items())
+            text += (f"; uRPF: {self.urpf_keys} keys, verdicts pass {self.verdicts[1]} fail {self.verdicts[2]} "
+                     f"unknown {self.verdicts[3]}, source statuses hit {self.source_statuses[1]} miss "
+                     f"{self.source_statuses[0]} poison {self.source_statuses[2]}; checked reasons: {reasons}; "
+                     f"{self.pairs_checked} pairs checked against versions, {self.pairs_one_version} with both "
+                     f"answers from one version over changes, {self.pairs_between} between the commits of one "
+                     f"version; discard range written {self.discard.writes} times")
+        return text

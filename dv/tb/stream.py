@@ -2,30 +2,46 @@
 
 from collections import deque
 
+from model.omodel import urpf
+
 from . import defs
 from .bench import read, read_vector
 
-LATENCY = defs.OM_LATENCY
 CREDITS = defs.OM_RESULT_CREDITS
 
 
 class Lookup:
-    __slots__ = ("vrf", "family", "address", "tag", "edge", "low", "high", "expect")
+    """A key; with source set (an address of the key's family) it asks for a uRPF check of that source.
+    expect and source_expect, when given, are the allowed (status, length, index) answers of each half, or ANY,
+    in place of the brute force."""
 
-    def __init__(self, vrf, family, address, expect=None):
+    __slots__ = ("vrf", "family", "address", "tag", "edge", "low", "high", "expect", "source", "allow_default",
+                 "source_expect")
+
+    def __init__(self, vrf, family, address, expect=None, source=None, allow_default=False, source_expect=None):
         self.vrf = vrf
         self.family = family
         self.address = address
         self.expect = expect
+        self.source = source
+        self.allow_default = bool(allow_default)
+        self.source_expect = source_expect
         self.tag = 0
         self.edge = 0
         self.low = 0
         self.high = 0
 
+    @property
+    def urpf(self):
+        return self.source is not None
+
     def describe(self):
         family = "ipv6" if self.family else "ipv4"
-        width = 32 if self.family == 0 else 128
-        return f"vrf {self.vrf} {family} {self.address:0{width // 4}x} tag {self.tag:04x}"
+        digits = 8 if self.family == 0 else 32
+        text = f"vrf {self.vrf} {family} {self.address:0{digits}x} tag {self.tag:04x}"
+        if self.source is not None:
+            text += f" source {self.source:0{digits}x}{' allow default' if self.allow_default else ''}"
+        return text
 
 
 class KeyDriver:
@@ -55,10 +71,16 @@ class KeyDriver:
         self.ready = 0
         self.run_length = 0
         self.runs = []
+        # a pipe that offers no key in a pair's second slot
+        self.skip_second_slot = False
+        self.pair_edge = None
+        self.pairs = 0
+        self.second_slot_waits = 0
         bench.on_reset.append(self.reset)
 
     def reset(self):
         self.current = None
+        self.pair_edge = None
 
     def offer(self, lookups):
         self.queue.extend(lookups)
@@ -73,10 +95,15 @@ class KeyDriver:
             return self.source()
         return None
 
+    def in_second_slot(self, edge):
+        return self.pair_edge is not None and edge == self.pair_edge + 1
+
     def drive(self):
         if self.current is None:
             lookup = None
-            if self.hold_off:
+            if self.skip_second_slot and self.in_second_slot(self.bench.edge + 1):
+                pass
+            elif self.hold_off:
                 self.hold_off -= 1
             elif self.rate >= 1.0 or self.rng.random() < self.rate:
                 lookup = self._next()
@@ -91,16 +118,31 @@ class KeyDriver:
             self.valid = valid
 
     def encode(self, lookup):
+        """Ignored bits are random: 127:32 of an IPv4 address, 159, and for a key without uRPF 158 and 287:160."""
         rng = self.rng
         address = lookup.address
         if lookup.family == 0:
             address |= rng.getrandbits(96) << 32
-        return (address | (lookup.tag << 128) | (lookup.vrf << 144) | (lookup.family << 156)
-                | (rng.getrandbits(3) << 157))
+        data = (address | (lookup.tag << 128) | (lookup.vrf << 144) | (lookup.family << 156)
+                | (rng.getrandbits(1) << 159))
+        if lookup.source is None:
+            return data | (rng.getrandbits(1) << urpf.ALLOW_DEFAULT_BIT) | (rng.getrandbits(128) << urpf.SOURCE_LSB)
+        source = urpf.source_field(lookup.family, lookup.source)
+        if lookup.family == 0:
+            source |= rng.getrandbits(96) << (urpf.SOURCE_LSB + 32)
+        return data | urpf.request_bits(lookup.allow_default) | source
 
     def sample(self, edge):
         ready = read(self.tready)
         self.ready = ready
+        if self.in_second_slot(edge):
+            # the source half takes this slot whatever tready shows; IntakeMonitor checks that tready is low
+            if not (self.valid and ready):
+                self.run_length += 1
+                if self.valid:
+                    self.ready_low_with_valid += 1
+                    self.second_slot_waits += 1
+                return
         if not self.valid:
             if self.run_length:
                 self.runs.append(self.run_length)
@@ -117,6 +159,9 @@ class KeyDriver:
         lookup.edge = edge
         self.current = None
         self.sent += 1
+        if lookup.source is not None:
+            self.pair_edge = edge
+            self.pairs += 1
         for listener in self.listeners:
             listener(lookup)
         if self.pause_chance and self.rng.random() < self.pause_chance:
@@ -126,8 +171,8 @@ class KeyDriver:
 class ResultSink:
     """Takes results with random backpressure and checks each against its key's transfer edge.
 
-    A result must transfer at the first edge, at or after 52 edges past its key and after the result before it,
-    at which tready is high.
+    A result must transfer at the first edge, at or after the latency (read from GEOMETRY by the environment)
+    past its key and after the result before it, at which tready is high.
     """
 
     def __init__(self, bench, on_result):
@@ -152,6 +197,7 @@ class ResultSink:
         self.received = 0
         self.dropped = 0
         self.max_outstanding = 0
+        self.latency = None
         bench.on_reset.append(self.reset)
 
     def reset(self):
@@ -161,6 +207,8 @@ class ResultSink:
         self.last_edge = 0
 
     def key_sent(self, lookup):
+        if self.latency is None:
+            self.bench.fail(f"key {lookup.describe()} transferred before the latency was read from GEOMETRY")
         self.pending.append(lookup)
         if len(self.pending) > self.max_outstanding:
             self.max_outstanding = len(self.pending)
@@ -190,7 +238,7 @@ class ResultSink:
             if not valid:
                 bench.fail("m_res_tvalid dropped before the transfer")
             if data != self.last_data:
-                bench.fail(f"m_res_tdata changed from {self.last_data:012x} to {data:012x} while stalled")
+                bench.fail(f"m_res_tdata changed from {self.last_data:020x} to {data:020x} while stalled")
         transfer = valid and self.ready
         self.last_valid = valid and not self.ready
         self.last_data = data
@@ -199,14 +247,14 @@ class ResultSink:
 
         head = self.pending[0] if self.pending else None
         if head is not None:
-            due = max(head.edge + LATENCY, self.last_edge + 1)
+            due = max(head.edge + self.latency, self.last_edge + 1)
             if transfer and edge < due:
                 bench.fail(f"result for key {head.describe()} (edge {head.edge}) at edge {edge}, before edge {due}")
             if self.ready and not transfer and edge >= due:
                 bench.fail(f"no result for key {head.describe()} sent at edge {head.edge} by edge {edge} "
                            f"with tready high (due at edge {due})")
         elif transfer:
-            bench.fail(f"result {data:012x} without a key")
+            bench.fail(f"result {data:020x} without a key")
         if not transfer:
             return
         self.pending.popleft()
@@ -216,7 +264,8 @@ class ResultSink:
 
 
 class IntakeMonitor:
-    """Sorts the cycles in which a key waits with tready low: for a result slot (all 64 reserved) or otherwise.
+    """Sorts the cycles in which a key waits with tready low: in a pair's second slot, for a result slot (all 64
+    reserved) or otherwise. tready must be low in every second slot.
 
     It samples ahead of the key driver and the sink, so the slots it counts are those reserved before the edge.
     """
@@ -229,12 +278,13 @@ class IntakeMonitor:
         self.expect_open = False
         self.credit = 0
         self.other = 0
+        self.second = 0
         self.stretch = 0
         self.stretches = []
         self.other_edges = []
 
     def clear(self):
-        self.credit = self.other = 0
+        self.credit = self.other = self.second = 0
         self.stretch = 0
         self.stretches = []
         self.other_edges = []
@@ -250,6 +300,15 @@ class IntakeMonitor:
         reserved = len(self.sink.pending)
         if ready and reserved >= CREDITS:
             bench.fail(f"s_key_tready high with all {CREDITS} result slots reserved")
+        if self.keys.in_second_slot(edge):
+            if ready:
+                bench.error(f"s_key_tready high in the second slot of the pair accepted at edge {edge - 1}")
+            if self.stretch:
+                self.stretches.append(self.stretch)
+                self.stretch = 0
+            if self.keys.valid:
+                self.second += 1
+            return
         if not self.keys.valid:
             ready = 1
         if ready or reserved >= CREDITS:
