@@ -9,7 +9,7 @@ from model.omodel.updates import Planner
 
 __all__ = ["FAMILY_WIDTH", "IPV4", "IPV6", "Route", "Fib", "Planner", "generate_table", "random_updates",
            "sample_keys", "make_route", "route", "KeyStream", "plan_fenced", "padding", "snapshot", "keys_in",
-           "random_keys", "plan"]
+           "random_keys", "plan", "with_sources"]
 
 
 def route(vrf, family, text, result):
@@ -36,20 +36,42 @@ def random_keys(rng, count, vrfs, families=(IPV4, IPV6)):
     return keys
 
 
-class KeyStream:
-    """Endless keys for background lookups: mostly inside the routes in force, some near recent changes."""
+def with_sources(keys, rng, share=0.5):
+    """About share of the keys with a uRPF source: the address of a key of the same VRF and family from the same
+    list, so that sources hit, miss and take short-prefix and default answers as destinations do; ALLOW_DEFAULT
+    at random."""
+    pools = {}
+    for vrf, family, address in keys:
+        pools.setdefault((vrf, family), []).append(address)
+    out = []
+    for key in keys:
+        if rng.random() >= share:
+            out.append(key)
+            continue
+        pool = pools[key[:2]]
+        out.append(key + (pool[rng.randrange(len(pool))], rng.random() < 0.5))
+    return out
 
-    def __init__(self, rng, routes, focus_share=0.5):
+
+class KeyStream:
+    """Endless keys for background lookups: mostly inside the routes in force, some near recent changes. With
+    urpf_share, that share of the keys asks for uRPF, with a source drawn as a key of the same VRF and family is."""
+
+    def __init__(self, rng, routes, focus_share=0.5, urpf_share=0.0):
         self.rng = rng
         self.set_routes(routes)
         self.focus = []
         self.focus_share = focus_share
+        self.urpf_share = urpf_share
         self.made = 0
 
     def set_routes(self, routes):
         # the route list and its VRFs are kept, since a key is drawn in nearly every cycle
         self.routes = list(routes)
         self.vrfs = sorted({route.vrf for route in self.routes} or {0})
+        self.groups = {}
+        for item in self.routes:
+            self.groups.setdefault((item.vrf, item.family), []).append(item)
 
     def add_focus(self, items, per_route=8):
         keys = []
@@ -64,10 +86,24 @@ class KeyStream:
             return self.focus[rng.randrange(len(self.focus))]
         return sample_key(self.routes, rng, self.vrfs)
 
+    def source_for(self, vrf, family):
+        rng = self.rng
+        group = self.groups.get((vrf, family))
+        if not group:
+            return rng.getrandbits(FAMILY_WIDTH[family])
+        if self.focus and rng.random() < self.focus_share:
+            focus = [key for key in self.focus[:40] if key[:2] == (vrf, family)]
+            if focus:
+                return focus[rng.randrange(len(focus))][2]
+        return sample_key(group, rng, [vrf])[2]
+
     def lookup(self):
         from .stream import Lookup
         self.made += 1
-        return Lookup(*self.key())
+        key = self.key()
+        if self.urpf_share and self.rng.random() < self.urpf_share:
+            return Lookup(*key, source=self.source_for(*key[:2]), allow_default=self.rng.random() < 0.5)
+        return Lookup(*key)
 
 
 def plan(planner, versions, updates):

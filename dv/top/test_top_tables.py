@@ -1,13 +1,19 @@
-"""Tables loaded through the command ring, then random lookups checked against the brute force."""
+"""Tables loaded through the command ring, then random lookups checked against the brute force.
+
+The two large tables send about half their keys with uRPF, with sources drawn as the destinations are, and a
+discard range over part of the result indices."""
 
 import cocotb
 
 from tb import defs
 from tb.env import Top
-from tb.tables import IPV4, IPV6, Fib, generate_table, keys_in, make_route, random_keys, route, sample_keys
+from tb.tables import (IPV4, IPV6, Fib, generate_table, keys_in, make_route, random_keys, route, sample_keys,
+                       with_sources)
+
+URPF_SHARE = 0.5
 
 
-async def load_and_look_up(top, routes, key_count, extra_keys=(), fib_options=None):
+async def load_and_look_up(top, routes, key_count, extra_keys=(), fib_options=None, urpf_share=0.0):
     await top.start()
     fib = Fib(routes, top.geometry, seed=top.seed, **(fib_options or {}))
     top.log.info(fib.shape.describe())
@@ -19,6 +25,11 @@ async def load_and_look_up(top, routes, key_count, extra_keys=(), fib_options=No
 
     keys = sample_keys(routes, top.rng, key_count) + list(extra_keys)
     top.rng.shuffle(keys)
+    if urpf_share:
+        keys = with_sources(keys, top.rng, urpf_share)
+        low = top.rng.randrange(1 << 20)
+        high = min(low + top.rng.randrange(1 << 15, 1 << 17), (1 << 20) - 1)
+        await top.set_discard(low, high)
     top.keys.rate = 0.85
     top.keys.pause_chance = 0.01
     top.sink.stall_chance = 0.01
@@ -31,11 +42,11 @@ async def load_and_look_up(top, routes, key_count, extra_keys=(), fib_options=No
 
 @cocotb.test()
 async def random_table_29k(dut):
-    """A 29k-prefix IPv6 and IPv4 table, random keys mostly inside its prefixes."""
+    """A 29k-prefix IPv6 and IPv4 table, random keys mostly inside its prefixes, half of them with uRPF."""
     top = Top(dut, "random_table_29k", 1)
     routes = generate_table(ipv6=24_000, ipv4=5_000, vrfs=4, seed=top.seed)
     vrfs = sorted({item.vrf for item in routes}) + [4095]
-    await load_and_look_up(top, routes, 6000, random_keys(top.rng, 300, vrfs))
+    await load_and_look_up(top, routes, 6000, random_keys(top.rng, 300, vrfs), urpf_share=URPF_SHARE)
     await top.check_counters()
     top.finish()
 
@@ -46,7 +57,7 @@ async def random_table_58k(dut):
     top = Top(dut, "random_table_58k", 2, cmd_size=13)
     routes = generate_table(ipv6=48_000, ipv4=10_000, vrfs=4, seed=top.seed)
     vrfs = sorted({item.vrf for item in routes})
-    await load_and_look_up(top, routes, 2500, random_keys(top.rng, 100, vrfs))
+    await load_and_look_up(top, routes, 2500, random_keys(top.rng, 100, vrfs), urpf_share=URPF_SHARE)
     await top.check_counters()
     top.finish()
 

@@ -64,13 +64,16 @@ def bucket_bins(fib, bucket):
 async def hitless_update_stream(dut):
     """Route adds and removes with in-place commits, new records, fences and frees, under random lookups. Every
     other round posts its fenced batches at once, with the frees of the round held until its last completion,
-    so commands run while the fences before them drain."""
+    so commands run while the fences before them drain. Half the keys ask for uRPF, so both answers of a key must
+    come from one version across the changes."""
     top = Top(dut, "hitless_update_stream", 21, cmd_size=8, cpl_size=2)
     bench = top.bench
     routes = generate_table(ipv6=5000, ipv4=1500, vrfs=3, seed=top.seed)
     fib = await bring_up(top, routes)
     planner = Planner(fib)
-    stream = KeyStream(top.rng, routes, focus_share=0.6)
+    stream = KeyStream(top.rng, routes, focus_share=0.6, urpf_share=0.5)
+    low = top.rng.randrange(1 << 20)
+    await top.set_discard(low, min(low + (1 << 16), (1 << 20) - 1))
     top.keys.rate = 0.8
     top.keys.pause_chance = 0.005
     top.sink.stall_chance = 0.01
