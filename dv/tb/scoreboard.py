@@ -170,6 +170,8 @@ class Scoreboard:
         self.pairs_checked = 0
         self.pairs_one_version = 0
         self.pairs_between = 0
+        # verdicts that a range write one edge earlier or later would have changed
+        self.edge_sensitive = 0
 
     def key_sent(self, lookup):
         lookup.low = self.ring.jlo
@@ -295,6 +297,9 @@ class Scoreboard:
         used = lookup.edge + 1 + self.SOURCE_STAGE
         discard = self.discard.at(used)
         wanted = urpf.verdict(source, lookup.allow_default, discard)
+        if any(urpf.verdict(source, lookup.allow_default, self.discard.at(near)) != wanted
+               for near in (used - 1, used + 1)):
+            self.edge_sensitive += 1
         if verdict != wanted:
             self.mismatches += 1
             bench.error(f"{self.label} key {lookup.describe()} sent at edge {lookup.edge}, result at edge {edge}: "
@@ -351,5 +356,6 @@ class Scoreboard:
                      f"{self.source_statuses[0]} poison {self.source_statuses[2]}; checked reasons: {reasons}; "
                      f"{self.pairs_checked} pairs checked against versions, {self.pairs_one_version} with both "
                      f"answers from one version over changes, {self.pairs_between} between the commits of one "
-                     f"version; discard range written {self.discard.writes} times")
+                     f"version; discard range written {self.discard.writes} times, {self.edge_sensitive} verdicts "
+                     "that a write one edge earlier or later would have changed")
         return text

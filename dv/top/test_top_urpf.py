@@ -316,7 +316,10 @@ async def discard_range(dut):
         first, last = settings[rng.randrange(len(settings))]
         await top.set_discard(first, last, order=rng.choice((None, "high first")))
     await top.quiesce()
-    bench.notes.append(f"range written {top.scoreboard.discard.writes} times")
+    sensitive = top.scoreboard.edge_sensitive
+    bench.check(sensitive > 0, "no verdict fell on the edge at which a range write takes effect")
+    bench.notes.append(f"range written {top.scoreboard.discard.writes} times, {sensitive} verdicts decided by the "
+                       "edge at which a write takes effect")
     check_reasons(top, ["pass", "pass on default allowed", "fail by discard range", "fail by default not allowed"],
                   "blackhole sources")
     await top.check_counters()
