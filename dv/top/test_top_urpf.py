@@ -387,6 +387,30 @@ async def mixed_back_to_back(dut):
     await top.quiesce()
     bench.check(top.intake.credit > 0, "no credit stall was seen")
 
+    # LOOKUP_EN cleared at random edges, some of them the accept edge of a pair: its second half still enters
+    pair_edges = set()
+    top.keys.listeners.append(lambda lookup: lookup.source is not None and pair_edges.add(lookup.edge))
+    top.keys.rate = 1.0
+    top.keys.source = mixed
+    disabled_before = await top.counter(defs.OM_CNT_STALL_DISABLED)
+    other_before = top.intake.other
+    at_pairs = 0
+    for _ in range(40):
+        await bench.cycles(rng.randint(3, 30))
+        access = top.csr.start_write(defs.OM_REG_CTRL, RING_EN)
+        await access.event.wait()
+        at_pairs += access.accepted in pair_edges
+        await bench.cycles(rng.randint(0, 8))
+        await top.set_ctrl(LOOKUP_EN | RING_EN)
+    await top.quiesce()
+    disabled = await top.counter(defs.OM_CNT_STALL_DISABLED) - disabled_before
+    bench.check(at_pairs > 0, "LOOKUP_EN was never cleared at the accept edge of a pair")
+    bench.check(disabled == top.intake.other - other_before,
+                f"disabled stall counter moved by {disabled}, {top.intake.other - other_before} cycles with a key "
+                "waiting while disabled")
+    bench.notes.append(f"LOOKUP_EN cleared 40 times, {at_pairs} of them at the accept edge of a pair; "
+                       f"{disabled} disabled stall cycles")
+
     # route changes under keys with and without uRPF
     planner = Planner(fib)
     stream = KeyStream(rng, routes, focus_share=0.6, urpf_share=0.5)
@@ -402,4 +426,71 @@ async def mixed_back_to_back(dut):
     await top.report_errors()
     await top.check_counters()
     bench.notes.append(f"{top.keys.pairs} pairs in all, {top.keys.second_slot_waits} second-slot waits")
+    top.finish()
+
+
+@cocotb.test()
+async def reset_between_halves(dut):
+    """A reset asserted between the two halves of a key: both are lost with everything in flight, the discard
+    range and the uRPF counters return to their reset values, and keys with uRPF work on the table loaded after
+    the sweep, from the first cycle in which the key port opens."""
+    top = Top(dut, "reset_between_halves", 86)
+    bench = top.bench
+    rng = top.rng
+    ring = top.ring
+    routes = generate_table(ipv6=800, ipv4=300, vrfs=2, seed=top.seed)
+    await bring_up(top, routes)
+    await top.set_discard(0, RESULT_TOP)
+    stream = KeyStream(rng, routes, urpf_share=0.5)
+    top.keys.rate = 1.0
+    top.keys.source = stream.lookup
+    await bench.cycles(rng.randint(100, 300))
+    await bench.until(lambda: top.keys.pair_edge == bench.edge and len(top.sink.pending) > 20, 2000,
+                      "a pair accepted with results in flight")
+    accepted = bench.edge
+    top.keys.source = None
+    top.keys.queue.clear()
+    ring.writer.cancel()
+    pending = len(top.sink.pending)
+    await bench.reset(rng.randint(2, 6))
+    bench.notes.append(f"reset asserted after the pair accepted at edge {accepted}, {pending} keys in flight")
+
+    after = [route(0, IPV4, "10.0.0.0/8", 0x108), route(0, IPV4, "10.1.0.0/16", 0x116),
+             route(0, IPV4, "0.0.0.0/0", 0x100), route(0, IPV6, "2001:db8::/32", 0x632),
+             route(0, IPV6, "2001:db8:7::/48", 0x648)]
+    ring.table_reset(top.versions.load([]))
+    ring.restart_software()
+    await top.wait_init()
+    await check_discard_registers(top, defs.OM_DISCARD_LO_RESET, defs.OM_DISCARD_HI_RESET, "after the reset")
+    counters = [await top.counter(index) for index in (defs.OM_CNT_LOOKUPS, defs.OM_CNT_URPF_CHECKED,
+                                                        defs.OM_CNT_URPF_FAILS, defs.OM_CNT_URPF_UNKNOWN,
+                                                        defs.OM_CNT_STALL_SECOND_SLOT)]
+    bench.check(not any(counters), f"counters 0, 13, 14, 15 and 16 read {counters} after the reset")
+    fib = Fib(after, top.geometry, seed=top.seed + 1)
+    await top.configure(shape=(fib.shape.width[0], fib.shape.width[1]))
+    await top.set_ctrl(RING_EN)
+    await top.load(fib, after)
+
+    # keys offered before LOOKUP_EN is set, so the first transfers in the first cycle the port opens
+    received = top.sink.received
+    verdicts = list(top.scoreboard.verdicts)
+    waits = top.keys.second_slot_waits
+    sources = [(0, IPV4, 0x0A010203), (0, IPV4, 0x0B000001), (0, IPV6, 0x20010DB8000700000000000000000001),
+               (0, IPV6, 0x20010DB9000000000000000000000001)]
+    keys = sample_keys(after, rng, 300) + random_keys(rng, 100, [0, 1])
+    first = top.lookups(paired(keys[:4], sources, rng))
+    top.keys.offer(first)
+    await bench.cycles(5)
+    await top.set_ctrl(LOOKUP_EN | RING_EN)
+    await top.drain()
+    await look_up(top, paired(keys, sources + keys, rng) + keys[:100], 1.0)
+    got = [await top.counter(index) for index in (defs.OM_CNT_LOOKUPS, defs.OM_CNT_URPF_CHECKED,
+                                                   defs.OM_CNT_URPF_FAILS, defs.OM_CNT_URPF_UNKNOWN,
+                                                   defs.OM_CNT_STALL_SECOND_SLOT)]
+    now = top.scoreboard.verdicts
+    want = [top.sink.received - received, sum(now[1:]) - sum(verdicts[1:]), now[urpf.FAIL] - verdicts[urpf.FAIL],
+            now[urpf.UNKNOWN] - verdicts[urpf.UNKNOWN], top.keys.second_slot_waits - waits]
+    bench.check(got == want, f"counters 0, 13, 14, 15 and 16 read {got} after the reset, results seen {want}")
+    check_reasons(top, ["pass", "fail by miss"], "after the reset")
+    bench.notes.append(f"first keys after the reset transferred at edges {[lookup.edge for lookup in first]}")
     top.finish()
