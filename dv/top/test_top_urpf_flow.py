@@ -374,7 +374,8 @@ async def pair_at_bubble_slot(dut):
         await top.ring.wait_done(entries[-1], 40_000)
         bench.notes.append(f"BUBBLE {bubble}: {judged} runs between forced bubbles over {end - start} cycles, "
                            f"{at_last} with a pair starting at slot {max(bubble - 1, 1)}, run lengths {lengths}")
-        bench.check(judged >= window // (bubble + 2), f"BUBBLE {bubble}: only {judged} runs ended by a bubble")
+        bench.check(judged >= window // (max(bubble, 2) + 1) - 2,
+                    f"BUBBLE {bubble}: only {judged} runs ended by a bubble")
         bench.check(at_last >= 3, f"BUBBLE {bubble}: {at_last} pairs started at slot {max(bubble - 1, 1)}")
     await top.quiesce()
     check_every_result(top, "pair at the bubble slot")
@@ -388,7 +389,7 @@ async def pair_at_bubble_slot(dut):
 
 
 class Delivered:
-    """Keys whose result has arrived."""
+    """Keys whose result has arrived, held so that no later key takes the identity of one."""
 
     def __init__(self, top):
         self.inner = top.sink.on_result
@@ -396,11 +397,11 @@ class Delivered:
         self.keys = set()
 
     def result(self, lookup, data, edge):
-        self.keys.add(id(lookup))
+        self.keys.add(lookup)
         self.inner(lookup, data, edge)
 
     def __contains__(self, lookup):
-        return id(lookup) in self.keys
+        return lookup in self.keys
 
 
 @cocotb.test()
@@ -545,6 +546,7 @@ class ResetAtPair:
         self.tready = top.bench.dut.s_key_tready
         self.armed = False
         self.pair = None
+        self.in_flight = 0
         self.in_second_slot = None
         self.looking = False
         self.first_ready = None
@@ -560,6 +562,7 @@ class ResetAtPair:
         if self.armed and lookup.source is not None:
             self.armed = False
             self.pair = lookup
+            self.in_flight = len(self.top.sink.pending)
             cocotb.start_soon(self._reset())
 
     async def _reset(self):
@@ -595,9 +598,9 @@ async def hard_reset_between_halves(dut):
     delivered = Delivered(top)
     resetter = ResetAtPair(top, rng.randint(2, 6))
     routes = generate_table(ipv6=1500, ipv4=500, vrfs=2, seed=top.seed)
+    await top.start()
     fib = Fib(routes, top.geometry, shape=choose_shape(routes, top.geometry, width=W_DEFAULT), seed=top.seed)
     bench.check(fib.shape.width == W_DEFAULT, f"the table needs shape {fib.shape.width}")
-    await top.start()
     await top.configure()
     await top.set_ctrl(LOOKUP_EN | RING_EN)
     await top.load(fib, routes, backdoor=True)
@@ -616,7 +619,7 @@ async def hard_reset_between_halves(dut):
     resetter.arm()
     await resetter.started.wait()
     pair = resetter.pair
-    in_flight = len(top.sink.pending)
+    in_flight = resetter.in_flight
 
     # software after the reset: an empty table until the reload, the rings from index 0
     task.cancel()
