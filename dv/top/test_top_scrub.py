@@ -195,8 +195,9 @@ async def scrub_case(dut, name, seed_offset, bubble_limit):
     bench.check(passes > passes_before and passes - passes_before >= owed,
                 f"scrub-pass counter moved from {passes_before} to {passes} in {elapsed} cycles, the pass bounds "
                 f"{sorted(set(bounds))} promise at least {max(owed, 1)}")
+    # keys without uRPF see the bubble after BUBBLE - 1 of them while something waits
     runs = top.keys.runs[1:-1]
-    bench.check(not runs or min(runs) >= bubble,
+    bench.check(not runs or min(runs) >= max(bubble - 1, 1),
                 f"runs of admitted keys as short as {min(runs)} cycles, BUBBLE is {bubble}")
 
     # every planted error is in the log, the tile word's from the scrubber, and no lookup reported at its level
