@@ -57,6 +57,7 @@ SKIPPED = re.compile(r"^(`|module\b|endmodule\b|input\b|output\b|inout\b|paramet
                      r"|function\b|endfunction\b|task\b|endtask\b|always\b|initial\b|generate\b|endgenerate\b"
                      r"|for\b|case[zx]?\b|endcase\b|default\s*:\s*$|begin\b|end\b|\$|\.|\)|#)")
 DECLARATION = re.compile(r"^(wire|reg|logic)\b[^=]*$")
+UNUSED_SINK = re.compile(r"^wire\s+(\[[^\]]*\]\s*)?\w*unused\b")
 INSTANCE = re.compile(r"^(\w+\s*#\s*\(|(?!assign\b|if\b)\w+\s+\w+\s*\()")
 ASSIGNMENT = re.compile(r"(?<![=!<>])(<=|=)(?!=)")
 CONTROL_WORDS = {"valid", "ready", "en", "enable", "fire", "state", "count", "cnt", "busy", "done", "grant",
@@ -91,6 +92,10 @@ def candidates(path):
             skip_until_semicolon = not text.endswith(";")
             continue
         head = re.sub(r"^(end\s+)?(else\s+)?", "", text)
+        # a sink that only marks signals as read for lint is no logic
+        if UNUSED_SINK.match(head):
+            skip_until_semicolon = not text.endswith(";")
+            continue
         if SKIPPED.match(head) or DECLARATION.match(head) or INSTANCE.match(head):
             if (re.match(r"(module|input|output|parameter|localparam|function|task)\b", head)
                     or INSTANCE.match(head)) and not text.endswith(";"):
