@@ -6,8 +6,10 @@ requirements and the plan. Each finding below was shown with a concrete failing 
 before the RTL was written. A second reading of the plan later added the findings R-13 to R-16, and a review of the
 commit-token scheme, done in the same way after the tokens were built, added R-17 to R-21. A reading of the
 update-ordering rules of the specification (commit groups, fences without a barrier, the completion queue, retries
-and ring reset) by a reader who had no part in them and did not read the RTL added R-22 to R-33. The last column names the
-test or run that covers each finding, or says that none does yet.
+and ring reset) by a reader who had no part in them and did not read the RTL added R-22 to R-33. The plan of the
+source-address uRPF lookup was reviewed in the same way before its RTL was written, by a reader given the
+requirements, the plan and the specification of release 1.0, which added R-34 to R-37. The last column names the test
+or run that covers each finding, or says that none does yet.
 
 .. list-table::
    :header-rows: 1
@@ -278,3 +280,38 @@ test or run that covers each finding, or says that none does yet.
      - low
      - Stated: only completions written with OKAY count.
      - None.
+   * - R-34
+     - With ``BUBBLE`` = 63, an update always waiting and a key offered every cycle, keys fill the 62 cycles after a
+       bubble, a key with uRPF is accepted in the 63rd, its second half takes the 64th and the bubble moves to the
+       65th, so the record, displacement and VRF-default RAMs see 64 busy cycles in a row.
+     - medium
+     - The bubble is decided one slot early: after a run of ``BUBBLE`` − 1 slots with something waiting, unless the
+       cycle was a pair's first half, in which case the bubble follows the second half.
+     - ``kin_unit`` (a pair starting at every run position around ``BUBBLE`` − 1 with a write waiting, ``BUBBLE`` of 1,
+       2 and 63), ``top_urpf_pairs_meet`` (a token always waiting and pairs at slot ``BUBBLE`` − 1 for ``BUBBLE`` of 1,
+       8 and 63: every run ends where the rule says), the run bound in the om_kin checker and in ``make formal``.
+   * - R-35
+     - The second slot of a key with uRPF holds back the next key, but the plan called it no stall, so a rate test
+       reading the stall counters passed while 3 keys in 8 waited at 37.5% uRPF keys per cycle.
+     - high
+     - The second slot is a stated reason for ``s_key_tready`` low with its own counter (16). The uRPF rate target
+       is defined for a pipe that offers no key in a second slot, and the wait of random arrivals is measured and
+       reported.
+     - ``top_urpf_rate75`` (a pipe that offers no key in a second slot: no stall, counters 5, 6, 7 and 16 still, node
+       words at least every 4 cycles), ``top_urpf_rate75_random`` (random arrivals: the wait per key is reported and
+       counter 16 equals the testbench's count), ``top_urpf_flow_control``.
+   * - R-36
+     - A source address with a /32 route whose result the forwarding pipe maps to discard (a source-based
+       blackhole) passed loose mode, because it hits a route longer than /0.
+     - high
+     - A register-set range of discard result indices; a source answer in it fails.
+     - ``top_urpf_discard`` (a source-based blackhole route in the range, hits at both ends, just outside and with an
+       empty range) and ``res_unit`` (the range ends and a range that changes every cycle).
+   * - R-37
+     - The plan added a cycle to every key's latency for the join of the two answers, while it said that keys
+       without uRPF behave as in release 1.0; a pipe built to 1.0 expects 52.
+     - low
+     - om_res joins the answers on the destination half's way into the output register, so the latency stays 52
+       for every key; GEOMETRY still gives 52 and VERSION gives 1.1.
+     - Every top-level test reads the latency from GEOMETRY and checks every result against it; ``csr_unit`` checks
+       VERSION.
