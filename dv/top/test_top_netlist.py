@@ -1,5 +1,6 @@
 """A short run through the ports for the synthesized netlist: a small table loaded through the command ring, fenced
-updates under lookups, and lookups before and after them, checked against the brute force."""
+updates under lookups, and lookups before and after them, about half of them with uRPF, checked against the brute
+force."""
 
 import os
 
@@ -9,13 +10,15 @@ from model.omodel import commands as cmd
 
 from tb import defs
 from tb.env import LOOKUP_EN, RING_EN, Top
-from tb.tables import Fib, KeyStream, Planner, generate_table, plan, random_keys, random_updates, sample_keys
+from tb.tables import (Fib, KeyStream, Planner, generate_table, plan, random_keys, random_updates, sample_keys,
+                       with_sources)
 
 IPV6_ROUTES = int(os.environ.get("NETLIST_IPV6_ROUTES", "300"))
 IPV4_ROUTES = int(os.environ.get("NETLIST_IPV4_ROUTES", "100"))
 KEYS = int(os.environ.get("NETLIST_KEYS", "1500"))
 ROUNDS = int(os.environ.get("NETLIST_ROUNDS", "4"))
 UPDATES = int(os.environ.get("NETLIST_UPDATES", "8"))
+URPF_SHARE = 0.5
 
 
 @cocotb.test()
@@ -36,6 +39,7 @@ async def table_update_and_lookups(dut):
     # lookups of the loaded table
     keys = sample_keys(routes, rng, KEYS) + random_keys(rng, KEYS // 5, vrfs + [4095])
     rng.shuffle(keys)
+    keys = with_sources(keys, rng, URPF_SHARE)
     top.keys.rate = 0.9
     top.sink.stall_chance = 0.01
     top.sink.stall = (1, 10)
@@ -45,7 +49,7 @@ async def table_update_and_lookups(dut):
 
     # fenced updates under lookups
     planner = Planner(fib)
-    stream = KeyStream(rng, routes, focus_share=0.6)
+    stream = KeyStream(rng, routes, focus_share=0.6, urpf_share=URPF_SHARE)
     top.keys.source = stream.lookup
     changes = batches = fences = 0
     for _ in range(ROUNDS):
