@@ -5,10 +5,12 @@ clock at a fixed latency of 52 cycles, over 4,096 VRFs and prefixes from /0 to /
 address-block bins found through a perfect hash, with up to four hybrid trie-trees per bin, in eight levels of
 SECDED-protected on-chip memory. Software updates the table without stopping lookups by posting commands on a ring in
 host memory. The method follows "SHIP: A Scalable High-performance IPv6 Lookup Algorithm that Exploits Prefix
-Characteristics" (Sections IV and V).
+Characteristics" (Sections IV and V). A key may also ask for a lookup of its source address, for a loose unicast
+reverse-path-forwarding (uRPF) check, at half the lookup rate.
 
-This is release 1.0. Every target of the requirements is met by the figures under Measured results, each with the
-make target that measured it, and the known issues list the weaknesses that remain.
+This is release 1.1: release 1.0 with the source-address uRPF lookup. Every target of the requirements is met by the
+figures under Measured results, each with the make target that measured it, and the known issues list the weaknesses
+that remain.
 
 ```
  keys --> om_kin --> om_dir ------> om_eng 0..3 (8 levels) --> om_res --> results
@@ -24,19 +26,24 @@ make target that measured it, and the known issues list the weaknesses that rema
 
 ## Features
 
-- One lookup per clock, no stall inside the pipeline, one fixed latency of 52 cycles for every key and table.
+- One lookup per clock, no stall inside the pipeline, one fixed latency of 52 cycles for every key and table, with
+  or without uRPF.
 - IPv4 and IPv6 keys with a 12-bit VRF; bin width per family from 8 to 24 bits.
 - Perfect-hash directory with two displacement banks and 16,384 bin records; four group engines walking trie nodes
   with Selective Node Merge (strides 1 to 10, up to five LtoH and five HtoL entries, nodes that skip bits) and reduced
   D-tree leaves (suffix widths 0 to 127, packed child leaves, continuation words).
 - 256-entry short-prefix table and 8,192 VRF defaults.
+- Loose uRPF: a key with its URPF bit set takes two lookup slots in consecutive cycles, the destination and then its
+  source address in the same VRF, so both answers come from one version; its one result carries both answers and a
+  verdict (pass, fail, or unknown on a poisoned source walk), with an option to pass on the VRF default and a
+  register-set range of discard result indices that fail, for source-based blackhole routes.
 - Hitless updates from a command ring: posted writes in idle memory cycles, commits gathered into groups that one
   token carries through the pipeline, so that every lookup answers from exactly one version; node commands whose
   commit targets (up to four, at distinct levels) go into force in one group, or not at all if the command is cut;
   fences whose completions are written in ring order once their tokens have drained, without holding back the
   commands behind them; halts on malformed commands; soft ring reset.
 - SECDED (72,64) on every RAM, poisoned misses on uncorrectable errors, a scrubber per RAM that keeps its pace at full
-  load, an error log with a held uncorrectable address per RAM, counters and an interrupt.
+  load and under a steady update stream to its tile or RAM, an error log with a held uncorrectable address per RAM, counters and an interrupt.
 - Geometries: full (16 tiles of 1,024 words per level), simulation (16 tiles of 256 words) and place-and-route
   (2 tiles of 256 words), selected by parameters of `om_top`.
 
@@ -124,19 +131,22 @@ at 65,535 cycles.
 
 | Figure | Target | Measured | Target of make |
 | --- | --- | --- | --- |
-| Key-to-result latency | at most 56 cycles, one value | 52 cycles for every result checked | `make test` (every top-level test checks each result) |
+| Key-to-result latency | at most 56 cycles, one value | 52 cycles for every result checked, with and without uRPF, the value that GEOMETRY gives | `make test` (every top-level test reads GEOMETRY and checks each result) |
 | Bytes per prefix, 256k IPv6 + 64k IPv4 at full geometry | at most 14 | 11.90 | `make fit` |
 | No intake stall at 75% offered load with updates; node-word writes, mostly posted stream | none; at least one every 4 cycles | none; 0.512 per cycle, the whole offered rate | `make test` (`top_rate75`) |
 | The same on a 58k table over 20,000 cycles, the builder's incremental stream (in-place commits, copy-on-write blocks, records, a fence every 16 updates); the table's node words are loaded by the backdoor | none; at least one every 4 cycles | none; 0.314 per cycle, the whole offered rate | `make test` (`top_rate75_incremental`) |
 | The same, in-place leaf commits alone over levels and engines | none; at least one every 4 cycles | none; 0.326 per cycle, the whole offered rate | `make test` (`top_rate75_leaf_commits`) |
-| Each tile gets a write slot at 75% load and above | at least once every 64 cycles | a forced bubble after at most 63 admitted keys while anything waits | `make test` (`kin_unit`, `top_latency`) |
+| With uRPF on every key, 75% slot load (37.5% of cycles offer a key) with the builder's incremental stream on a 58k table, from a pipe that offers no key in a second slot | no intake stall; at least one node-word write every 4 cycles | none (counters 5, 6, 7 and 16 still); 0.306 node words per cycle at a slot load of 0.775 | `make test` (`top_urpf_rate75`) |
+| The same with random arrivals that ignore the second slot: wait per key from first offer to transfer | measured, no target | mean 0.401 cycles, maximum 1 (40.1% of keys waited, all in second slots); no stall; 0.321 node words per cycle | `make test` (`top_urpf_rate75_random`) |
+| Each tile gets a write slot at 75% load and above | at least once every 64 cycles | while anything waits no run of lookup slots is longer than BUBBLE (63 after reset), with or without uRPF; keys without uRPF see the bubble after 62 | `make test` (`kin_unit`, `top_urpf_pairs_meet`, `top_latency`), `make formal` (om_kin) |
+| A memory level's scrub pass beside a steady posted stream to one tile at 75% load, with a planted single-bit error in that tile | within the specification's bound with updates waiting (1,361,528 cycles at BUBBLE 63), error corrected; no stall and a node word every 4 cycles | first pass in 6,863 cycles, error corrected; no stall; 0.383 node words per cycle | `make test` (`top_scrub_posted_stream`) |
 | Test-plan cover points | none at zero | 108 points, none at zero | `make cover` |
 | Proofs | proved, or bounded with the depth stated | 10 proved; the update engine bounded to depth 24 | `make formal` |
-| Worst setup slack, full geometry, ASAP7 slow corner, 400 MHz | not negative | +183 ps by ideal clocks before buffering; +47 ps by the synthesis tool's layout estimate (see the known issues) | `make synth` |
-| Cells after synthesis, full geometry | — | 1,042,020 | `make synth` |
+| Worst setup slack, full geometry, ASAP7 slow corner, 400 MHz | not negative | +236 ps by ideal clocks before buffering; +62 ps by the synthesis tool's layout estimate (see the known issues) | `make synth` |
+| Cells after synthesis, full geometry | — | 1,050,963 | `make synth` |
 | Line and branch coverage per unit | at least 90% of lines and of branches | 99.6% to 100% of lines and 98.4% to 100% of branches in every unit, with no waiver (see `make coverage` above) | `make coverage` |
-| Mutants (deliberate test bugs, `dv/mutants`) | every row killed, at most two waived with a proof | 32 killed (28 drawn, 4 hand-placed for the posted-write and fence-drain tests), 2 waived with an equivalence proof (M07, M36) | `make mutants` |
-| Layout at the place-and-route geometry, per unit: setup WNS at WC, hold WNS at BC, router DRC | no negative slack, no violation | met in every unit (setup from +342 ps in om_upd, hold from +15.5 ps in om_dir, 0 violations, see the table below) | `make pnr` |
+| Mutants (deliberate test bugs, `dv/mutants`) | every row killed, at most two waived with a proof | 43 killed (39 drawn, 11 of them over the lines that uRPF and the scrub age changed; 4 hand-placed for the posted-write and fence-drain tests), 2 waived with an equivalence proof (M07, M36) | `make mutants` |
+| Layout at the place-and-route geometry, per unit: setup WNS at WC, hold WNS at BC, router DRC | no negative slack, no violation | met in every unit (setup from +342 ps in om_upd, hold from +19.1 ps in om_dir, 0 violations, see the table below) | `make pnr` |
 | Synthesized netlist of `om_top` at the place-and-route geometry: reset from x, and one top-level test | every control output known after reset; the test passes | both pass; the table test checked 12,634 results over 18,937 cycles, 161 s with its model build; synthesis 119 s, 795,020 cells | `make pnr-gate` |
 
 The layout figures of each unit come from `make pnr` (or `make pnr-UNIT`) on the current RTL. Cells include the
@@ -147,13 +157,13 @@ M5 tracks and blocks M5 behind the pins (`syn/pnr/om_upd.mk`); without that the 
 
 | Unit | Cells (macros) | Area (um²) | Utilization | Setup WNS at WC | Hold WNS at BC | Router DRC |
 | --- | --- | --- | --- | --- | --- | --- |
-| om_kin | 1,933 (0) | 246 | 52% | +1,404 ps | +25.4 ps | 0 |
-| om_dir | 32,851 (38) | 18,272 | 42% | +834 ps | +15.5 ps | 0 |
-| om_spt | 91,536 (8) | 40,030 | 41% | +834 ps | +19.6 ps | 0 |
+| om_kin | 2,682 (0) | 348 | 54% | +1,393 ps | +23.6 ps | 0 |
+| om_dir | 33,886 (38) | 18,352 | 42% | +604 ps | +19.1 ps | 0 |
+| om_spt | 94,180 (8) | 40,206 | 41% | +492 ps | +19.9 ps | 0 |
 | om_eng | 94,360 (0) | 11,314 | 50% | +654 ps | +17.2 ps | 0 |
-| om_mem_level | 59,151 (4) | 14,271 | 45% | +614 ps | +25.1 ps | 0 |
-| om_res | 12,775 (0) | 1,839 | 44% | +1,188 ps | +25.8 ps | 0 |
-| om_csr | 16,054 (0) | 2,316 | 47% | +1,036 ps | +23.4 ps | 0 |
+| om_mem_level | 54,083 (4) | 13,798 | 44% | +815 ps | +20.0 ps | 0 |
+| om_res | 21,050 (0) | 3,046 | 44% | +750 ps | +24.8 ps | 0 |
+| om_csr | 16,847 (0) | 2,518 | 46% | +996 ps | +24.8 ps | 0 |
 | om_upd | 36,913 (10) | 7,808 | 46% | +342 ps | +19.8 ps | 0 |
 
 Place and route took between 2.5 and 13.5 minutes a unit on 4 threads, on a machine shared with other work, and an
@@ -183,9 +193,11 @@ targets not yet measured, and weaknesses found:
 - The glue of `om_top` and `om_mem` is not laid out. The table test on the synthesized netlist runs on the
   simulator's two-state compiled model from a random start, because the four-state simulator took 0.5 to 2 s a cycle
   on that netlist with the testbench attached, so only the reset test starts that netlist from x.
-- A scrub access yields to commits and posted writes on its tile, so a steady stream of updates to one tile can hold
-  back that tile's scrubber for as long as it lasts. The scrub bounds in the specification hold with no update
-  waiting.
+- In a memory level an aged scrub access goes ahead of posted writes but not of commits, which keep their token
+  cycles, so a steady stream of in-place commits to one tile can still hold back that tile's scrubber. The
+  specification's scrub bounds with updates waiting assume no commit to that tile meanwhile. In the record and
+  VRF-default RAMs an aged access holds back further commit writes into the queue, which also stalls the command
+  decoder behind them until the access is made.
 - The short-prefix and VRF-default entries share one commit queue, so a commit group holds at most one of them.
 - The top-level tests run on the simulation geometry (three rows on the place-and-route geometry); the full geometry
   goes through lint, the elaboration check and synthesis.
