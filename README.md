@@ -82,7 +82,7 @@ tests). The tools and their versions are listed in `tools/README.rst`.
 
 `make pnr` takes the place-and-route geometry of `om_top` (two 256-word tiles per level, RAM wrappers on the ASAP7
 fakeram and fakeregfile macros) through synthesis and the stock OpenROAD flow at 400 MHz, timed at the slow (WC) and
-fast (BC) corners with separate minimum and maximum delays on every port. After synthesis this build has 795,020
+fast (BC) corners with separate minimum and maximum delays on every port. After synthesis this build has 801,770
 cells, so it is laid out unit by unit from one configuration and the constraints of `syn/om_top.sdc`: om_kin, om_dir,
 om_spt, om_eng (one of four engines), om_mem_level (one of eight levels), om_res, om_upd and om_csr. The glue of
 `om_top` and of `om_mem` around its levels is not laid out. Each routed unit is proved equal to its RTL.
@@ -93,7 +93,7 @@ every register at x in the simulator and checks that every control output is kno
 sweep after it, and that the key port opens once lookups are enabled. The table test (`netlist_table` of
 `dv/tests_netlist.txt`, `dv/top/test_top_netlist.py`) runs the top-level testbench through the ports: reset and
 clearing sweep, a 400-route table loaded through the command ring and closed by a fence and its completion, 7,200
-lookups, sixteen rounds of route changes under lookups, each closed by its own fence and completion, and the
+lookups, sixteen rounds of route changes under lookups (about half of all keys with uRPF), each closed by its own fence and completion, and the
 counters, with every result checked against the reference model. It runs on the simulator's two-state compiled model
 from a random start, because the four-state simulator took over half a second per cycle with the cocotb testbench on
 this netlist (see `tools/README.rst`). The target fails when either test fails, crashes or times out. A shorter run
@@ -147,7 +147,7 @@ at 65,535 cycles.
 | Line and branch coverage per unit | at least 90% of lines and of branches | 99.6% to 100% of lines and 98.4% to 100% of branches in every unit, with no waiver (see `make coverage` above) | `make coverage` |
 | Mutants (deliberate test bugs, `dv/mutants`) | every row killed, at most two waived with a proof | 43 killed (39 drawn, 11 of them over the lines that uRPF and the scrub age changed; 4 hand-placed for the posted-write and fence-drain tests), 2 waived with an equivalence proof (M07, M36) | `make mutants` |
 | Layout at the place-and-route geometry, per unit: setup WNS at WC, hold WNS at BC, router DRC | no negative slack, no violation | met in every unit (setup from +342 ps in om_upd, hold from +19.1 ps in om_dir, 0 violations, see the table below) | `make pnr` |
-| Synthesized netlist of `om_top` at the place-and-route geometry: reset from x, and one top-level test | every control output known after reset; the test passes | both pass; the table test checked 12,634 results over 18,937 cycles, 161 s with its model build; synthesis 119 s, 795,020 cells | `make pnr-gate` |
+| Synthesized netlist of `om_top` at the place-and-route geometry: reset from x, and one top-level test | every control output known after reset; the test passes | both pass; the table test checked 17,111 answers (11,388 keys, 5,723 of them with uRPF) over 22,622 cycles, 156 s with its model build; synthesis 254 s, 801,770 cells | `make pnr-gate` |
 
 The layout figures of each unit come from `make pnr` (or `make pnr-UNIT`) on the current RTL. Cells include the
 buffers of the clock tree and of timing repair, and the macros, but not the tap and filler cells. Every unit in the
