@@ -180,16 +180,18 @@ targets not yet measured, and weaknesses found:
 - The bound checkers check only after a clock edge has found their reset low, because a random start leaves the
   reset high until the testbench first drives it. Every test resets at its start, but nothing flags a test that
   never does, whose checkers would stay idle.
-- `make synth` meets the clock with little room. By ideal clocks the worst endpoints (+183 ps) are om_csr's error
-  log entries, written from the log's head pointer (a fanout of 226 behind one buffer) through the selection of the
-  staged error. By the synthesis tool's layout estimate the worst path (+47 ps) runs from a RAM read in a memory level
-  through the SECDED decoder to the correction flips in om_mem, which has no simple cut. Both are within a tenth of
-  the period. The worst paths move between syntheses of designs that differ elsewhere: the synthesis before the
-  one-group rule of om_upd put six endpoints of one om_leaf copy first (+125 ps, a net of fanout 32 on the smallest
-  inverter), and the one before that om_csr's LOG_OVERFLOW cause (+180 ps). Two rounds of cuts were made (om_csr's
-  counters, error log pop and overflow count, then its LOG_OVERFLOW cause and om_res's choice of the best engine);
-  the paths still within a tenth of the period are listed here rather than cut again. The earlier miss on the error
-  log's overflow count (−48 ps) is gone. The full geometry has not been through place and route.
+- `make synth` meets the clock with little room. By the synthesis tool's layout estimate the worst path (+62 ps)
+  runs from a RAM read-row register in a memory level (a net of fanout 286 behind one gate) through the tile
+  crossbar and the SECDED decoder to the correction flips in om_mem, which has no simple cut; the same family of
+  paths gave +47 ps and +25 ps in earlier syntheses. Next (+75 ps) is a path that the scrub age added: from a level's
+  scrub write-back request through the scheduler's choice of the posted-queue head to the posted FIFO's load enable
+  (a fanout of 268). Registering the aged access's tile decode per tile would cut it; that was not tried. By ideal
+  clocks the worst endpoints (+236 ps) are in om_leaf's suffix compare. The worst paths move between syntheses of
+  designs that differ elsewhere. Two rounds of cuts were made in release 1.0 (om_csr's counters, error log pop and
+  overflow count, then its LOG_OVERFLOW cause and om_res's choice of the best engine); the paths still within a
+  tenth of the period are listed here rather than cut again. The uRPF paths are not among them: the key port's
+  ready decision, the join in om_res and the new counters have more than 500 ps of slack. The full geometry has not
+  been through place and route.
 - The glue of `om_top` and `om_mem` is not laid out. The table test on the synthesized netlist runs on the
   simulator's two-state compiled model from a random start, because the four-state simulator took 0.5 to 2 s a cycle
   on that netlist with the testbench attached, so only the reset test starts that netlist from x.
