@@ -35,6 +35,10 @@ PNR_FLOW = env -u MAKEFLAGS -u MAKELEVEL make -f $(FLOW_HOME)/Makefile \
 	SYNTH_NETLIST_FILES=$(abspath $(2)) NUM_CORES=$(PNR_THREADS) \
 	OPENROAD_EXE=$(shell command -v laypnr)
 
+# opens and other wiring faults of the flow's final layout (6_final.odb), counted by laypnr's check_wiring
+# into 6_wiring.rpt among the flow's reports: $(call PNR_WIRING,top,netlist,layout config,work folder)
+PNR_WIRING = $(call PNR_FLOW,$(1),$(2),$(3),$(4)) RUN_SCRIPT=$(abspath tools/wiring.tcl) RUN_LOG_NAME_STEM=6_wiring run
+
 # equivalence of a netlist with the RTL, macros compared at their pins:
 # $(call EQUIV,top,parameters,defines,file lists,netlist,stages folder,work folder)
 # The checker refuses inputs in its working folder, so they lie one folder below it.
