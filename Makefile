@@ -147,6 +147,7 @@ formal:
 # around its levels is left out.
 LAYOUT_CONFIG := syn/pnr/config.mk
 LAYOUT_FIGURES := syn/pnr/layout_figures.py
+ROUTED_NETS := syn/pnr/routed_nets.tcl
 GATE_TESTBENCH := syn/pnr/om_top_gate_tb.sv
 GATE_TESTS := dv/tests_netlist.txt
 GATE_TEST_NAME := netlist_table
@@ -160,6 +161,11 @@ unit_parameters = $(filter $(addsuffix =%,$($(1)_PARAMETER_NAMES)),$(pnr_PARAMET
 unit_layout = $(BUILD)/pnr/$(1)/flow
 unit_reports = $(call unit_layout,$(1))/reports/asap7/$(1)/base
 unit_routed = $(call unit_layout,$(1))/results/asap7/$(1)/base/6_final.v
+unit_netlist = $(BUILD)/pnr/$(1)/synth/$(1).v
+# final DEF read by OpenROAD: $(call routed_nets,unit)
+routed_nets = env -u MAKEFLAGS -u MAKELEVEL make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(LAYOUT_CONFIG)) \
+	WORK_HOME=$(abspath $(call unit_layout,$(1))) DESIGN_NAME=$(1) SYNTH_NETLIST_FILES=$(abspath $(call unit_netlist,$(1))) NUM_CORES=1 \
+	OPENROAD_EXE=$(shell command -v openroad) RUN_SCRIPT=$(abspath $(ROUTED_NETS)) RUN_LOG_NAME_STEM=6_routed_nets run
 elapsed = echo "$(1): $$(( $$(date +%s) - $(2) )) s" >> $(BUILD)/pnr/$(3)/times.txt
 
 # Each unit and the gate-level test leave a verdict, and the summary counts them.
@@ -223,10 +229,19 @@ pnr-%:
 	$(call elapsed,synthesis,$$start,$*)
 	@echo "$*: place and route"
 	@start=$$(date +%s); \
-	$(call PNR_FLOW,$*,$(BUILD)/pnr/$*/synth/$*.v,$(LAYOUT_CONFIG),$(call unit_layout,$*)) \
+	$(call PNR_FLOW,$*,$(call unit_netlist,$*),$(LAYOUT_CONFIG),$(call unit_layout,$*)) \
 	  > $(BUILD)/pnr/$*/flow.log 2>&1 \
 	  || { tail -n 20 $(BUILD)/pnr/$*/flow.log; echo "place and route failed" > $(BUILD)/pnr/$*/verdict; exit 1; }; \
 	$(call elapsed,place and route,$$start,$*)
+	@echo "$*: routed nets of the final layout"
+	@start=$$(date +%s); status=0; \
+	$(call routed_nets,$*) > $(BUILD)/pnr/$*/routed_nets.log 2>&1 \
+	  || { tail -n 20 $(BUILD)/pnr/$*/routed_nets.log; status=1; }; \
+	$(call PNR_WIRING,$*,$(call unit_netlist,$*),$(LAYOUT_CONFIG),$(call unit_layout,$*)) \
+	  > $(BUILD)/pnr/$*/wiring.log 2>&1 \
+	  || { tail -n 20 $(BUILD)/pnr/$*/wiring.log; status=1; }; \
+	echo $$status > $(BUILD)/pnr/$*/routed.status; \
+	$(call elapsed,routed nets,$$start,$*)
 	@$(PYTHON) $(LAYOUT_FIGURES) --require-met $(call unit_reports,$*) > $(BUILD)/pnr/$*/figures.txt; \
 	  echo $$? > $(BUILD)/pnr/$*/figures.status; cat $(BUILD)/pnr/$*/figures.txt
 	@echo "$*: equivalence of the routed netlist"
@@ -237,11 +252,13 @@ pnr-%:
 	$(call elapsed,equivalence,$$start,$*); \
 	tail -n 1 $(BUILD)/pnr/$*/equivalence.log
 	@cat $(BUILD)/pnr/$*/times.txt
-	@figures=$$(cat $(BUILD)/pnr/$*/figures.status); equivalence=$$(cat $(BUILD)/pnr/$*/equivalence.status); \
-	if [ "$$figures" = 0 ] && [ "$$equivalence" = 0 ]; then \
+	@routed=$$(cat $(BUILD)/pnr/$*/routed.status); figures=$$(cat $(BUILD)/pnr/$*/figures.status); \
+	equivalence=$$(cat $(BUILD)/pnr/$*/equivalence.status); \
+	if [ "$$routed" = 0 ] && [ "$$figures" = 0 ] && [ "$$equivalence" = 0 ]; then \
 	  echo pass > $(BUILD)/pnr/$*/verdict; \
 	else \
-	  echo "figures exit $$figures, equivalence exit $$equivalence" > $(BUILD)/pnr/$*/verdict; exit 1; \
+	  echo "routed nets exit $$routed, figures exit $$figures, equivalence exit $$equivalence" > $(BUILD)/pnr/$*/verdict; \
+	  cat $(BUILD)/pnr/$*/verdict; exit 1; \
 	fi
 
 # reference model self-tests and the fit check of the acceptance table
@@ -258,7 +275,7 @@ mutants:
 	$(PYTHON) dv/mutants/run.py --out $(BUILD)/mutants $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS))
 
 versions:
-	@$(TOOL_VERSIONS); verilator --version; slang --version; rumur --version
+	@$(TOOL_VERSIONS); verilator --version; slang --version; rumur --version; openroad -version
 
 print-lint-builds:
 	@echo $(LINT_BUILDS)

@@ -56,6 +56,43 @@ def drc_count(path):
     return sum(1 for line in path.read_text().splitlines() if line.startswith("violation type:"))
 
 
+def keyed_values(lines, name, keys):
+    values = {}
+    for line in lines:
+        key, _, value = line.rpartition(" ")
+        if key in keys and key not in values and (keys[key] is str or value.isdigit()):
+            values[key] = keys[key](value)
+        else:
+            raise ReportError(f"section '{name}': cannot read '{line}'")
+    missing = [key for key in keys if key not in values]
+    if missing:
+        raise ReportError(f"section '{name}' lacks {', '.join(missing)}")
+    return values
+
+
+def routed_nets(reports):
+    path = reports / "6_routed_nets.rpt"
+    sections = read_sections(path)
+    keys = {"layout": str, "signal nets": int, "fewer than two pins": int, "joined by abutment": int, "unrouted": int}
+    values = keyed_values(section(sections, "routed nets"), "routed nets", keys)
+    names = section(sections, "unrouted")
+    if values["layout"] != "6_final.def":
+        raise ReportError(f"{path} checked {values['layout']}, not the final layout")
+    if values["signal nets"] == 0:
+        raise ReportError(f"{path} counts no signal net")
+    if len(names) != values["unrouted"]:
+        raise ReportError(f"{path} counts {values['unrouted']} unrouted nets but names {len(names)}")
+    return values
+
+
+def wiring_faults(reports):
+    path = reports / "6_wiring.rpt"
+    values = keyed_values(section(read_sections(path), "wiring"), "wiring", {"layout": str, "faults": int})
+    if values["layout"] != "6_final.odb":
+        raise ReportError(f"{path} checked {values['layout']}, not the final layout")
+    return values["faults"]
+
+
 def figures(reports):
     sections = read_sections(reports / "6_corner_figures.rpt")
     setup_worst = endpoint_slacks(section(sections, "setup worst WC"), "setup worst WC", False)
@@ -78,6 +115,7 @@ def figures(reports):
             raise ReportError(f"section 'area': cannot read '{line}'")
     if area is None or "cells" not in counts or "macros" not in counts:
         raise ReportError("section 'area' lacks the cell count, area or utilization")
+    nets = routed_nets(reports)
 
     return {
         "setup_wns": min(setup_worst),
@@ -87,6 +125,9 @@ def figures(reports):
         "hold_tns": sum(slack for slack in hold_failing if slack < 0),
         "hold_failing": sum(1 for slack in hold_failing if slack < 0),
         "drc": drc_count(reports / "5_route_drc.rpt"),
+        "signal_nets": nets["signal nets"],
+        "unrouted": nets["unrouted"],
+        "wiring": wiring_faults(reports),
         "cells": counts["cells"],
         "macros": counts["macros"],
         "area": area[0],
@@ -95,10 +136,11 @@ def figures(reports):
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Print the timing, router and area figures of a layout.")
+    parser = argparse.ArgumentParser(description="Print the timing, routing and area figures of a layout.")
     parser.add_argument("reports", type=Path, help="report folder of the layout flow")
     parser.add_argument("--require-met", action="store_true",
-                        help="exit 1 on negative setup or hold slack or a router DRC violation")
+                        help="exit 1 on negative setup or hold slack, a router DRC violation, "
+                             "an unrouted net or a wiring fault")
     options = parser.parse_args()
 
     try:
@@ -112,11 +154,14 @@ def main():
     print(f"hold WNS at BC       {result['hold_wns']:10.2f} ps")
     print(f"hold TNS at BC       {result['hold_tns']:10.2f} ps ({result['hold_failing']} failing endpoints)")
     print(f"router DRC count     {result['drc']:10d}")
+    print(f"unrouted nets        {result['unrouted']:10d} (of {result['signal_nets']} signal nets)")
+    print(f"wiring faults        {result['wiring']:10d} (opens and other faults in the metal of a net)")
     print(f"cells                {result['cells']:10d} ({result['macros']} macros)")
     print(f"area                 {result['area']:10.0f} um^2")
     print(f"utilization          {result['utilization']:10.0f} %")
 
-    missed = result["setup_wns"] < 0 or result["hold_wns"] < 0 or result["drc"] > 0
+    missed = (result["setup_wns"] < 0 or result["hold_wns"] < 0 or result["drc"] > 0
+              or result["unrouted"] > 0 or result["wiring"] > 0)
     if options.require_met and missed:
         print("layout figures: timing or routing not met", file=sys.stderr)
         return 1
