@@ -234,8 +234,10 @@ test or run that covers each finding, or says that none does yet.
      - The specification defines both as the RTL behaves: the queue's contents at the edge after the reset write
        are pending, and each is judged at the head of the queue against ``CPL_CONS`` of the cycle before.
      - ``top_ring_reset_cpl_queued`` (a reset behind a full completion ring, behind a fence waiting for room, behind
-       a failed write). The case of a token still draining at the reset cannot be forced from the ports and is only
-       met by chance.
+       a failed write) and ``top_ring_reset_draining`` (a reset written once ``CMD_CONS`` is past a fence and fewer
+       than 44 cycles after the last key that missed the commit ahead of it, so that the fence's token is still
+       draining: with room the completion is written before ``RING_RESET_DONE``, with the ring full it is written
+       when ``CPL_CONS`` is advanced before the token drains and dropped when it is not).
    * - R-28
      - "The token is offered while its group holds at least one commit" excludes a group holding only a fence, whose
        completion would then never be written.
@@ -277,4 +279,6 @@ test or run that covers each finding, or says that none does yet.
      - Whether a failed completion write counts toward INT_COALESCE.COUNT was unstated.
      - low
      - Stated: only completions written with OKAY count.
-     - None.
+     - ``top_coalesce_failed_write`` (COUNT 2: COMPLETION stays clear through one or two failed writes of the first
+       fence's completion, the halt and its rewrite with OKAY, and through a failed write of the second after the
+       first was written, and rises only after the write response of the second completion written with OKAY).

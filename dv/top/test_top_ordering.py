@@ -1,6 +1,7 @@
 """Completion queue, commit groups over every RAM, commit-target counts at a fence, ring resets with completions
 queued, completion write errors with later fences behind, a randomized mix of these, a commit ahead of its own
-command's posted targets and a restart written before the halt, all under lookups."""
+command's posted targets, a restart written before the halt, interrupt coalescing across a failed completion write
+and a ring reset while a fence's token drains, all under lookups."""
 
 import cocotb
 
@@ -11,8 +12,9 @@ from model.omodel.streams import _merge_commits, leaf_sites, single_commit
 from model.omodel.walker import Walker
 
 from tb import defs
+from tb.bench import read
 from tb.env import LOOKUP_EN, RING_EN, RING_RESET, RING_RESTART, Top
-from tb.hostmem import BEAT_BYTES, DECERR, SLVERR
+from tb.hostmem import BEAT_BYTES, DECERR, OKAY, SLVERR
 from tb.ring import RECORD_BYTES
 from tb.stream import Lookup
 from tb.tables import Fib, Planner, generate_table, keys_in, plan, random_updates, snapshot
@@ -25,6 +27,8 @@ HOLD_CYCLES = 1500
 # keys admitted between forced bubbles, so that a posted write to a tile that the keys read waits long
 BUSY_BUBBLE = 20
 PADDING_RUN = 64
+# a fence's token passes the last memory read this many cycles after it enters
+TOKEN_DRAIN = 44
 
 
 async def bring_up(top, routes, bubble=None):
@@ -658,15 +662,19 @@ async def commit_targets_at_fence(dut):
     top.finish()
 
 
-async def ring_reset(top, what):
-    """Software clears RING_EN, resets the ring and waits for RING_RESET_DONE; returns the edge it saw it."""
+async def ring_reset(top, what, during=None):
+    """Software clears RING_EN, resets the ring and waits for RING_RESET_DONE; returns the edge it saw it. During,
+    if given, is awaited with the access of the reset write once that write is answered."""
     bench = top.bench
     host = top.host
     csr = top.csr
     await top.set_ctrl(LOOKUP_EN)
     host.reads_forbidden = "CTRL.RING_EN is 0"
-    await csr.write(defs.OM_REG_CTRL, LOOKUP_EN | RING_RESET)
+    access = csr.start_write(defs.OM_REG_CTRL, LOOKUP_EN | RING_RESET)
+    await access.event.wait()
     host.reads_forbidden = "a ring reset is under way"
+    if during is not None:
+        await during(access)
     await wait_status(top, defs.OM_STATUS_RING_RESET_DONE, 1, 5000, what)
     seen = bench.edge
     bench.check(host.outstanding() == 0, f"{what}: RING_RESET_DONE with {host.outstanding()} transfers outstanding")
@@ -1352,6 +1360,290 @@ async def restart_before_halt(dut):
         missing = [number for number in changed if number not in watch.first]
         bench.check(not missing, f"{what}: commits {missing} never seen after the restart")
         watch.close()
+    await top.quiesce()
+    await top.report_errors()
+    top.finish()
+
+
+class WriteResponses:
+    """Edge and response of every write response on the AXI4 master, each that of a completion write."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.bvalid = bench.dut.m_axi_bvalid
+        self.bready = bench.dut.m_axi_bready
+        self.bresp = bench.dut.m_axi_bresp
+        self.seen = []
+
+    def drive(self):
+        pass
+
+    def sample(self, edge):
+        if self.bench._rst_driven and read(self.bvalid) and read(self.bready):
+            self.seen.append((edge, read(self.bresp)))
+
+
+async def completion_cause(top):
+    return (await top.csr.read(defs.OM_REG_INT_STATUS)) >> defs.OM_INT_COMPLETION & 1
+
+
+async def align_coalescing(top, responses, what, count):
+    """Post fences one at a time, with COMPLETION cleared before each, until one sets it: from then on no
+    completion counts toward COUNT. Returns the number of fences it took."""
+    bench = top.bench
+    for number in range(1, count + 2):
+        await top.csr.write(defs.OM_REG_INT_STATUS, 1 << defs.OM_INT_COMPLETION)
+        heard = len(responses.seen)
+        entries = await top.ring.post([fence(top.rng, top.versions.latest, "coalescing start")])
+        await top.ring.wait_done(entries[0])
+        await bench.until(lambda: len(responses.seen) > heard, 2000, "the write response of the aligning fence")
+        await bench.cycles(200)
+        if await completion_cause(top):
+            return number
+    bench.fail(f"{what}: {count + 1} completions written with OKAY one at a time set no COMPLETION with COUNT "
+               f"{count}")
+
+
+@cocotb.test()
+async def coalescing_after_failed_write(dut):
+    """INT_COALESCE.COUNT at 2 with the timer off and COMPLETION the only enabled cause, and two fences a round,
+    one of whose completion writes is answered with SLVERR or DECERR: the first (once failing again after the
+    first restart) or the second. COMPLETION must stay clear through the failed writes, the halt and the first
+    completion written with OKAY, and rise only after the write response of the second one, so a failed write
+    never counts toward COUNT."""
+    top = Top(dut, "coalescing_after_failed_write", 72, cpl_size=3)
+    bench = top.bench
+    rng = top.rng
+    ring = top.ring
+    host = top.host
+    csr = top.csr
+    responses = bench.add(WriteResponses(bench))
+    fib = await bring_up(top, small_table(top), bubble=4)
+    planner = Planner(fib)
+    top.keys.rate = 1.0
+    ring.cpl_lag = (0, 4)
+    await csr.write(defs.OM_REG_INT_ENABLE, 1 << defs.OM_INT_COMPLETION)
+    await csr.write(defs.OM_REG_INT_COALESCE, 2)
+    coalesce = await csr.read(defs.OM_REG_INT_COALESCE)
+    bench.check(coalesce == 2, f"INT_COALESCE reads {coalesce:#x} after a write of COUNT 2 and TIMER 0")
+
+    for case, failing, response, failures in (("first fails", 0, SLVERR, 1), ("second fails", 1, DECERR, 1),
+                                              ("first fails twice", 0, SLVERR, 2), ("second fails", 1, SLVERR, 1)):
+        what = f"{case}, {'SLVERR' if response == SLVERR else 'DECERR'}"
+        updates = leaf_changes(fib, rng, 2)
+        first = top.versions.latest + 1
+        commits = planned_commits(planner, top.versions, updates)
+        commands = [commits[0], fence(rng, first, "first"), commits[1], fence(rng, first + 1, "second")]
+        watch = AnswerWatch(top)
+        changed = watch.watch_changes(updates, first)
+        watch.look_up(keys_in(updates[0][1], rng, 4))
+        await bench.cycles(60)
+        aligning = await align_coalescing(top, responses, what, 2)
+        await bench.until(lambda: ring.cpl_cons_written == ring.cpl_cons, 2000, "CPL_CONS to catch up")
+        await csr.write(defs.OM_REG_INT_STATUS, (1 << defs.OM_INT_CAUSES) - 1)
+        await bench.cycles(4)
+        bench.check(not top.irq.level and not await completion_cause(top),
+                    f"{what}: COMPLETION still set after INT_STATUS was cleared")
+        rises = len(top.irq.rises)
+        heard = len(responses.seen)
+        failed = len(ring.failed_writes)
+        done = len(ring.completions)
+        slot = (ring.cpl_index + failing) % ring.cpl_records
+        host.write_errors[ring.cpl_base + RECORD_BYTES * slot] = response
+        # a failing first fence goes alone, so that its completion is the only one written after the restart
+        entries = await ring.post(commands if failing else commands[:2])
+
+        # the failed writes and the halt
+        await bench.until(lambda: len(ring.failed_writes) > failed, 20_000, "the failed completion write")
+        await wait_status(top, defs.OM_STATUS_RING_HALTED, 1, 2000, what)
+        for attempt in range(1, failures):
+            cons = await csr.read(defs.OM_REG_CMD_CONS)
+            await top.restart(cons, f"{what}, restart {attempt}")
+            await bench.until(lambda: len(ring.failed_writes) - failed > attempt, 5000, "the failed write again")
+            await wait_status(top, defs.OM_STATUS_RING_HALTED, 1, 2000, f"{what}, halt {attempt + 1}")
+        await bench.cycles(200)
+        causes = await csr.read(defs.OM_REG_INT_STATUS)
+        got = [answer for _, answer in responses.seen[heard:]]
+        bench.check(got == [OKAY] * failing + [response] * failures,
+                    f"{what}: write responses {got} before the restart, expected {failing} OKAY and {failures} "
+                    f"with {response}")
+        bench.check(causes >> defs.OM_INT_CPL_WRITE_ERROR & 1, f"{what}: INT_STATUS {causes:#x} without "
+                                                               "CPL_WRITE_ERROR")
+        bench.check(not causes >> defs.OM_INT_COMPLETION & 1 and len(top.irq.rises) == rises,
+                    f"{what}: COMPLETION set after {failing} completion written with OKAY and {failures} failed "
+                    f"(INT_STATUS {causes:#x}, irq rose at edges {top.irq.rises[rises:]})")
+
+        # the restart writes the held completion with OKAY
+        host.write_errors.clear()
+        cons = await csr.read(defs.OM_REG_CMD_CONS)
+        await top.restart(cons, what)
+        if failing == 0:
+            await ring.wait_done(entries[1])
+            await bench.until(lambda: len(responses.seen) - heard == failures + 1, 2000,
+                              "the write response of the held completion")
+            await bench.cycles(200)
+            bench.check(not await completion_cause(top) and len(top.irq.rises) == rises,
+                        f"{what}: COMPLETION set after one completion written with OKAY and {failures} failed "
+                        f"(irq rose at edges {top.irq.rises[rises:]})")
+            entries += await ring.post(commands[2:])
+        fences = [entries[1], entries[3]]
+        await ring.wait_done(fences[1])
+        await bench.until(lambda: len(responses.seen) - heard == failures + 2, 2000,
+                          "the write response of the second completion")
+        second, answer = responses.seen[-1]
+        bench.check(answer == OKAY, f"{what}: the second completion was answered with {answer}")
+        await bench.until(lambda: top.irq.level, 200, "COMPLETION after the second completion written with OKAY")
+        late = top.irq.rises[rises:]
+        bench.check(len(late) == 1 and late[0] > second,
+                    f"{what}: irq rose at edges {late}, the second OKAY response was at edge {second}")
+        bench.check(await completion_cause(top), f"{what}: irq high without COMPLETION in INT_STATUS")
+        bench.check(ring.completions[done + failing].slot == slot,
+                    f"{what}: the held completion was written to slot {ring.completions[done + failing].slot}, "
+                    f"not {slot}")
+        check_completions(top, done, fences, what)
+        bench.notes.append(f"{what}: {aligning} fences to align the count, then write responses "
+                           f"{responses.seen[heard:]} (edge, response), COMPLETION raised irq at edges {late}")
+        await watch.sweep()
+        missing = [number for number in changed if number not in watch.first]
+        bench.check(not missing, f"{what}: commits {missing} never seen")
+        watch.close()
+    await top.quiesce()
+    await top.report_errors()
+    top.finish()
+
+
+class EdgeWatch(AnswerWatch):
+    """An AnswerWatch that also keeps, for every result of a key of change 0, the key's transfer edge and whether
+    the result showed the change."""
+
+    def __init__(self, top):
+        super().__init__(top)
+        self.edges = []
+
+    def result(self, lookup, data, edge):
+        got = ((data >> 28) & 3, (data >> 20) & 0xFF, data & 0xFFFFF)
+        for name, answer in self.watched.get((lookup.vrf, lookup.family, lookup.address), ()):
+            if name == 0:
+                self.edges.append((lookup.edge, got == answer))
+        super().result(lookup, data, edge)
+
+    def around(self):
+        """Transfer edges of the last key ahead of the change's token, which missed the change, and of the first
+        key that showed it. The token entered between the two."""
+        shown = [edge for edge, new in self.edges if new]
+        if not shown:
+            return None, None
+        first = min(shown)
+        before = [edge for edge, new in self.edges if not new and edge < first]
+        return (max(before) if before else None), first
+
+
+@cocotb.test()
+async def ring_reset_token_draining(dut):
+    """Ring resets written while the token of a fence is still draining. An in-place commit and the fence are
+    posted, CMD_CONS is read past the fence (so the fence has started and its completion is queued), and the reset
+    follows. Keys of the commit are looked up in every cycle, so the last of them that missed the commit bounds
+    the entry of the fence's token from below, and the reset write must be answered fewer than 44 cycles after
+    that key. With room in the completion ring the completion is written before RING_RESET_DONE. With the ring
+    full it is written when software advances CPL_CONS during the reset before the token drains, and dropped when
+    software does not. RING_RESET_DONE never comes before the token can have drained."""
+    top = Top(dut, "ring_reset_token_draining", 73, cpl_size=2)
+    bench = top.bench
+    rng = top.rng
+    ring = top.ring
+    host = top.host
+    csr = top.csr
+    fib = await bring_up(top, small_table(top), bubble=2)
+    planner = Planner(fib)
+    top.keys.rate = 1.0
+    ring.cpl_lag = (0, 2)
+    host.read_latency = (1, 4)
+    entered = 0
+
+    for case, delay in (("room", 4), ("full, consumed", 4), ("full", 4), ("room", 22), ("full, consumed", 16),
+                        ("full", 22)):
+        # an in-place commit whose change keys show
+        for _ in range(20):
+            updates = leaf_changes(fib, rng, 1)
+            first = top.versions.latest + 1
+            commits = planned_commits(planner, top.versions, updates)
+            watch = EdgeWatch(top)
+            if watch.watch_changes(updates, first):
+                break
+            watch.close()
+            entries = await ring.post(commits + [fence(rng, first, "change that no key shows")])
+            await ring.wait_done(entries[-1])
+        else:
+            bench.fail(f"{case}: none of 20 changes shows at a key")
+        commands = commits + [fence(rng, first, "draining at the reset")]
+        watch.look_up()
+        await bench.cycles(60)
+        await hold_consumer(top)
+        if case != "room":
+            filling = await ring.post([fence(rng, first - 1, "fill") for _ in range(ring.cpl_records - 1)])
+            await ring.wait_done(filling[-1])
+            await bench.cycles(100)
+
+        done = len(ring.completions)
+        entries = await ring.post(commands)
+        entry = entries[-1]
+        posted = bench.edge
+        while (await csr.read(defs.OM_REG_CMD_CONS)) != ring.prod:
+            if bench.edge - posted > 2000:
+                bench.fail(f"{case}: CMD_CONS not past the fence 2000 cycles after the posting")
+        started = bench.edge
+        await bench.cycles(delay)
+        reset = []
+
+        async def during(access):
+            reset.append(access)
+            if case == "full, consumed":
+                write = csr.start_write(defs.OM_REG_CPL_CONS, ring.cpl_cons)
+                await write.event.wait()
+                ring.cpl_cons_written = ring.cpl_cons
+                reset.append(write)
+
+        seen = await ring_reset(top, case, during)
+        await bench.cycles(300)
+        access = reset[0]
+        before, shown = watch.around()
+        written = ring.completions[done:]
+        bench.check(before is not None and shown is not None,
+                    f"{case}: keys show no edge of the commit's token (last old answer {before}, first new {shown})")
+        if before is not None:
+            bench.check(access.edge + 2 <= before + TOKEN_DRAIN,
+                        f"{case}: the ring reset write was answered at edge {access.edge}, {access.edge - before} "
+                        f"cycles after the last key ahead of the commit's token (edge {before}), so the fence's token "
+                        "may have drained before it")
+            bench.check(seen > before + TOKEN_DRAIN,
+                        f"{case}: RING_RESET_DONE read at edge {seen}, before the fence's token can have drained "
+                        f"(edge {before + TOKEN_DRAIN + 1} at the earliest)")
+            if case == "full, consumed":
+                bench.check(reset[1].edge + 2 <= before + TOKEN_DRAIN,
+                            f"{case}: CPL_CONS was written at edge {reset[1].edge}, when the fence's token may have "
+                            f"drained (the last key ahead of the commit's token at edge {before})")
+        if case == "full":
+            bench.check(not written, f"{case}: {len(written)} completions written after a reset with the completion "
+                                     "ring full and CPL_CONS not advanced")
+        else:
+            bench.check(len(written) == 1 and written[0].edge < seen,
+                        f"{case}: {len(written)} completions written, at edges {[record.edge for record in written]}, "
+                        f"expected the fence's before RING_RESET_DONE at edge {seen}")
+            check_completions(top, done, [entry], case)
+            if written and written[0].edge - TOKEN_DRAIN < access.started:
+                entered += 1
+        bench.notes.append(f"{case}: CMD_CONS past the fence at edge {started}, keys ahead of and behind the "
+                           f"commit's token at edges {before} and {shown}, reset write from edge {access.started} "
+                           f"to {access.edge}, CPL_CONS written at {[write.edge for write in reset[1:]]}, "
+                           f"completions at {[record.edge for record in written]}, "
+                           f"RING_RESET_DONE read at edge {seen}")
+        await replay(top, commands)
+        await bench.cycles(100)
+        await watch.sweep()
+        bench.check(0 in watch.first, f"{case}: the commit was never seen")
+        watch.close()
+    bench.notes.append(f"in {entered} of 4 resets the fence's completion was written fewer than {TOKEN_DRAIN} cycles "
+                       "after the reset write began, so its token had entered before the reset")
     await top.quiesce()
     await top.report_errors()
     top.finish()
