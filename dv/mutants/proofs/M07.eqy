@@ -29,9 +29,17 @@ gate-nomatch err_valid
 [collect om_mem_level_observed]
 join *
 
+# The wide crossbar partitions took the sat strategy minutes without structural hashing, so it gives up after
+# 10 s and abc's pdr, which hashes the two copies together, proves the rest in full. Both strategies prove a
+# partition for every depth or not at all.
 [strategy sat]
 use sat
 depth 4
+timeout 10
+
+[strategy pdr]
+use sby
+engine abc pdr
 
 # The reset value is proved by k-induction with a solver, because the sat strategy was seen to pass a
 # reset value change that is visible at the outputs.
