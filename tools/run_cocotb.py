@@ -274,6 +274,21 @@ def model_fingerprint(command, test):
     return digest.hexdigest()
 
 
+def model_rows(tests, coverage, compiler="verilator"):
+    """One row per distinct model, those with the most source files first, so that the largest builds start
+    first."""
+    chosen = {}
+    for test in tests.values():
+        chosen.setdefault(model_key(test, coverage, compiler), test)
+    sizes = {}
+    for key, test in chosen.items():
+        sources = set()
+        for item in test["files"]:
+            list_sources(item, sources)
+        sizes[key] = len(sources)
+    return [chosen[key]["name"] for key in sorted(chosen, key=lambda key: -sizes[key])]
+
+
 def build_model(test, model_root, coverage, log, compiler="verilator"):
     """Build the model once per key and fingerprint; a waiting test reuses what the first one built."""
     model_dir = model_root / model_key(test, coverage, compiler)
@@ -284,7 +299,9 @@ def build_model(test, model_root, coverage, log, compiler="verilator"):
     with open(model_dir / "lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         config_path.write_text(config_text)
-        fingerprint = model_fingerprint(command + [config_text], test)
+        # the number of compile jobs does not change the model, so a model built with other jobs is reused
+        jobs = command.index("-j")
+        fingerprint = model_fingerprint(command[:jobs] + command[jobs + 2:] + [config_text], test)
         stamp = model_dir / "stamp"
         binary = model_dir / "obj" / "Vtop"
         log.write(f"model {model_dir.relative_to(ROOT) if model_dir.is_relative_to(ROOT) else model_dir}\n")
@@ -434,6 +451,9 @@ def main():
     action.add_argument("--list", action="store_true", help="print the test names")
     action.add_argument("--run", metavar="NAME", help="run one test and write its verdict")
     action.add_argument("--summary", action="store_true", help="count the verdicts")
+    action.add_argument("--list-models", action="store_true",
+                        help="print one test name per model that the simulator builds, the largest first")
+    action.add_argument("--build", metavar="NAME", help="build the model of one test without running it")
     arguments = parser.parse_args()
 
     out_root = Path(arguments.out).resolve()
@@ -451,6 +471,26 @@ def main():
         return 0 if tests else 2
     if arguments.summary:
         return summarize(tests, issues, out_root)
+    if arguments.list_models:
+        if arguments.simulator not in COMPILERS:
+            print(f"error: {arguments.simulator} runs without a model build", file=sys.stderr)
+            return 2
+        print("\n".join(model_rows(tests, arguments.coverage, arguments.simulator)))
+        return 0
+    if arguments.build:
+        test = tests.get(arguments.build)
+        if test is None or arguments.simulator not in COMPILERS:
+            print(f"error: no model of {arguments.build} to build with {arguments.simulator}", file=sys.stderr)
+            return 2
+        model_root.mkdir(parents=True, exist_ok=True)
+        log_path = model_root / f"{model_key(test, arguments.coverage, arguments.simulator)}.log"
+        with open(log_path, "w") as log:
+            try:
+                _, problem = build_model(test, model_root, arguments.coverage, log, arguments.simulator)
+            except (OSError, subprocess.CalledProcessError) as error:
+                problem = f"cannot set up: {error}"
+        print(("BUILT " if problem is None else "FAIL ") + test["name"] + ("" if problem is None else f": {problem}"))
+        return 0 if problem is None else 1
 
     test = tests.get(arguments.run)
     if test is None:
