@@ -247,6 +247,10 @@ def verilator_build(test, coverage, public_config, compiler="verilator"):
              "-LDFLAGS", f"-Wl,-rpath,{library_dir} -L{library_dir} -lcocotbvpi_verilator"]
     if coverage:
         build += ["--coverage-line", "--coverage-user"]
+    if compiler == "verilator":
+        # The hot code of a model is compiled with -O1 rather than Verilator's -Os: it took a quarter less
+        # compile time for the same run time and the same coverage.
+        build += ["-MAKEFLAGS", "OPT_FAST=-O1"]
     for parameter in sorted(test["parameters"]):
         build.append("-G" + parameter)
     for define in sorted(test["defines"]):
