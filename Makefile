@@ -42,7 +42,7 @@ check_build = @$(if $($(1)_TOP),,echo "$(1) is not a build"; exit 1;) \
 TEST_OPTIONS = --manifest $(TEST_MANIFEST) --known-issues $(KNOWN_ISSUES) --out $(BUILD)/test
 TESTS = $(shell $(SIM_TEST) $(TEST_OPTIONS) --list)
 
-.PHONY: lint-format lint elab test cover coverage coverage-runs formal model model-test fit synth pnr pnr-gate mutants versions clean print-lint-builds
+.PHONY: lint-format lint elab test cover coverage coverage-runs coverage-models coverage-model-builds formal model model-test fit synth pnr pnr-gate mutants versions clean print-lint-builds
 
 RTL_SOURCES = $(sort $(wildcard rtl/*/*.v rtl/*/*.sv rtl/*/*.vh rtl/*/sim/*.v))
 
@@ -88,6 +88,20 @@ coverage:
 
 coverage-runs: $$(addprefix coverage-,$$(filter top_%,$$(TESTS)) $$(filter-out top_%,$$(TESTS)))
 	@true
+
+# Every Verilator model of the coverage runs, built ahead of them, COVERAGE_BUILDS at a time and the largest
+# first, so that make coverage finds them up to date.
+COVERAGE_BUILDS ?= 2
+COVERAGE_MODELS = $(shell $(COVERAGE_TEST) $(TEST_OPTIONS) --list-models)
+
+coverage-models:
+	@$(MAKE) --no-print-directory -j $(COVERAGE_BUILDS) coverage-model-builds
+
+coverage-model-builds: $$(addprefix coverage-model-,$$(COVERAGE_MODELS))
+	@true
+
+coverage-model-%:
+	@$(COVERAGE_TEST) $(TEST_OPTIONS) --build $*
 
 # test-plan cover points, merged from the reports of the top-level tests
 cover:

@@ -67,11 +67,12 @@ full design for latches, combinational loops and undriven or multiply driven net
 what it needs and runs these, with `model-test` (reference model self-tests), `formal` (proofs; a bounded run is
 reported as bounded) and `mutants`, then `cover` (merges the test-plan cover points that the top-level tests counted
 and fails on a point at zero or a missing report) and `coverage` (below). `mutants` runs beside `test` at the same
-priority, since its equivalence proofs take longest, and lint, `elab`, `model-test` and `formal` at a lower one;
-`cover` and `coverage` follow the tests. Other targets: `fit` (table fit at full geometry), `model` (Murphi models,
-including runs of superseded rules that must find their counterexample), `synth` (full-geometry synthesis for ASAP7
-at 400 MHz), `pnr`, `pnr-UNIT` and `pnr-gate` (layout unit by unit, equivalence of each routed netlist, gate-level
-tests). The tools and their versions are listed in `tools/README.rst`.
+priority, and lint, `elab`, `model-test`, `formal` and `coverage-models` (the Verilator models of the coverage runs,
+below) at a lower one; `cover` follows the tests, and `coverage` the tests and the model builds. Other targets: `fit`
+(table fit at full geometry), `model` (Murphi models, including runs of superseded rules that must find their
+counterexample), `synth` (full-geometry synthesis for ASAP7 at 400 MHz), `pnr`, `pnr-UNIT` and `pnr-gate` (layout unit
+by unit, equivalence of each routed netlist, gate-level tests). The tools and their versions are listed in
+`tools/README.rst`.
 
 `make pnr` takes the place-and-route geometry of `om_top` (two 256-word tiles per level, RAM wrappers on the ASAP7
 fakeram and fakeregfile macros) through synthesis and the stock OpenROAD flow at 400 MHz, timed at the slow (WC) and
@@ -101,6 +102,11 @@ figures without the waivers, and `build/coverage` holds the list of uncovered pl
 Verilator counts the statements and branches of procedural blocks only, so continuous assignments are not measured.
 The constant functions of the common headers, which the RTL evaluates only at elaboration, are run on driven inputs
 by their own unit test (`common_functions`).
+
+`make coverage-models` builds every Verilator model of those runs without running a test, the largest first and
+`COVERAGE_BUILDS` at a time (2 unless set), so that `make coverage` finds them up to date. With 4 compile jobs a
+build, the 39 models took 23 minutes two at a time and 17 minutes four at a time (6,470 and 6,280 s of CPU
+time), the two builds of `om_top` 11 to 17 minutes each, on this machine shared with other work.
 
 The last run of `make coverage`, inside `.ci/run` on a clean clone, gave the figures below. The waiver list is
 empty, so the figures with and without waivers are the same. The places left uncovered are the default arm of
@@ -166,7 +172,9 @@ targets not yet measured, and weaknesses found:
 
 - `.ci/run` took 35 minutes on a clean clone with an empty home folder on this 8-core machine (128 passed, 0
   failed), above the aims of ten minutes for lint, test and elab and half an hour with coverage, proofs and mutants.
-  `make coverage` follows the tests and builds its Verilator models afresh, two of them of the whole `om_top`.
+  `make coverage` then followed the tests and built its Verilator models afresh, two of them of the whole `om_top`.
+  Since that run the models are built beside the tests (`coverage-models`) with their hot code at `-O1`, and the
+  equivalence proof of mutant M07 (`make mutants`) took 91 s instead of 260 s; `.ci/run` has not been timed again.
 - The bound checkers check only after a clock edge has found their reset low, because a random start leaves the
   reset high until the testbench first drives it. Every test resets at its start, but nothing flags a test that
   never does, whose checkers would stay idle.
