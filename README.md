@@ -222,6 +222,16 @@ targets not yet measured, and weaknesses found:
 - The top-level tests run on the simulation geometry (three rows on the place-and-route geometry); the full geometry
   goes through lint, the elaboration check and synthesis.
 - The update engine's proof is bounded (depth 24), not complete.
+- A SHAPE write refused because a second half is pending, and STATUS.PIPE_EMPTY between the halves of a key with
+  uRPF, are not tested at the top level: at the ports they cannot be told apart from a pipeline that is busy with
+  the first half. The om_kin unit test and checker cover the pending second half in the intake's busy output.
+- Between two commits of one commit group the testbench cannot tell which of the two versions each address of a key
+  saw, so there it accepts a destination and a source answer of two versions that are both possible in the same
+  commit state, and counts those keys apart. None occurred in the runs so far; every pair across a route change was
+  checked against one version.
+- om_csr's register read picks counter 16's high half by one offset bit beside the shared mux, which fits exactly 17
+  counters; only its bound checker refuses another count, so lint and synthesis would not flag a change of
+  OM_COUNTERS.
 - The lookup results of `top_completion_drain` show an early completion only when it is far early. With the
   fence counted as drained at its admission they go wrong, but with the drain counted 8 or 20 cycles early they
   stay correct, because software fetches its next command 10 to 15 cycles after the completion. Only the bound
