@@ -153,31 +153,29 @@ at 65,535 cycles.
 | Cells after synthesis, full geometry | — | 1,050,963 | `make synth` |
 | Line and branch coverage per unit | at least 90% of lines and of branches | 99.6% to 100% of lines and 98.4% to 100% of branches in every unit, with no waiver (see `make coverage` above) | `make coverage` |
 | Mutants (deliberate test bugs, `dv/mutants`) | every row killed, at most two waived with a proof | 43 killed (39 drawn, 11 of them over the lines that uRPF and the scrub age changed; 4 hand-placed for the posted-write and fence-drain tests), 2 waived with an equivalence proof (M07, M36) | `make mutants` |
-| Layout at the place-and-route geometry, per unit: setup WNS at WC, hold WNS at BC, router DRC, unrouted nets and wiring faults | no negative slack, no violation, every net routed | met in every unit (setup from +342 ps in om_upd, hold from +19.1 ps in om_dir, 0 violations, see the table below); 0 unrouted nets and 0 wiring faults in om_kin and om_res, the other units not yet run with these two checks | `make pnr` |
+| Layout at the place-and-route geometry, per unit: setup WNS at WC, hold WNS at BC, router DRC, unrouted nets and wiring faults | no negative slack, no violation, every net routed | met in every unit (setup from +342 ps in om_upd, hold from +17.2 ps in om_eng, 0 violations, 0 unrouted nets, 0 wiring faults, see the table below) | `make pnr` |
 | Synthesized netlist of `om_top` at the place-and-route geometry: reset from x, and one top-level test | every control output known after reset; the test passes | both pass; the table test checked 17,111 answers (11,388 keys, 5,723 of them with uRPF) over 22,622 cycles, 156 s with its model build; synthesis 254 s, 801,770 cells | `make pnr-gate` |
 
-The layout figures of each unit come from `make pnr` (or `make pnr-UNIT`) on the current RTL. Cells include the
-buffers of the clock tree and of timing repair, and the macros, but not the tap and filler cells. Every unit in the
-table was proved equal to its RTL by the equivalence check. The two routing checks joined `make pnr` after the table
-was measured: om_kin and om_res were laid out again with them (`make pnr-om_kin`, `make pnr-om_res`), with the same
-timing, area and cell counts as in the table, and the other six units have not been run with them. Before that, the
-router's wiring check was run outside `make pnr` on the final layout of each unit and found no open. om_upd's register
-file macros have their M4 pins one spacing away from their own supply straps, so its layout moves each macro off the
-M5 tracks and blocks M5 behind the pins (`syn/pnr/om_upd.mk`); without that the router left over 500 violations.
+The layout figures of each unit come from `make pnr` (or `make pnr-UNIT`) on the current RTL, with both routing
+checks. Cells include the buffers of the clock tree and of timing repair, and the macros, but not the tap and filler
+cells. Every unit in the table was proved equal to its RTL by the equivalence check. om_upd's register file macros
+have their M4 pins one spacing away from their own supply straps, so its layout moves each macro off the M5 tracks and
+blocks M5 behind the pins (`syn/pnr/om_upd.mk`); without that the router left over 500 violations.
 
 | Unit | Cells (macros) | Area (um²) | Utilization | Setup WNS at WC | Hold WNS at BC | Router DRC | Unrouted nets, wiring faults |
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | om_kin | 2,682 (0) | 348 | 54% | +1,393 ps | +23.6 ps | 0 | 0 of 3,016 nets, 0 |
-| om_dir | 33,886 (38) | 18,352 | 42% | +604 ps | +19.1 ps | 0 | not run |
-| om_spt | 94,180 (8) | 40,206 | 41% | +492 ps | +19.9 ps | 0 | not run |
-| om_eng | 94,360 (0) | 11,314 | 50% | +654 ps | +17.2 ps | 0 | not run |
-| om_mem_level | 54,083 (4) | 13,798 | 44% | +815 ps | +20.0 ps | 0 | not run |
+| om_dir | 33,886 (38) | 18,352 | 42% | +604 ps | +19.1 ps | 0 | 0 of 37,286 nets, 0 |
+| om_spt | 94,180 (8) | 40,206 | 41% | +492 ps | +19.9 ps | 0 | 0 of 94,752 nets, 0 |
+| om_eng | 94,360 (0) | 11,314 | 50% | +654 ps | +17.2 ps | 0 | 0 of 98,221 nets, 0 |
+| om_mem_level | 54,083 (4) | 13,798 | 44% | +815 ps | +20.0 ps | 0 | 0 of 56,492 nets, 0 |
 | om_res | 21,050 (0) | 3,046 | 44% | +750 ps | +24.8 ps | 0 | 0 of 21,321 nets, 0 |
-| om_csr | 16,847 (0) | 2,518 | 46% | +996 ps | +24.8 ps | 0 | not run |
-| om_upd | 36,913 (10) | 7,808 | 46% | +342 ps | +19.8 ps | 0 | not run |
+| om_csr | 16,847 (0) | 2,518 | 46% | +996 ps | +24.8 ps | 0 | 0 of 17,432 nets, 0 |
+| om_upd | 36,913 (10) | 7,808 | 46% | +342 ps | +19.8 ps | 0 | 0 of 38,155 nets, 0 |
 
-Place and route took between 2.5 and 13.5 minutes a unit on 4 threads, on a machine shared with other work, and an
-equivalence proof up to 4.5 minutes.
+In the last runs of om_dir, om_spt, om_eng, om_mem_level, om_csr and om_upd, place and route took between 1.6 and 22
+minutes a unit on 4 threads, on a machine shared with other work, the two routing checks 5 to 63 s, and an equivalence
+proof up to 2.2 minutes.
 
 ## Known issues
 
