@@ -73,8 +73,8 @@ every unit and top-level test of `dv/tests.txt` on the simulator and prints `N p
 full design for latches, combinational loops and undriven or multiply driven nets in synthesis. `.ci/run` installs
 what it needs and runs these, with `model-test` (reference model self-tests), `formal` (proofs; a bounded run is
 reported as bounded) and `mutants`, then `cover` (merges the test-plan cover points that the top-level tests counted
-and fails on a point at zero or a missing report) and `coverage` (below). `mutants` runs beside `test` at the same
-priority, and lint, `elab`, `model-test`, `formal` and `coverage-models` (the Verilator models of the coverage runs,
+and fails on a point at zero or a missing report) and `coverage` (below). `formal` and `mutants` run beside `test` at the
+same priority, and lint, `elab`, `model-test` and `coverage-models` (the Verilator models of the coverage runs,
 below) at a lower one; `cover` follows the tests, and `coverage` the tests and the model builds. Other targets: `fit`
 (table fit at full geometry), `model` (Murphi models, including runs of superseded rules that must find their
 counterexample), `synth` (full-geometry synthesis for ASAP7 at 400 MHz), `pnr`, `pnr-UNIT` and `pnr-gate` (layout unit
@@ -129,15 +129,15 @@ at 65,535 cycles.
 
 | Unit | Lines covered | Branches covered |
 | --- | --- | --- |
-| om_kin | 44 of 44 (100%) | 18 of 18 (100%) |
-| om_dir | 216 of 216 (100%) | 92 of 92 (100%) |
-| om_spt | 88 of 88 (100%) | 36 of 36 (100%) |
+| om_kin | 59 of 59 (100%) | 22 of 22 (100%) |
+| om_dir | 221 of 221 (100%) | 94 of 94 (100%) |
+| om_spt | 93 of 93 (100%) | 38 of 38 (100%) |
 | om_eng (with om_tnode and om_leaf) | 196 of 196 (100%) | 68 of 68 (100%) |
-| om_res | 76 of 76 (100%) | 32 of 32 (100%) |
-| om_mem | 216 of 216 (100%) | 98 of 98 (100%) |
+| om_res | 89 of 89 (100%) | 38 of 38 (100%) |
+| om_mem | 223 of 223 (100%) | 100 of 100 (100%) |
 | om_upd | 602 of 603 (99.8%) | 232 of 232 (100%) |
-| om_csr | 273 of 274 (99.6%) | 63 of 64 (98.4%) |
-| om_top | 36 of 36 (100%) | 6 of 6 (100%) |
+| om_csr | 280 of 281 (99.6%) | 67 of 68 (98.5%) |
+| om_top | 42 of 42 (100%) | 6 of 6 (100%) |
 | common | 151 of 151 (100%) | 60 of 60 (100%) |
 
 ## Measured results
@@ -157,7 +157,7 @@ at 65,535 cycles.
 | Proofs | proved, or bounded with the depth stated | 10 proved; the update engine bounded to depth 24 | `make formal` |
 | Worst setup slack, full geometry, ASAP7 slow corner, 400 MHz | not negative | +236 ps by ideal clocks before buffering; +62 ps by the synthesis tool's layout estimate (see the known issues) | `make synth` |
 | Cells after synthesis, full geometry | — | 1,050,963 | `make synth` |
-| Line and branch coverage per unit | at least 90% of lines and of branches | 99.6% to 100% of lines and 98.4% to 100% of branches in every unit, with no waiver (see `make coverage` above) | `make coverage` |
+| Line and branch coverage per unit | at least 90% of lines and of branches | 99.6% to 100% of lines and 98.5% to 100% of branches in every unit, with no waiver (see `make coverage` above) | `make coverage` |
 | Mutants (deliberate test bugs, `dv/mutants`) | every row killed, at most two waived with a proof | 43 killed (39 drawn, 11 of them over the lines that uRPF and the scrub age changed; 4 hand-placed for the posted-write and fence-drain tests), 2 waived with an equivalence proof (M07, M36) | `make mutants` |
 | Layout at the place-and-route geometry, per unit: setup WNS at WC, hold WNS at BC, router DRC, unrouted nets and wiring faults | no negative slack, no violation, every net routed | met in every unit (setup from +342 ps in om_upd, hold from +17.2 ps in om_eng, 0 violations, 0 unrouted nets, 0 wiring faults, see the table below) | `make pnr` |
 | Synthesized netlist of `om_top` at the place-and-route geometry: reset from x, and one top-level test | every control output known after reset; the test passes | both pass; the table test checked 17,111 answers (11,388 keys, 5,723 of them with uRPF) over 22,622 cycles, 156 s with its model build; synthesis 254 s, 801,770 cells | `make pnr-gate` |
