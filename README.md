@@ -73,9 +73,10 @@ every unit and top-level test of `dv/tests.txt` on the simulator and prints `N p
 full design for latches, combinational loops and undriven or multiply driven nets in synthesis. `.ci/run` installs
 what it needs and runs these, with `model-test` (reference model self-tests), `formal` (proofs; a bounded run is
 reported as bounded) and `mutants`, then `cover` (merges the test-plan cover points that the top-level tests counted
-and fails on a point at zero or a missing report) and `coverage` (below). `formal` and `mutants` run beside `test` at the
-same priority, and lint, `elab`, `model-test` and `coverage-models` (the Verilator models of the coverage runs,
-below) at a lower one; `cover` follows the tests, and `coverage` the tests and the model builds. Other targets: `fit`
+and fails on a point at zero or a missing report) and `coverage` (below). `formal` runs first, on its own, because its solvers
+time out when they share the machine with the tests and mutants. `mutants` then runs beside `test` at the same
+priority, and lint, `elab`, `model-test` and `coverage-models` (the Verilator models of the coverage runs, below) at
+a lower one; `cover` follows the tests, and `coverage` the tests and the model builds. Other targets: `fit`
 (table fit at full geometry), `model` (Murphi models, including runs of superseded rules that must find their
 counterexample), `synth` (full-geometry synthesis for ASAP7 at 400 MHz), `pnr`, `pnr-UNIT` and `pnr-gate` (layout unit
 by unit, equivalence of each routed netlist, gate-level tests). The tools and their versions are listed in
