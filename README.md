@@ -154,7 +154,7 @@ at 65,535 cycles.
 | The same with random arrivals that ignore the second slot: wait per key from first offer to transfer | measured, no target | mean 0.401 cycles, maximum 1 (40.1% of keys waited, all in second slots); no stall; 0.321 node words per cycle | `make test` (`top_urpf_rate75_random`) |
 | Each tile gets a write slot at 75% load and above | at least once every 64 cycles | while anything waits no run of lookup slots is longer than BUBBLE (63 after reset), with or without uRPF; keys without uRPF see the bubble after 62 | `make test` (`kin_unit`, `top_urpf_pairs_meet`, `top_latency`), `make formal` (om_kin) |
 | A memory level's scrub pass beside a steady posted stream to one tile at 75% load, with a planted single-bit error in that tile | within the specification's bound with updates waiting (1,361,528 cycles at BUBBLE 63), error corrected; no stall and a node word every 4 cycles | first pass in 6,863 cycles, error corrected; no stall; 0.383 node words per cycle | `make test` (`top_scrub_posted_stream`) |
-| Test-plan cover points | none at zero | 108 points, none at zero | `make cover` |
+| Test-plan cover points | none at zero | 122 points (14 of them for uRPF verdicts and source answers), none at zero | `make cover` |
 | Proofs | proved, or bounded with the depth stated | 10 proved; the update engine bounded to depth 24 | `make formal` |
 | Worst setup slack, full geometry, ASAP7 slow corner, 400 MHz | not negative | +236 ps by ideal clocks before buffering; +62 ps by the synthesis tool's layout estimate (see the known issues) | `make synth` |
 | Cells after synthesis, full geometry | — | 1,050,963 | `make synth` |
