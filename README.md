@@ -189,11 +189,14 @@ proof up to 2.2 minutes.
 Tests that fail on the current RTL are listed in `dv/known_issues.txt` (none at present). Features not yet built,
 targets not yet measured, and weaknesses found:
 
-- `.ci/run` took 35 minutes on a clean clone with an empty home folder on this 8-core machine (128 passed, 0
-  failed), above the aims of ten minutes for lint, test and elab and half an hour with coverage, proofs and mutants.
-  `make coverage` then followed the tests and built its Verilator models afresh, two of them of the whole `om_top`.
-  Since that run the models are built beside the tests (`coverage-models`) with their hot code at `-O1`, and the
-  equivalence proof of mutant M07 (`make mutants`) took 91 s instead of 260 s; `.ci/run` has not been timed again.
+- `.ci/run` took 38 minutes (2,264 s) on a clean clone with an empty home folder on this 8-core machine (142
+  passed, 0 failed; `make test` 131 passed), above the aims of ten minutes for lint, test and elab and half an hour
+  with coverage, proofs and mutants. Release 1.0 took 35 minutes with 118 test rows; since then the coverage models
+  build beside the tests with their hot code at `-O1`, the equivalence proof of mutant M07 takes 91 s instead of
+  260 s, and the proofs run first, on their own (about 70 s), because beside the tests and mutants the update
+  engine's bounded proof timed out. The 13 new test rows and 12 new mutant rows took more than those savings. The
+  test phase took 19 minutes and the coverage runs after it most of the rest. An earlier clean run, with layout runs
+  sharing the machine, took 41 minutes.
 - The bound checkers check only after a clock edge has found their reset low, because a random start leaves the
   reset high until the testbench first drives it. Every test resets at its start, but nothing flags a test that
   never does, whose checkers would stay idle.
