@@ -196,7 +196,7 @@ targets not yet measured, and weaknesses found:
   260 s, and the proofs run first, on their own (about 70 s), because beside the tests and mutants the update
   engine's bounded proof timed out. The 13 new test rows and 12 new mutant rows took more than those savings. The
   test phase took 19 minutes and the coverage runs after it most of the rest. An earlier clean run, with layout runs
-  sharing the machine, took 41 minutes.
+  sharing the machine, took 41 minutes and failed on proofs that timed out, which led to running them first.
 - The bound checkers check only after a clock edge has found their reset low, because a random start leaves the
   reset high until the testbench first drives it. Every test resets at its start, but nothing flags a test that
   never does, whose checkers would stay idle.
