@@ -146,7 +146,9 @@ counts, for each checked lookup, the features that its walk used in the loaded i
 merged by ``make cover``).
 
 Bound SystemVerilog checkers run in every simulation. Each one checks from the first clock edge that finds its reset
-low, because a random start can leave the reset high, over random state, until the testbench drives it.
+low, because a random start can leave the reset high, over random state, until the testbench drives it. A checker
+that reaches the end of the run without having seen its reset low reports an error, which fails the test on the
+simulator and on Verilator.
 ``make formal`` proves, at small sizes, the FIFOs' order and occupancy, SECDED correction, the intake's admission and
 credits, the tile scheduling rules and the trie node's child index against a plain reference; the update engine is
 checked to a stated depth. The update-ordering protocol is model-checked in Murphi (``make model``), and runs of the

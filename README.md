@@ -197,9 +197,6 @@ targets not yet measured, and weaknesses found:
   engine's bounded proof timed out. The 13 new test rows and 12 new mutant rows took more than those savings. The
   test phase took 19 minutes and the coverage runs after it most of the rest. An earlier clean run, with layout runs
   sharing the machine, took 41 minutes and failed on proofs that timed out, which led to running them first.
-- The bound checkers check only after a clock edge has found their reset low, because a random start leaves the
-  reset high until the testbench first drives it. Every test resets at its start, but nothing flags a test that
-  never does, whose checkers would stay idle.
 - `make synth` meets the clock with little room. By the synthesis tool's layout estimate the worst path (+62 ps)
   runs from a RAM read-row register in a memory level (a net of fanout 286 behind one gate) through the tile
   crossbar and the SECDED decoder to the correction flips in om_mem, which has no simple cut; the same family of
