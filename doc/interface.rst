@@ -1163,10 +1163,11 @@ completions have been written since it was last set (a COUNT of 0 acts as 1), or
 the first completion that has not yet set it (TIMER 0 disables the timer). The other causes are set by their events.
 
 Counters. Counter *i* is 64 bits; reading LO captures HI for the next read of HI. Counters clear on reset and wrap.
-Counters 0 to 4 count the destination answer of each key, so a key with uRPF counts once. A cycle with tvalid high
-and ``s_key_tready`` low counts in exactly one of counters 5, 6, 7 and 16, by the first reason that applies in the
-order 16 (second slot), 7, 5, 6. Counter 16 is not a stall: it is the cost of the second slot, which a forwarding
-pipe avoids by offering no key in it.
+Counters 0 to 4 count the destination answer of each key, so a key with uRPF counts once. Counters 0 to 4 and 13 to 15
+count a result when it leaves the lookup pipeline for the result FIFO, not when it transfers on the result port, so a
+result that ``m_res_tready`` holds back is already counted. A cycle with tvalid high and ``s_key_tready`` low counts
+in exactly one of counters 5, 6, 7 and 16, by the first reason that applies in the order 16 (second slot), 7, 5, 6.
+Counter 16 is not a stall: it is the cost of the second slot, which a forwarding pipe avoids by offering no key in it.
 
 .. list-table::
    :header-rows: 1
@@ -1174,7 +1175,7 @@ pipe avoids by offering no key in it.
    * - *i*
      - Counter
    * - 0
-     - Lookups (results delivered, one per key)
+     - Lookups (results, one per key)
    * - 1
      - Hits
    * - 2
@@ -1200,7 +1201,7 @@ pipe avoids by offering no key in it.
    * - 12
      - Scrub passes completed, one for each pass of each of the 11 scrubbers (see `Scrubbing`_)
    * - 13
-     - Keys checked by uRPF (results delivered with a verdict other than 0)
+     - Keys checked by uRPF (results with a verdict other than 0)
    * - 14
      - uRPF verdicts fail
    * - 15

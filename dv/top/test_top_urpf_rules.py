@@ -132,8 +132,8 @@ async def discard_write_edges(dut):
     """URPF_DISCARD_HI written again and again under keys with and without uRPF, each write moving one index
     whose route every source hits in or out of the range: a key whose source half is in stage 49 in the cycle after
     the accepting edge (the key transferred 50 edges before it) sees the new range, one a cycle earlier the old one.
-    Then 64 results held in the result FIFO across a write keep the range of their own stage 49, and the uRPF
-    counters read with them held count results delivered."""
+    Then 64 results held in the result FIFO across a write keep the range of their own stage 49, and counters 0,
+    13 and 14 read with them held count them already."""
     top = Top(dut, "discard_write_edges", 88)
     bench = top.bench
     rng = top.rng
@@ -215,10 +215,13 @@ async def discard_write_edges(dut):
         await bench.cycles(4)
         counts = [await top.counter(number) for number in (defs.OM_CNT_LOOKUPS, defs.OM_CNT_URPF_CHECKED,
                                                             defs.OM_CNT_URPF_FAILS)]
+        # the held results left the pipeline, so they are counted; each asked for uRPF and fails if old is inside
         board = top.scoreboard
-        delivered = [top.sink.received, sum(board.verdicts[1:]), board.verdicts[urpf.FAIL]]
-        bench.check(counts == delivered, f"counters 0, 13, 14 read {counts} with {len(top.sink.pending)} results "
-                                         f"held, results delivered {delivered}")
+        held_count = len(top.sink.pending)
+        want = [top.sink.received + held_count, sum(board.verdicts[1:]) + held_count,
+                board.verdicts[urpf.FAIL] + (held_count if sees(old, False) == urpf.FAIL else 0)]
+        bench.check(counts == want, f"counters 0, 13, 14 read {counts} with {held_count} results held, expected "
+                                    f"{want} (results delivered and held)")
         top.sink.hold = False
         await top.drain()
         # the key left waiting on the port when the slots ran out transfers after the release
