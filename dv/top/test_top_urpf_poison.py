@@ -113,6 +113,8 @@ async def run_case(top, case, pool):
                 f"{name}: {len(destinations)} destinations, {len(clean)} clean keys and {len(neighbours)} "
                 "neighbours to choose from")
 
+    if "prepare" in case:
+        await case["prepare"]()
     await bench.writable()
     case["plant"]()
     await bench.cycles(1)
@@ -267,7 +269,8 @@ async def source_entry_errors(dut):
     for item in fib.bins.values():
         if routes_of_bin(fib, item):
             groups.setdefault((item.vrf, item.family), []).append(item)
-    bins = max(groups.values(), key=len)
+    bins = rng.choice(sorted((group for group in groups.values() if len(group) >= 8),
+                             key=lambda group: (group[0].vrf, group[0].family)) or [max(groups.values(), key=len)])
     bins.sort(key=lambda item: item.slot)
     rng.shuffle(bins)
     bench.check(len(bins) >= 4, f"only {len(bins)} bins with routes in one VRF and family")
@@ -298,10 +301,13 @@ async def source_entry_errors(dut):
         "repair": lambda version: [cmd.record_write(slot, record_data, version=version, note="same record")],
     }]
 
-    # displacement entry of the active bank, for a bucket whose pair no other bucket has
+    # displacement entry of the active bank, for a bucket whose pair no other bucket has; a flip that changes
+    # nothing first makes the other bank active, so that the bank after the load and the other one alternate
+    # with the seed
     pairs = fib.displacements()
     flips = sum(command.opcode == cmd.OP_FLIP for batch in initial_load(fib) for command in batch.commands)
-    active = flips % 2
+    toggle = rng.random() < 0.5
+    active = (flips + toggle) % 2
     unique = [item for item in bins[1:] if fib.directory.bucket_of(item.key) in pairs
               and list(pairs.values()).count(pairs[fib.directory.bucket_of(item.key)]) == 1]
     bench.check(unique, "no bin of the chosen VRF and family has a bucket with a pair of its own")
@@ -317,11 +323,20 @@ async def source_entry_errors(dut):
     displacement_address = (active << top.geometry.bucket_bits) + bucket
     neighbours = search(where, rng, bucket_bin.vrf, bucket_bin.family,
                         lambda read: abs(read["bucket"] - bucket) in (1, 2), 8)
+
+    async def toggle_bank():
+        if toggle:
+            version = top.versions.latest
+            posted = await top.ring.post([cmd.flip([(bucket, d0, d1)], version=version, note="same pair"),
+                                          cmd.fence(rng.getrandbits(64), version=version, note="bank toggled")])
+            await top.ring.wait_done(posted[-1], 20_000)
+
     cases.append({
         "name": "displacement entry", "ram": RAM_DISPLACEMENT, "address": displacement_address, "codeword": 0,
         "bits": displacement_bits,
         "reads": lambda *key: where(*key)["bucket"] == bucket,
         "sources": bin_keys(fib, bucket_bin, rng, 16), "neighbours": neighbours, "destinations_read": False,
+        "prepare": toggle_bank,
         "plant": lambda: backdoor.flip_codeword(backdoor.displacement_banks[active], displacement_at,
                                                 displacement_data, displacement_bits),
         # the flip writes the inactive bank, toggles, and copies the entry back into the damaged one
@@ -356,8 +371,9 @@ async def source_entry_errors(dut):
         "repair": lambda version: [cmd.entry_write(cmd.TABLE_VRF_DEFAULT, index, default_data, version=version,
                                                    note="same default")],
     })
-    bench.notes.append(f"bins of VRF {bins[0].vrf} family {bins[0].family}, VRF default of VRF {default_vrf} "
-                       f"family {default_family}")
+    bench.notes.append(f"bins of VRF {bins[0].vrf} family {bins[0].family}, displacement bank {active} active "
+                       f"{'after a flip' if toggle else 'after the load'}, VRF default of VRF {default_vrf} family "
+                       f"{default_family}")
 
     for case in cases:
         await run_case(top, case, default_pool if case["ram"] == RAM_VRF_DEFAULTS else pool)
