@@ -236,8 +236,8 @@ async def run_case(top, case, pool):
                 f"{name}: after the repair, error log {entries[:4]}, uncorrectable counter moved by {errors}, "
                 f"UELOG_PENDING {pending:#x}, INT_STATUS {causes:#x}")
     bench.check(top.irq.level == 0, f"{name}: irq high after the repair with the causes cleared")
-    bench.notes.append(f"{name}: {len(lookups)} keys, {logged} halves read the entry, {wanted} unknown verdicts, "
-                       f"{len(lookups)} keys again after the repair")
+    bench.notes.append(f"{name}: {len(lookups)} keys, {logged} halves read the entry ({logged - overflow} logged, "
+                       f"{overflow} overflows), {wanted} unknown verdicts, {len(lookups)} keys again after the repair")
 
 
 @cocotb.test()
