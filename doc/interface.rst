@@ -498,7 +498,9 @@ A lookup that meets any of the following is poisoned:
   word of the walk, or the VRF default entry.
 
 Reserved fields of memory words are not checked. A packed slot's type is the type field of that slot only. A word
-that is uncorrectable or read through a map fault poisons the lookup without being decoded. The limits of four
+that is uncorrectable or read through a map fault poisons the lookup without being decoded. Every lookup reads the
+VRF default entry of its VRF and family, whatever answers it, so an uncorrectable VRF default entry poisons every
+lookup of that VRF and family, a longer match included. The limits of four
 words and twelve entries per leaf are rules for software and are not checked; a longer chain is walked while levels
 remain.
 
