@@ -11,6 +11,7 @@ import time
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import LogicArrayObject, LogicObject
 from cocotb.triggers import Event, FallingEdge, ReadOnly
 
 CLOCK_PS = 2500
@@ -23,7 +24,19 @@ class TestFailure(AssertionError):
     pass
 
 
+# logic signals are read as bit strings straight from the simulator, which skips building a Logic or LogicArray
+# every cycle; a string with any digit other than 0 and 1 takes the handle's own value and its conversion
+_BIT_STRINGS = (LogicObject, LogicArrayObject)
+
+
 def read(handle):
+    if type(handle) in _BIT_STRINGS:
+        try:
+            number = int(handle._handle.get_signal_val_binstr(), 2)
+        except ValueError:
+            number = -1
+        if number >= 0:
+            return number
     value = handle.value
     try:
         return int(value)
@@ -32,6 +45,13 @@ def read(handle):
 
 
 def read_vector(handle):
+    if type(handle) in _BIT_STRINGS:
+        try:
+            number = int(handle._handle.get_signal_val_binstr(), 2)
+        except ValueError:
+            number = -1
+        if number >= 0:
+            return number
     value = handle.value
     try:
         return value.to_unsigned()
