@@ -101,6 +101,7 @@ class Versions:
     def __init__(self):
         self.lpm = VersionedLpm()
         self.changed = {}
+        self._matchers = {}
 
     @property
     def latest(self):
@@ -128,16 +129,30 @@ class Versions:
         """(first version, answer) of each run of equal answers over versions low to high."""
         lookup = self.lpm.lookup
         points = [(low, expected_of(lookup(vrf, family, address, low)))]
-        width = FAMILY_WIDTH[family]
+        changed = self.changed
+        matchers = self._matchers
         for version in range(low + 1, high + 1):
-            routes = self.changed.get(version, ())
-            if routes is None or any(route.vrf == vrf and route.family == family
-                                     and address >> (width - route.length) == route.prefix >> (width - route.length)
-                                     for route in routes):
+            routes = changed.get(version, ())
+            covered = routes is None
+            if not covered and routes:
+                cached = matchers.get(version)
+                if cached is None or cached[0] is not routes:
+                    cached = matchers[version] = (routes, _matcher(routes))
+                for route_vrf, route_family, shift, bits in cached[1]:
+                    if route_vrf == vrf and route_family == family and address >> shift == bits:
+                        covered = True
+                        break
+            if covered:
                 answer = expected_of(lookup(vrf, family, address, version))
                 if answer != points[-1][1]:
                     points.append((version, answer))
         return points
+
+
+def _matcher(routes):
+    """(vrf, family, shift, prefix bits) of each route, for the cover test of profile."""
+    return [(route.vrf, route.family, FAMILY_WIDTH[route.family] - route.length,
+             route.prefix >> (FAMILY_WIDTH[route.family] - route.length)) for route in routes]
 
 
 class Scoreboard:
