@@ -44,6 +44,17 @@ POINTS = ([f"stride {value}" for value in range(1, 11)]
 NAMES = {"ltoh": "nL", "htol": "nH", "start": "start level", "suffix": "suffix width"}
 
 
+_POINT_NAMES = {}
+
+
+def point_name(feature):
+    """point_of, kept for each feature seen, since a run meets few distinct features."""
+    name = _POINT_NAMES.get(feature)
+    if name is None:
+        name = _POINT_NAMES[feature] = point_of(feature)
+    return name
+
+
 def point_of(feature):
     kind = feature[0]
     if kind == "width":
@@ -146,7 +157,7 @@ class Cover:
             return
         _TOTALS["counted"] += 1
         points = _TOTALS["points"]
-        for point in {point_of(feature) for feature in notes}:
+        for point in {point_name(feature) for feature in notes}:
             if point in points:
                 points[point] += 1
 
