@@ -23,10 +23,12 @@ class VersionedLpm:
         self.latest = 0
         self._tables = {}
         self._lengths = {}
+        self._routes_cache = None
         for route in routes:
             self._set(route.vrf, route.family, route.length, route.prefix, route.result, 0)
 
     def _set(self, vrf, family, length, prefix, result, version):
+        self._routes_cache = None
         table = self._tables.setdefault((vrf, family), {})
         by_length = table.get(length)
         if by_length is None:
@@ -75,15 +77,27 @@ class VersionedLpm:
         return self.commit(updates)
 
     def routes_at(self, version):
+        # a committed version never changes, so the list of the last one asked for is kept and copied out
+        cached = self._routes_cache
+        if cached is not None and cached[0] == version:
+            return list(cached[1])
         routes = []
+        append = routes.append
         for (vrf, family), table in self._tables.items():
             width = FAMILY_WIDTH[family]
             for length, by_length in table.items():
+                shift = width - length
                 for bits, history in by_length.items():
-                    result = _value_at(history, version)
+                    entry_version, result = history[-1]
+                    if entry_version > version:
+                        result = _value_at(history, version)
                     if result is not None:
-                        routes.append(Route(vrf, family, length, bits << (width - length), result))
-        routes.sort(key=lambda route: (route.vrf, route.family, route.length, route.prefix))
+                        append(Route(vrf, family, length, bits << shift, result))
+        # no two routes share vrf, family, length and prefix, so whole tuples sort as those four fields do
+        routes.sort()
+        if version <= self.latest:
+            self._routes_cache = (version, routes)
+            return list(routes)
         return routes
 
     def lookup(self, vrf, family, address, version=None):
@@ -97,7 +111,9 @@ class VersionedLpm:
         for length in self._lengths[(vrf, family)]:
             history = table[length].get(address >> (width - length))
             if history is not None:
-                result = _value_at(history, version)
+                entry_version, result = history[-1]
+                if entry_version > version:
+                    result = _value_at(history, version)
                 if result is not None:
                     return Answer(True, length, result)
         return MISS
