@@ -107,7 +107,7 @@ def random_updates(lpm, rng, count, distribution_routes, family=None):
     present = lpm.routes_at(lpm.latest)
     if family is not None:
         present = [route for route in present if route.family == family]
-    idents = {route.ident for route in present}
+    idents = {route[:4] for route in present}
     updates = []
     for _ in range(count):
         pick = rng.random()

@@ -13,12 +13,15 @@ def incremental_stream(planner, lpm, rng, count, routes, fence_every=16):
     """Route inserts and withdrawals as software issues them: new parts posted, in-place commits, records, and a
     fence every fence_every changes. Returns the new batches and the changes."""
     updates = []
+    planned = set()
     while len(updates) < count:
         for add, route in random_updates(lpm, rng, count - len(updates), routes):
-            if add and any(route.ident == other.ident for _, other in updates):
+            ident = route.ident
+            if add and ident in planned:
                 continue
-            if not add or route.ident not in planner.fib.routes:
+            if not add or ident not in planner.fib.routes:
                 updates.append((add, route))
+                planned.add(ident)
     updates = _distinct(updates)
     made = len(planner.batches)
     planner.apply(updates, lpm, fence_every=fence_every)
