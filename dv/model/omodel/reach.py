@@ -9,6 +9,8 @@ from .walker import child_index
 
 ROOT_SHIFT = 102
 ROOT_BITS = 23
+ROOT_SHIFTS = tuple(ROOT_SHIFT - ROOT_BITS * engine for engine in range(4))
+ROOT_MASK = (1 << ROOT_BITS) - 1
 
 
 def bits(value, high, low):
@@ -54,20 +56,20 @@ class Reach:
 
     def reachable(self):
         found = set()
+        of_root = self.of_root
         for record in self.records.values():
-            if not bits(record, 191, 191):
+            if not record >> 191 & 1:
                 continue
-            for engine in range(4):
-                shift = ROOT_SHIFT - ROOT_BITS * engine
-                descriptor = bits(record, shift + ROOT_BITS - 1, shift)
-                if bits(descriptor, 22, 21) in (1, 2):
-                    found |= self.of_root(descriptor)
+            for shift in ROOT_SHIFTS:
+                descriptor = (record >> shift) & ROOT_MASK
+                if (descriptor >> 21) & 3 in (1, 2):
+                    found |= of_root(descriptor)
         return found
 
     def of_root(self, descriptor):
-        packed = bits(descriptor, 22, 21) == 2 and bits(descriptor, 17, 16) != 0
-        level = bits(descriptor, 20, 18)
-        pointer = bits(descriptor, 13, 0)
+        packed = (descriptor >> 21) & 3 == 2 and (descriptor >> 16) & 3 != 0
+        level = (descriptor >> 18) & 7
+        pointer = descriptor & 0x3FFF
         root = (level, pointer, packed)
         cached = self.cache.get(root)
         if cached is not None:
