@@ -6,6 +6,8 @@ a gap, c <= d). A node that skips positions leaves a gap, so the leaves below it
 the skipped positions again.
 """
 
+import functools
+import itertools
 from dataclasses import dataclass
 
 KEY_BITS = 128
@@ -127,6 +129,7 @@ def leaf_word_counts(count, width, word_entries=LEAF_ENTRIES_MAX):
     return counts
 
 
+@functools.lru_cache(maxsize=None)
 def leaf_cost(count, width, levels):
     """Words a leaf takes (a quarter or half for a slot), or None when it cannot be a leaf here."""
     if width > WIDTH_MAX:
@@ -450,7 +453,7 @@ class Builder:
 
     def _leaf_cost(self, count, width, levels):
         force = self.force
-        if force == FREE:
+        if force is FREE or force == FREE:
             return leaf_cost(count, width, levels)
         if count > force.leaf_entries or width > WIDTH_MAX:
             return None
@@ -470,13 +473,20 @@ class Builder:
         """
         count = 1 << stride
         child_depth = offset + stride
+        # member lists are never changed once made, and each is held here, so its id stays its own
+        known = {}
 
         def cost_of(members, size):
+            key = (id(members), size)
+            found = known.get(key)
+            if found is not None and found[0] is members:
+                return found[1]
             checked = gap_checked if gap_checked is not None else child_depth - (size.bit_length() - 1)
             number, width = shape(members, checked)
             cost = self._leaf_cost(number, width, levels - 1)
             if cost is not None and whole:
                 cost = max(cost, 1.0)
+            known[key] = (members, (cost, number, width))
             return cost, number, width
 
         def extend(members, own, others, size):
@@ -574,11 +584,7 @@ def _block_sizes(count, room):
 def _union(lists):
     if len(lists) == 1:
         return lists[0]
-    seen = {}
-    for members in lists:
-        for entry in members:
-            seen[entry] = None
-    return list(seen)
+    return list(dict.fromkeys(itertools.chain.from_iterable(lists)))
 
 
 def _order(entries):
