@@ -3,6 +3,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import LogicArrayObject, LogicObject
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
 from tb.full_load import IntakeGaps
@@ -17,9 +18,43 @@ STORED_BITS = 288
 RESP_WAIT = 6
 
 
+def value_of(handle):
+    """int(handle.value), read from the simulator's bit string where it holds only 0 and 1."""
+    if type(handle) in (LogicObject, LogicArrayObject):
+        try:
+            number = int(handle._handle.get_signal_val_binstr(), 2)
+        except ValueError:
+            number = -1
+        if number >= 0:
+            return number
+    return int(handle.value)
+
+
+_LEVEL_UNITS = {}
+
+
+def level_units(dut):
+    units = _LEVEL_UNITS.get(dut)
+    if units is None:
+        units = _LEVEL_UNITS[dut] = [dut.g_level[level].u_level for level in range(LEVELS)]
+    return units
+
+
 class Bench:
+    OUTPUTS = {"init_done": "mem_init_done", "write_waiting": "mem_write_waiting", "wr_ready": "mem_wr_ready",
+               "map_ready": "mem_map_wr_ready", "landed": "mem_posted_landed", "cnt": "mem_cnt_node_word",
+               "data": "mem_resp_data", "ue": "mem_resp_ue", "fault": "mem_resp_fault",
+               "err_valid": "mem_err_valid", "err_info": "mem_err_info"}
+    INPUTS = ("mem_req_valid", "mem_req_ptr", "mem_tok_node", "mem_tok_map", "mem_wr_valid", "mem_wr_level",
+              "mem_wr_tile", "mem_wr_word", "mem_wr_data", "mem_wr_commit", "mem_map_wr_valid", "mem_map_wr_level",
+              "mem_map_wr_tile", "mem_map_wr_engine", "mem_scrub_interval")
+
     def __init__(self, dut, seed):
         self.dut = dut
+        self.outputs = {name: getattr(dut, signal) for name, signal in self.OUTPUTS.items()}
+        self.inputs = {name: getattr(dut, name) for name in self.INPUTS}
+        self.scrub_handles = [(unit.scrub_req_valid, unit.scrub_req_tile, unit.scrub_grant)
+                              for unit in level_units(dut)]
         self.rng = random.Random(seed)
         self.model = None
         self.scrub_interval = 0
@@ -39,62 +74,62 @@ class Bench:
         self.ram(level, tile)[word].value = value
 
     def drive(self, stim):
-        dut = self.dut
-        dut.mem_req_valid.value = stim.get("req_valid", 0)
+        port = self.inputs
+        port["mem_req_valid"].value = stim.get("req_valid", 0)
         ptr = 0
         for index, value in stim.get("req_ptr", {}).items():
             ptr |= value << (14 * index)
-        dut.mem_req_ptr.value = ptr
-        dut.mem_tok_node.value = stim.get("tok_node", 0)
-        dut.mem_tok_map.value = stim.get("tok_map", 0)
+        port["mem_req_ptr"].value = ptr
+        port["mem_tok_node"].value = stim.get("tok_node", 0)
+        port["mem_tok_map"].value = stim.get("tok_map", 0)
         write = stim.get("wr")
         if write is None:
-            dut.mem_wr_valid.value = 0
+            port["mem_wr_valid"].value = 0
         else:
             level, tile, word, data, commit = write
-            dut.mem_wr_valid.value = 1
-            dut.mem_wr_level.value = level
-            dut.mem_wr_tile.value = tile
-            dut.mem_wr_word.value = word
-            dut.mem_wr_data.value = data
-            dut.mem_wr_commit.value = int(commit)
+            port["mem_wr_valid"].value = 1
+            port["mem_wr_level"].value = level
+            port["mem_wr_tile"].value = tile
+            port["mem_wr_word"].value = word
+            port["mem_wr_data"].value = data
+            port["mem_wr_commit"].value = int(commit)
         map_write = stim.get("map_wr")
         if map_write is None:
-            dut.mem_map_wr_valid.value = 0
+            port["mem_map_wr_valid"].value = 0
         else:
-            dut.mem_map_wr_valid.value = 1
-            dut.mem_map_wr_level.value = map_write[0]
-            dut.mem_map_wr_tile.value = map_write[1]
-            dut.mem_map_wr_engine.value = map_write[2]
-        dut.mem_scrub_interval.value = self.scrub_interval
+            port["mem_map_wr_valid"].value = 1
+            port["mem_map_wr_level"].value = map_write[0]
+            port["mem_map_wr_tile"].value = map_write[1]
+            port["mem_map_wr_engine"].value = map_write[2]
+        port["mem_scrub_interval"].value = self.scrub_interval
         if self.model is not None:
             self.model.scrub_on = self.scrub_interval != 0 or self.scrub_lenient
         for level, tile, word, mask in stim.get("inject", ()):
             self.poke(level, tile, word, self.peek(level, tile, word) ^ mask)
 
     def sample(self):
-        dut = self.dut
+        port = self.outputs
         due = self.model.expected.get(self.model.cycle, {})
         return {
-            "init_done": int(dut.mem_init_done.value),
-            "write_waiting": int(dut.mem_write_waiting.value),
-            "wr_ready": int(dut.mem_wr_ready.value),
-            "map_ready": int(dut.mem_map_wr_ready.value),
-            "landed": int(dut.mem_posted_landed.value),
-            "cnt": int(dut.mem_cnt_node_word.value),
-            "data": int(dut.mem_resp_data.value) if "resp" in due else 0,
-            "ue": int(dut.mem_resp_ue.value),
-            "fault": int(dut.mem_resp_fault.value),
-            "err_valid": int(dut.mem_err_valid.value),
-            "err_info": int(dut.mem_err_info.value),
+            "init_done": value_of(port["init_done"]),
+            "write_waiting": value_of(port["write_waiting"]),
+            "wr_ready": value_of(port["wr_ready"]),
+            "map_ready": value_of(port["map_ready"]),
+            "landed": value_of(port["landed"]),
+            "cnt": value_of(port["cnt"]),
+            "data": value_of(port["data"]) if "resp" in due else 0,
+            "ue": value_of(port["ue"]),
+            "fault": value_of(port["fault"]),
+            "err_valid": value_of(port["err_valid"]),
+            "err_info": value_of(port["err_info"]),
             "scrub": [self.scrub_wish(level) for level in range(LEVELS)],
         }
 
     def scrub_wish(self, level):
         """The level's scrub request, its tile and whether it was granted."""
-        unit = self.dut.g_level[level].u_level
-        valid = int(unit.scrub_req_valid.value)
-        return valid, int(unit.scrub_req_tile.value) if valid else 0, int(unit.scrub_grant.value)
+        valid_handle, tile_handle, grant_handle = self.scrub_handles[level]
+        valid = value_of(valid_handle)
+        return valid, value_of(tile_handle) if valid else 0, value_of(grant_handle)
 
     async def cycle(self, stim=None):
         # drive at the falling edge, after the rising edge has updated every register and RAM word
@@ -755,7 +790,7 @@ def full_load_stim(bench, gaps, words):
     for level in range(LEVELS):
         if gaps.gap(number, level_stage(level)):
             continue
-        wanted = int(bench.dut.g_level[level].u_level.scrub_req_tile.value)
+        wanted = value_of(bench.scrub_handles[level][1])
         for engine in range(ENGINES):
             owned = owned_tiles(model, level, engine)
             if not owned:
@@ -769,11 +804,10 @@ def full_load_stim(bench, gaps, words):
 
 def scrub_probe(dut):
     levels = []
-    for level in range(LEVELS):
-        unit = dut.g_level[level].u_level
-        levels.append((int(unit.scrub_req_valid.value), int(unit.scrub_grant.value), int(unit.scrub_req_write.value),
-                       (int(unit.scrub_req_tile.value) << WORD_BITS) | int(unit.scrub_req_word.value)))
-    return levels, int(dut.mem_scrub_pass.value)
+    for unit in level_units(dut):
+        levels.append((value_of(unit.scrub_req_valid), value_of(unit.scrub_grant), value_of(unit.scrub_req_write),
+                       (value_of(unit.scrub_req_tile) << WORD_BITS) | value_of(unit.scrub_req_word)))
+    return levels, value_of(dut.mem_scrub_pass)
 
 
 @cocotb.test()
