@@ -29,14 +29,20 @@ class TestFailure(AssertionError):
 _BIT_STRINGS = (LogicObject, LogicArrayObject)
 
 
+def known_bits(handle):
+    """The value of a logic signal whose bits are all 0 or 1, else None."""
+    if type(handle) not in _BIT_STRINGS:
+        return None
+    try:
+        return int(handle._handle.get_signal_val_binstr(), 2)
+    except ValueError:
+        return None
+
+
 def read(handle):
-    if type(handle) in _BIT_STRINGS:
-        try:
-            number = int(handle._handle.get_signal_val_binstr(), 2)
-        except ValueError:
-            number = -1
-        if number >= 0:
-            return number
+    number = known_bits(handle)
+    if number is not None:
+        return number
     value = handle.value
     try:
         return int(value)
@@ -45,13 +51,9 @@ def read(handle):
 
 
 def read_vector(handle):
-    if type(handle) in _BIT_STRINGS:
-        try:
-            number = int(handle._handle.get_signal_val_binstr(), 2)
-        except ValueError:
-            number = -1
-        if number >= 0:
-            return number
+    number = known_bits(handle)
+    if number is not None:
+        return number
     value = handle.value
     try:
         return value.to_unsigned()

@@ -3,9 +3,9 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.handle import LogicArrayObject, LogicObject
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
+from tb.bench import known_bits
 from tb.full_load import IntakeGaps
 
 from mem_model import (CODE_BITS, COMMIT_DEPTH, ENGINES, ERR_INFO_BITS, ERRK_CORRECTED, ERRK_UNCORRECTABLE,
@@ -20,14 +20,8 @@ RESP_WAIT = 6
 
 def value_of(handle):
     """int(handle.value), read from the simulator's bit string where it holds only 0 and 1."""
-    if type(handle) in (LogicObject, LogicArrayObject):
-        try:
-            number = int(handle._handle.get_signal_val_binstr(), 2)
-        except ValueError:
-            number = -1
-        if number >= 0:
-            return number
-    return int(handle.value)
+    number = known_bits(handle)
+    return int(handle.value) if number is None else number
 
 
 _LEVEL_UNITS = {}
