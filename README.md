@@ -74,9 +74,9 @@ full design for latches, combinational loops and undriven or multiply driven net
 what it needs and runs these, with `model-test` (reference model self-tests), `formal` (proofs; a bounded run is
 reported as bounded) and `mutants`, then `cover` (merges the test-plan cover points that the top-level tests counted
 and fails on a point at zero or a missing report) and `coverage` (below). `formal` runs first, on its own, because its solvers
-time out when they share the machine with the tests and mutants. `mutants` then runs beside `test` at the same
-priority, and lint, `elab`, `model-test` and `coverage-models` (the Verilator models of the coverage runs, below) at
-a lower one; `cover` follows the tests, and `coverage` the tests and the model builds. Other targets: `fit`
+time out when they share the machine with the tests and mutants. `mutants` (on half the cores) and `coverage-models`
+(the Verilator models of the coverage runs, below) then run beside `test` at the same priority, and lint, `elab` and
+`model-test` at a lower one; `cover` follows the tests, and `coverage` the tests and the model builds. Other targets: `fit`
 (table fit at full geometry), `model` (Murphi models, including runs of superseded rules that must find their
 counterexample), `synth` (full-geometry synthesis for ASAP7 at 400 MHz), `pnr`, `pnr-UNIT` and `pnr-gate` (layout unit
 by unit, equivalence of each routed netlist, gate-level tests). The tools and their versions are listed in
@@ -197,6 +197,14 @@ targets not yet measured, and weaknesses found:
   engine's bounded proof timed out. The 13 new test rows and 12 new mutant rows took more than those savings. The
   test phase took 19 minutes and the coverage runs after it most of the rest. An earlier clean run, with layout runs
   sharing the machine, took 41 minutes and failed on proofs that timed out, which led to running them first.
+- A bound checker that ends a run without having seen its reset low fails the test, but the check is made once per
+  simulation run, not per test function: in a run of several test functions the first reset arms the checkers for
+  all of them.
+- A poisoned source answer is tested from a memory-level word, a bin record, a displacement entry and a VRF default
+  entry (`top_urpf_source_error`, `top_urpf_source_entry_errors`), each with one planted error pattern on one seed,
+  and with the scrubber off, so a lookup error that meets a scrub entry of the same RAM is not covered there.
+- `top_urpf_zero_length` gives a bin a default of length 0 by changing the builder's record before the load, because
+  the builder never makes one; its expected answers are fixed values, not the reference model's.
 - `make synth` meets the clock with little room. By the synthesis tool's layout estimate the worst path (+62 ps)
   runs from a RAM read-row register in a memory level (a net of fanout 286 behind one gate) through the tile
   crossbar and the SECDED decoder to the correction flips in om_mem, which has no simple cut; the same family of
