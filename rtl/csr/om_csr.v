@@ -2,66 +2,67 @@ module om_csr #(
     parameter TILE_BITS   = 4,
     parameter WORD_BITS   = 10,
     parameter RECORD_BITS = 14,
-    parameter BUCKET_BITS = 12
+    parameter BUCKET_BITS = 12,
+    parameter COUNTERS    = 17
 ) (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         s_axil_awvalid,
-    output wire         s_axil_awready,
-    input  wire [ 11:0] s_axil_awaddr,
-    input  wire [  2:0] s_axil_awprot,
-    input  wire         s_axil_wvalid,
-    output wire         s_axil_wready,
-    input  wire [ 31:0] s_axil_wdata,
-    input  wire [  3:0] s_axil_wstrb,
-    output wire         s_axil_bvalid,
-    input  wire         s_axil_bready,
-    output wire [  1:0] s_axil_bresp,
-    input  wire         s_axil_arvalid,
-    output wire         s_axil_arready,
-    input  wire [ 11:0] s_axil_araddr,
-    input  wire [  2:0] s_axil_arprot,
-    output wire         s_axil_rvalid,
-    input  wire         s_axil_rready,
-    output wire [ 31:0] s_axil_rdata,
-    output wire [  1:0] s_axil_rresp,
-    output wire         irq,
-    output wire         csr_lookup_en,
-    output wire         csr_ring_en,
-    output wire         csr_ring_reset,
-    output wire         csr_restart,
-    output wire         csr_doorbell,
-    output wire [ 63:0] csr_cmd_base,
-    output wire [  4:0] csr_cmd_size,
-    output wire [ 19:0] csr_cmd_prod,
-    output wire         csr_cmd_cons_wr,
-    output wire [ 19:0] csr_cmd_cons_wdata,
-    output wire [ 63:0] csr_cpl_base,
-    output wire [  4:0] csr_cpl_size,
-    output wire [ 19:0] csr_cpl_cons,
-    output wire [  4:0] csr_w_ipv4,
-    output wire [  4:0] csr_w_ipv6,
-    output wire [  5:0] csr_bubble_limit,
-    output wire [ 15:0] csr_scrub_interval,
-    output wire [ 19:0] csr_discard_lo,
-    output wire [ 19:0] csr_discard_hi,
-    input  wire         csr_init_done,
-    input  wire         csr_pipe_empty,
-    input  wire         csr_halted,
-    input  wire [  7:0] csr_halt_code,
-    input  wire [  7:0] csr_halt_opcode,
-    input  wire         csr_reset_done,
-    input  wire         csr_ring_idle,
-    input  wire [ 19:0] csr_cmd_cons,
-    input  wire [ 19:0] csr_cpl_prod,
-    input  wire         csr_cpl_event,
-    input  wire         csr_halt_event,
-    input  wire         csr_cpl_wr_error_event,
-    input  wire         csr_reset_done_event,
-    input  wire [ 10:0] csr_err_valid,
-    input  wire [362:0] csr_err_info,
-    input  wire [ 16:0] csr_cnt_inc,
-    input  wire [ 10:0] csr_scrub_pass
+    input  wire                clk,
+    input  wire                rst_n,
+    input  wire                s_axil_awvalid,
+    output wire                s_axil_awready,
+    input  wire [        11:0] s_axil_awaddr,
+    input  wire [         2:0] s_axil_awprot,
+    input  wire                s_axil_wvalid,
+    output wire                s_axil_wready,
+    input  wire [        31:0] s_axil_wdata,
+    input  wire [         3:0] s_axil_wstrb,
+    output wire                s_axil_bvalid,
+    input  wire                s_axil_bready,
+    output wire [         1:0] s_axil_bresp,
+    input  wire                s_axil_arvalid,
+    output wire                s_axil_arready,
+    input  wire [        11:0] s_axil_araddr,
+    input  wire [         2:0] s_axil_arprot,
+    output wire                s_axil_rvalid,
+    input  wire                s_axil_rready,
+    output wire [        31:0] s_axil_rdata,
+    output wire [         1:0] s_axil_rresp,
+    output wire                irq,
+    output wire                csr_lookup_en,
+    output wire                csr_ring_en,
+    output wire                csr_ring_reset,
+    output wire                csr_restart,
+    output wire                csr_doorbell,
+    output wire [        63:0] csr_cmd_base,
+    output wire [         4:0] csr_cmd_size,
+    output wire [        19:0] csr_cmd_prod,
+    output wire                csr_cmd_cons_wr,
+    output wire [        19:0] csr_cmd_cons_wdata,
+    output wire [        63:0] csr_cpl_base,
+    output wire [         4:0] csr_cpl_size,
+    output wire [        19:0] csr_cpl_cons,
+    output wire [         4:0] csr_w_ipv4,
+    output wire [         4:0] csr_w_ipv6,
+    output wire [         5:0] csr_bubble_limit,
+    output wire [        15:0] csr_scrub_interval,
+    output wire [        19:0] csr_discard_lo,
+    output wire [        19:0] csr_discard_hi,
+    input  wire                csr_init_done,
+    input  wire                csr_pipe_empty,
+    input  wire                csr_halted,
+    input  wire [         7:0] csr_halt_code,
+    input  wire [         7:0] csr_halt_opcode,
+    input  wire                csr_reset_done,
+    input  wire                csr_ring_idle,
+    input  wire [        19:0] csr_cmd_cons,
+    input  wire [        19:0] csr_cpl_prod,
+    input  wire                csr_cpl_event,
+    input  wire                csr_halt_event,
+    input  wire                csr_cpl_wr_error_event,
+    input  wire                csr_reset_done_event,
+    input  wire [        10:0] csr_err_valid,
+    input  wire [       362:0] csr_err_info,
+    input  wire [COUNTERS-1:0] csr_cnt_inc,
+    input  wire [        10:0] csr_scrub_pass
 );
 
   `include "om_defs.vh"
@@ -75,6 +76,29 @@ module om_csr #(
   localparam LOG_ENTRY_BITS = 4 + OM_ERR_INFO_BITS;
 
   integer i;
+
+  // Verilog-2005 has no elaboration error, so a configuration that the counter map does not fit instantiates a
+  // module that does not exist, and lint, elaboration and synthesis stop on its name. The map takes 13 to 32
+  // counters in the 256-byte page at OM_REG_COUNTER_BASE. COUNTERS sizes the increment port alone, because the
+  // port list cannot see the include files.
+  localparam CNT_SLOTS = 32;
+  localparam [11:0] CNT_END = OM_REG_COUNTER_BASE + 12'd8 * OM_COUNTERS[11:0];
+  localparam [11:0] CNT_LAST_LO = CNT_END - 12'd8;
+  localparam [11:0] CNT_SECOND = (OM_COUNTERS > 16) ? OM_REG_COUNTER_BASE + 12'h080 : CNT_END;
+  localparam [11:0] CNT_SECOND_PAGE = {OM_REG_COUNTER_BASE[11:8], 8'b1???_????};
+  localparam [4:0] CNT_SECOND_ROWS = (OM_COUNTERS > 16) ? OM_COUNTERS[4:0] - 5'd16 : 5'd0;
+
+  generate
+    if (OM_COUNTERS <= OM_CNT_SCRUB_PASSES || OM_COUNTERS > CNT_SLOTS) begin : g_counter_count
+      om_csr_counter_count_outside_13_to_32 u_refuse ();
+    end
+    if (OM_REG_COUNTER_BASE[7:0] != 8'd0 || OM_REG_COUNTER_BASE + 256 > OM_REG_ERRLOG_STATUS) begin : g_counter_page
+      om_csr_counters_need_a_page_of_their_own u_refuse ();
+    end
+    if (COUNTERS != OM_COUNTERS) begin : g_counter_port
+      om_csr_counters_parameter_differs_from_om_counters u_refuse ();
+    end
+  endgenerate
 
   // write channel
   wire csr_wr_fire;
@@ -174,7 +198,7 @@ module om_csr #(
       wr_err_c = (cpl_size_new[4:0] < OM_CPL_SIZE_MIN) || (cpl_size_new[4:0] > OM_CPL_SIZE_MAX);
       OM_REG_CMD_CONS: wr_err_c = !cons_writable;
       default: begin
-        if (csr_wr_addr >= OM_REG_COUNTER_BASE && csr_wr_addr < OM_REG_COUNTER_BASE + 8 * OM_COUNTERS) begin
+        if (csr_wr_addr >= OM_REG_COUNTER_BASE && csr_wr_addr < CNT_END) begin
           wr_err_c = 1'b0;
         end else if (csr_wr_addr >= OM_REG_UELOG_BASE && csr_wr_addr < OM_REG_UELOG_BASE + 4 * OM_RAMS) begin
           wr_err_c = 1'b0;
@@ -542,11 +566,29 @@ module om_csr #(
   wire [LOG_ENTRY_BITS-1:0] log_head_entry = log_mem[log_head_q];
   wire [11:0] cnt_offset = csr_rd_addr - OM_REG_COUNTER_BASE;
   wire [11:0] ue_offset = csr_rd_addr - OM_REG_UELOG_BASE;
+  wire [3:0] cnt_row = cnt_offset[6:3];
+  wire cnt_second_ok = {1'b0, cnt_row} < CNT_SECOND_ROWS;
 
-  // Counters 0 to 15 share one mux on four offset bits. Counter 16 is taken beside it, by its own
-  // addresses in the read mux and by offset bit 7 for the latch, so that mux gains no level.
-  localparam [11:0] CNT_LAST_LO = OM_REG_COUNTER_BASE + 12'd8 * (OM_COUNTERS[11:0] - 12'd1);
-  localparam [11:0] CNT_LAST_HI = CNT_LAST_LO + 12'd4;
+  // Counters are read in groups of 16, each through one mux on offset bits 6:3. The read mux decodes the first
+  // group by its address range and the second by its half page, and the latch picks the group by offset bit 7
+  // after the muxes, so a second group adds no level to the first. A slot past the last counter repeats it, or
+  // the slot 16 below when there is one group, so that a group of one counter needs no mux.
+  wire [31:0] cnt_low_slot[0:CNT_SLOTS-1];
+  wire [31:0] cnt_high_slot[0:CNT_SLOTS-1];
+  wire cnt_carry_slot[0:CNT_SLOTS-1];
+
+  generate
+    for (c = 0; c < CNT_SLOTS; c = c + 1) begin : g_cnt_slot
+      localparam FOLDED = (OM_COUNTERS > 16) ? c : c % 16;
+      localparam SOURCE = (FOLDED < OM_COUNTERS) ? FOLDED : OM_COUNTERS - 1;
+      assign cnt_low_slot[c]   = cnt_low_q[SOURCE];
+      assign cnt_high_slot[c]  = cnt_high_q[SOURCE];
+      assign cnt_carry_slot[c] = cnt_carry_q[SOURCE];
+    end
+  endgenerate
+
+  wire [31:0] cnt_high_read = cnt_offset[7] ? cnt_high_slot[{1'b1, cnt_row}] : cnt_high_slot[{1'b0, cnt_row}];
+  wire cnt_carry_read = cnt_offset[7] ? cnt_carry_slot[{1'b1, cnt_row}] : cnt_carry_slot[{1'b0, cnt_row}];
 
   // The latched high half takes its pending carry when HI is read, so the adder works from
   // registers and not from the read address.
@@ -555,7 +597,11 @@ module om_csr #(
   always @(*) begin
     rd_data_c = 32'd0;
     rd_err_c  = 1'b0;
-    case (csr_rd_addr)
+    casez (csr_rd_addr)
+      CNT_SECOND_PAGE: begin
+        rd_data_c = {32{cnt_second_ok}} & (cnt_offset[2] ? cnt_hi_value : cnt_low_slot[{1'b1, cnt_row}]);
+        rd_err_c = !cnt_second_ok;
+      end
       OM_REG_ID: rd_data_c = OM_ID_VALUE;
       OM_REG_VERSION: rd_data_c = OM_VERSION_VALUE;
       OM_REG_GEOMETRY:
@@ -590,8 +636,6 @@ module om_csr #(
       OM_REG_INT_COALESCE: rd_data_c = {csr_coal_timer_q, 8'd0, csr_coal_count_q};
       OM_REG_URPF_DISCARD_LO: rd_data_c = {12'd0, csr_discard_lo_q};
       OM_REG_URPF_DISCARD_HI: rd_data_c = {12'd0, csr_discard_hi_q};
-      CNT_LAST_LO: rd_data_c = cnt_low_q[OM_COUNTERS-1];
-      CNT_LAST_HI: rd_data_c = cnt_hi_value;
       OM_REG_ERRLOG_STATUS: rd_data_c = {8'd0, log_overflow_q, 8'd0, 3'd0, log_count_q};
       OM_REG_ERRLOG_DATA0:
       rd_data_c = (log_count_q != 0) ? {2'd0, log_head_entry[OM_ERRI_CW_MSB:OM_ERRI_ADDR_LSB]} : 32'd0;
@@ -602,8 +646,8 @@ module om_csr #(
       OM_REG_ERRLOG_POP: rd_data_c = 32'd0;
       OM_REG_UELOG_PENDING: rd_data_c = {{(32 - OM_RAMS) {1'b0}}, ue_pending_q};
       default: begin
-        if (csr_rd_addr >= OM_REG_COUNTER_BASE && csr_rd_addr < CNT_LAST_LO) begin
-          rd_data_c = cnt_offset[2] ? cnt_hi_value : cnt_low_q[{1'b0, cnt_offset[6:3]}];
+        if (csr_rd_addr >= OM_REG_COUNTER_BASE && csr_rd_addr < CNT_SECOND) begin
+          rd_data_c = cnt_offset[2] ? cnt_hi_value : cnt_low_slot[{1'b0, cnt_row}];
         end else if (csr_rd_addr >= OM_REG_UELOG_BASE && csr_rd_addr < OM_REG_UELOG_BASE + 4 * OM_RAMS) begin
           rd_data_c = {12'd0, ue_addr_q[ue_offset[5:2]]};
         end else begin
@@ -627,8 +671,8 @@ module om_csr #(
         csr_rdata_q  <= rd_data_c;
         csr_rresp_q  <= rd_err_c ? RESP_SLVERR : RESP_OKAY;
         if (csr_rd_addr >= OM_REG_COUNTER_BASE && csr_rd_addr <= CNT_LAST_LO && !cnt_offset[2]) begin
-          cnt_hi_latch_q <= cnt_offset[7] ? cnt_high_q[OM_COUNTERS-1] : cnt_high_q[{1'b0, cnt_offset[6:3]}];
-          cnt_hi_carry_q <= cnt_offset[7] ? cnt_carry_q[OM_COUNTERS-1] : cnt_carry_q[{1'b0, cnt_offset[6:3]}];
+          cnt_hi_latch_q <= cnt_high_read;
+          cnt_hi_carry_q <= cnt_carry_read;
         end
       end
     end

@@ -731,7 +731,8 @@ module om_top #(
       .TILE_BITS  (TILE_BITS),
       .WORD_BITS  (WORD_BITS),
       .RECORD_BITS(RECORD_BITS),
-      .BUCKET_BITS(BUCKET_BITS)
+      .BUCKET_BITS(BUCKET_BITS),
+      .COUNTERS   (OM_COUNTERS)
   ) u_csr (
       .clk                   (clk),
       .rst_n                 (rst_sync_n),
