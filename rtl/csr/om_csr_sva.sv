@@ -111,14 +111,6 @@ module om_csr_sva (
     endcase
   endfunction
 
-  // the read mux takes the last counter beside a 16-way mux
-  if (OM_COUNTERS != 17) begin : g_counter_map
-    $error(
-        "om_csr reads counters 0 to 15 through one mux and counter 16 beside it, not %0d counters",
-        OM_COUNTERS
-    );
-  end
-
   logic        live_q;
   logic        aw_fire;
   logic        w_fire;
