@@ -86,7 +86,7 @@ module om_csr #(
   localparam [11:0] CNT_LAST_LO = CNT_END - 12'd8;
   localparam [11:0] CNT_SECOND = (OM_COUNTERS > 16) ? OM_REG_COUNTER_BASE + 12'h080 : CNT_END;
   localparam [11:0] CNT_SECOND_PAGE = {OM_REG_COUNTER_BASE[11:8], 8'b1???_????};
-  localparam [4:0] CNT_SECOND_ROWS = (OM_COUNTERS > 16) ? OM_COUNTERS[4:0] - 5'd16 : 5'd0;
+  localparam [4:0] CNT_SECOND_ROWS = OM_COUNTERS[4:0] - 5'd16;
 
   generate
     if (OM_COUNTERS <= OM_CNT_SCRUB_PASSES || OM_COUNTERS > CNT_SLOTS) begin : g_counter_count
@@ -567,7 +567,7 @@ module om_csr #(
   wire [11:0] cnt_offset = csr_rd_addr - OM_REG_COUNTER_BASE;
   wire [11:0] ue_offset = csr_rd_addr - OM_REG_UELOG_BASE;
   wire [3:0] cnt_row = cnt_offset[6:3];
-  wire cnt_second_ok = {1'b0, cnt_row} < CNT_SECOND_ROWS;
+  wire cnt_second_ok;
 
   // Counters are read in groups of 16, each through one mux on offset bits 6:3. The read mux decodes the first
   // group by its address range and the second by its half page, and the latch picks the group by offset bit 7
@@ -578,6 +578,12 @@ module om_csr #(
   wire cnt_carry_slot[0:CNT_SLOTS-1];
 
   generate
+    if (OM_COUNTERS > 16) begin : g_cnt_second
+      assign cnt_second_ok = {1'b0, cnt_row} < CNT_SECOND_ROWS;
+    end else begin : g_cnt_first_only
+      assign cnt_second_ok = 1'b0;
+    end
+
     for (c = 0; c < CNT_SLOTS; c = c + 1) begin : g_cnt_slot
       localparam FOLDED = (OM_COUNTERS > 16) ? c : c % 16;
       localparam SOURCE = (FOLDED < OM_COUNTERS) ? FOLDED : OM_COUNTERS - 1;
