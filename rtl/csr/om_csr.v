@@ -82,20 +82,22 @@ module om_csr #(
   // counters in the 256-byte page at OM_REG_COUNTER_BASE. COUNTERS sizes the increment port alone, because the
   // port list cannot see the include files.
   localparam CNT_SLOTS = 32;
-  localparam [11:0] CNT_END = OM_REG_COUNTER_BASE + 12'd8 * OM_COUNTERS[11:0];
-  localparam [11:0] CNT_LAST_LO = CNT_END - 12'd8;
-  localparam [11:0] CNT_SECOND = (OM_COUNTERS > 16) ? OM_REG_COUNTER_BASE + 12'h080 : CNT_END;
+  localparam CNT_COUNT_FITS = OM_COUNTERS > OM_CNT_SCRUB_PASSES && OM_COUNTERS <= CNT_SLOTS;
+  localparam CNT_PAGE_FITS = OM_REG_COUNTER_BASE[7:0] == 8'd0 && OM_REG_COUNTER_BASE + 256 <= OM_REG_ERRLOG_STATUS;
+  localparam CNT_PORT_FITS = COUNTERS == OM_COUNTERS;
+  localparam [11:0] CNT_LAST_LO = OM_REG_COUNTER_BASE + 12'd8 * (OM_COUNTERS[11:0] - 12'd1);
+  localparam [11:0] CNT_SECOND = (OM_COUNTERS > 16) ? OM_REG_COUNTER_BASE + 12'h080 : CNT_LAST_LO + 12'd8;
   localparam [11:0] CNT_SECOND_PAGE = {OM_REG_COUNTER_BASE[11:8], 8'b1???_????};
-  localparam [4:0] CNT_SECOND_ROWS = OM_COUNTERS[4:0] - 5'd16;
+  localparam [15:0] CNT_SECOND_ROWS = (OM_COUNTERS > 16) ? 16'hFFFF >> (32 - OM_COUNTERS) : 16'h0000;
 
   generate
-    if (OM_COUNTERS <= OM_CNT_SCRUB_PASSES || OM_COUNTERS > CNT_SLOTS) begin : g_counter_count
+    if (!CNT_COUNT_FITS) begin : g_counter_count
       om_csr_counter_count_outside_13_to_32 u_refuse ();
     end
-    if (OM_REG_COUNTER_BASE[7:0] != 8'd0 || OM_REG_COUNTER_BASE + 256 > OM_REG_ERRLOG_STATUS) begin : g_counter_page
+    if (!CNT_PAGE_FITS) begin : g_counter_page
       om_csr_counters_need_a_page_of_their_own u_refuse ();
     end
-    if (COUNTERS != OM_COUNTERS) begin : g_counter_port
+    if (!CNT_PORT_FITS) begin : g_counter_port
       om_csr_counters_parameter_differs_from_om_counters u_refuse ();
     end
   endgenerate
@@ -198,7 +200,7 @@ module om_csr #(
       wr_err_c = (cpl_size_new[4:0] < OM_CPL_SIZE_MIN) || (cpl_size_new[4:0] > OM_CPL_SIZE_MAX);
       OM_REG_CMD_CONS: wr_err_c = !cons_writable;
       default: begin
-        if (csr_wr_addr >= OM_REG_COUNTER_BASE && csr_wr_addr < CNT_END) begin
+        if (csr_wr_addr >= OM_REG_COUNTER_BASE && csr_wr_addr < OM_REG_COUNTER_BASE + 8 * OM_COUNTERS) begin
           wr_err_c = 1'b0;
         end else if (csr_wr_addr >= OM_REG_UELOG_BASE && csr_wr_addr < OM_REG_UELOG_BASE + 4 * OM_RAMS) begin
           wr_err_c = 1'b0;
@@ -567,7 +569,7 @@ module om_csr #(
   wire [11:0] cnt_offset = csr_rd_addr - OM_REG_COUNTER_BASE;
   wire [11:0] ue_offset = csr_rd_addr - OM_REG_UELOG_BASE;
   wire [3:0] cnt_row = cnt_offset[6:3];
-  wire cnt_second_ok;
+  wire cnt_second_ok = CNT_SECOND_ROWS[cnt_row];
 
   // Counters are read in groups of 16, each through one mux on offset bits 6:3. The read mux decodes the first
   // group by its address range and the second by its half page, and the latch picks the group by offset bit 7
@@ -578,12 +580,6 @@ module om_csr #(
   wire cnt_carry_slot[0:CNT_SLOTS-1];
 
   generate
-    if (OM_COUNTERS > 16) begin : g_cnt_second
-      assign cnt_second_ok = {1'b0, cnt_row} < CNT_SECOND_ROWS;
-    end else begin : g_cnt_first_only
-      assign cnt_second_ok = 1'b0;
-    end
-
     for (c = 0; c < CNT_SLOTS; c = c + 1) begin : g_cnt_slot
       localparam FOLDED = (OM_COUNTERS > 16) ? c : c % 16;
       localparam SOURCE = (FOLDED < OM_COUNTERS) ? FOLDED : OM_COUNTERS - 1;
