@@ -126,7 +126,9 @@ time), the two builds of `om_top` 11 to 17 minutes each, on this machine shared 
 The last run of `make coverage`, inside `.ci/run` on a clean clone, gave the figures below. The waiver list is
 empty, so the figures with and without waivers are the same. The places left uncovered are the default arm of
 om_upd_dec's state machine, which no state reaches, and the saturation of om_csr's interrupt-coalescing age counter
-at 65,535 cycles.
+at 65,535 cycles. The om_csr row is from a later run of its own four tests alone (`make coverage-csr_unit` and the
+other om_csr rows of `dv/tests.txt`, merged by `dv/coverage.py` as `make coverage` does), after its counter read map
+changed.
 
 | Unit | Lines covered | Branches covered |
 | --- | --- | --- |
@@ -137,7 +139,7 @@ at 65,535 cycles.
 | om_res | 89 of 89 (100%) | 38 of 38 (100%) |
 | om_mem | 223 of 223 (100%) | 100 of 100 (100%) |
 | om_upd | 602 of 603 (99.8%) | 232 of 232 (100%) |
-| om_csr | 280 of 281 (99.6%) | 67 of 68 (98.5%) |
+| om_csr | 283 of 284 (99.6%) | 67 of 68 (98.5%) |
 | om_top | 42 of 42 (100%) | 6 of 6 (100%) |
 | common | 151 of 151 (100%) | 60 of 60 (100%) |
 
@@ -159,7 +161,7 @@ at 65,535 cycles.
 | Worst setup slack, full geometry, ASAP7 slow corner, 400 MHz | not negative | +236 ps by ideal clocks before buffering; +62 ps by the synthesis tool's layout estimate (see the known issues) | `make synth` |
 | Cells after synthesis, full geometry | — | 1,050,963 | `make synth` |
 | Line and branch coverage per unit | at least 90% of lines and of branches | 99.6% to 100% of lines and 98.5% to 100% of branches in every unit, with no waiver (see `make coverage` above) | `make coverage` |
-| Mutants (deliberate test bugs, `dv/mutants`) | every row killed, at most two waived with a proof | 43 killed (39 drawn, 11 of them over the lines that uRPF and the scrub age changed; 4 hand-placed for the posted-write and fence-drain tests), 2 waived with an equivalence proof (M07, M36) | `make mutants` |
+| Mutants (deliberate test bugs, `dv/mutants`) | every row killed, at most two waived with a proof | 44 killed (40 drawn, 12 of them over the lines that uRPF, the scrub age and om_csr's counter read map changed; 4 hand-placed for the posted-write and fence-drain tests), 2 waived with an equivalence proof (M07, M36); after the counter read map changed, om_csr's five rows and M36 with its proof were run again, not the whole table | `make mutants` |
 | Layout at the place-and-route geometry, per unit: setup WNS at WC, hold WNS at BC, router DRC, unrouted nets and wiring faults | no negative slack, no violation, every net routed | met in every unit (setup from +342 ps in om_upd, hold from +17.2 ps in om_eng, 0 violations, 0 unrouted nets, 0 wiring faults, see the table below) | `make pnr` |
 | Synthesized netlist of `om_top` at the place-and-route geometry: reset from x, and one top-level test | every control output known after reset; the test passes | both pass; the table test checked 17,111 answers (11,388 keys, 5,723 of them with uRPF) over 22,622 cycles, 156 s with its model build; synthesis 254 s, 801,770 cells | `make pnr-gate` |
 
@@ -177,7 +179,7 @@ blocks M5 behind the pins (`syn/pnr/om_upd.mk`); without that the router left ov
 | om_eng | 94,360 (0) | 11,314 | 50% | +654 ps | +17.2 ps | 0 | 0 of 98,221 nets, 0 |
 | om_mem_level | 54,083 (4) | 13,798 | 44% | +815 ps | +20.0 ps | 0 | 0 of 56,492 nets, 0 |
 | om_res | 21,050 (0) | 3,046 | 44% | +750 ps | +24.8 ps | 0 | 0 of 21,321 nets, 0 |
-| om_csr | 16,847 (0) | 2,518 | 46% | +996 ps | +24.8 ps | 0 | 0 of 17,432 nets, 0 |
+| om_csr | 17,695 (0) | 2,560 | 47% | +932 ps | +27.7 ps | 0 | 0 of 18,280 nets, 0 |
 | om_upd | 36,913 (10) | 7,808 | 46% | +342 ps | +19.8 ps | 0 | 0 of 38,155 nets, 0 |
 
 In the last runs of om_dir, om_spt, om_eng, om_mem_level, om_csr and om_upd, place and route took between 1.6 and 22
@@ -231,9 +233,10 @@ targets not yet measured, and weaknesses found:
   saw, so there it accepts a destination and a source answer of two versions that are both possible in the same
   commit state, and counts those keys apart. None occurred in the runs so far; every pair across a route change was
   checked against one version.
-- om_csr's register read picks counter 16's high half by one offset bit beside the shared mux, which fits exactly 17
-  counters; only its bound checker refuses another count, so lint and synthesis would not flag a change of
-  OM_COUNTERS.
+- om_csr's counter read map fits 13 to 32 counters, the page that the specification gives them, and another count
+  stops lint, elaboration and synthesis. Because a Verilog-2005 port list cannot see the include files, the
+  increment port is sized by a `COUNTERS` parameter that `om_top` sets to `OM_COUNTERS`; its default must be changed
+  with `OM_COUNTERS`, or om_csr alone (its unit tests and layout) does not build.
 - The lookup results of `top_completion_drain` show an early completion only when it is far early. With the
   fence counted as drained at its admission they go wrong, but with the drain counted 8 or 20 cycles early they
   stay correct, because software fetches its next command 10 to 15 cycles after the completion. Only the bound
