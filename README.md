@@ -84,7 +84,7 @@ by unit, equivalence of each routed netlist, gate-level tests). The tools and th
 
 `make pnr` takes the place-and-route geometry of `om_top` (two 256-word tiles per level, RAM wrappers on the ASAP7
 fakeram and fakeregfile macros) through synthesis and the stock OpenROAD flow at 400 MHz, timed at the slow (WC) and
-fast (BC) corners with separate minimum and maximum delays on every port. After synthesis this build has 801,770
+fast (BC) corners with separate minimum and maximum delays on every port. After synthesis this build has 802,107
 cells, so it is laid out unit by unit from one configuration and the constraints of `syn/om_top.sdc`: om_kin, om_dir,
 om_spt, om_eng (one of four engines), om_mem_level (one of eight levels), om_res, om_upd and om_csr. The glue of
 `om_top` and of `om_mem` around its levels is not laid out. A unit passes when its setup slack at WC and hold slack
@@ -158,12 +158,12 @@ changed.
 | A memory level's scrub pass beside a steady posted stream to one tile at 75% load, with a planted single-bit error in that tile | within the specification's bound with updates waiting (1,361,528 cycles at BUBBLE 63), error corrected; no stall and a node word every 4 cycles | first pass in 6,863 cycles, error corrected; no stall; 0.383 node words per cycle | `make test` (`top_scrub_posted_stream`) |
 | Test-plan cover points | none at zero | 122 points (14 of them for uRPF verdicts and source answers), none at zero | `make cover` |
 | Proofs | proved, or bounded with the depth stated | 10 proved; the update engine bounded to depth 24 | `make formal` |
-| Worst setup slack, full geometry, ASAP7 slow corner, 400 MHz | not negative | +236 ps by ideal clocks before buffering; +62 ps by the synthesis tool's layout estimate (see the known issues) | `make synth` |
-| Cells after synthesis, full geometry | — | 1,050,963 | `make synth` |
+| Worst setup slack, full geometry, ASAP7 slow corner, 400 MHz | not negative | +68 ps by ideal clocks before buffering; +106 ps by the synthesis tool's layout estimate (see the known issues) | `make synth` |
+| Cells after synthesis, full geometry | — | 1,053,462 | `make synth` |
 | Line and branch coverage per unit | at least 90% of lines and of branches | 99.6% to 100% of lines and 98.5% to 100% of branches in every unit, with no waiver (see `make coverage` above) | `make coverage` |
 | Mutants (deliberate test bugs, `dv/mutants`) | every row killed, at most two waived with a proof | 44 killed (40 drawn, 12 of them over the lines that uRPF, the scrub age and om_csr's counter read map changed; 4 hand-placed for the posted-write and fence-drain tests), 2 waived with an equivalence proof (M07, M36); after the counter read map changed, om_csr's five rows and M36 with its proof were run again, not the whole table | `make mutants` |
 | Layout at the place-and-route geometry, per unit: setup WNS at WC, hold WNS at BC, router DRC, unrouted nets and wiring faults | no negative slack, no violation, every net routed | met in every unit (setup from +342 ps in om_upd, hold from +17.2 ps in om_eng, 0 violations, 0 unrouted nets, 0 wiring faults, see the table below) | `make pnr` |
-| Synthesized netlist of `om_top` at the place-and-route geometry: reset from x, and one top-level test | every control output known after reset; the test passes | both pass; the table test checked 17,111 answers (11,388 keys, 5,723 of them with uRPF) over 22,622 cycles, 156 s with its model build; synthesis 254 s, 801,770 cells | `make pnr-gate` |
+| Synthesized netlist of `om_top` at the place-and-route geometry: reset from x, and one top-level test | every control output known after reset; the test passes | both pass; the table test checked 17,111 answers (11,388 keys, 5,723 of them with uRPF) over 22,622 cycles, 103 s with its model build; synthesis 161 s, 802,107 cells | `make pnr-gate` |
 
 The layout figures of each unit come from `make pnr` (or `make pnr-UNIT`) on the current RTL, with both routing
 checks. Cells include the buffers of the clock tree and of timing repair, and the macros, but not the tap and filler
@@ -202,18 +202,20 @@ targets not yet measured, and weaknesses found:
 - The bound checkers check only after a clock edge has found their reset low, because a random start leaves the
   reset high until the testbench first drives it. Every test resets at its start, but nothing flags a test that
   never does, whose checkers would stay idle.
-- `make synth` meets the clock with little room. By the synthesis tool's layout estimate the worst path (+62 ps)
-  runs from a RAM read-row register in a memory level (a net of fanout 286 behind one gate) through the tile
-  crossbar and the SECDED decoder to the correction flips in om_mem, which has no simple cut; the same family of
-  paths gave +47 ps and +25 ps in earlier syntheses. Next (+75 ps) is a path that the scrub age added: from a level's
-  scrub write-back request through the scheduler's choice of the posted-queue head to the posted FIFO's load enable
-  (a fanout of 268). Registering the aged access's tile decode per tile would cut it; that was not tried. By ideal
-  clocks the worst endpoints (+236 ps) are in om_leaf's suffix compare. The worst paths move between syntheses of
-  designs that differ elsewhere. Two rounds of cuts were made in release 1.0 (om_csr's counters, error log pop and
-  overflow count, then its LOG_OVERFLOW cause and om_res's choice of the best engine); the paths still within a
-  tenth of the period are listed here rather than cut again. The uRPF paths are not among them: the key port's
-  ready decision, the join in om_res and the new counters have more than 500 ps of slack. The full geometry has not
-  been through place and route.
+- `make synth` meets the clock with little room. By the synthesis tool's layout estimate the worst path (+106 ps) is
+  one that the scrub age added: from the SCRUB register through a memory level's scrubber and the scheduler's choice
+  of the posted-queue head to the posted FIFO's entries (nets of fanout 251 and 303). Registering the aged access's
+  tile decode per tile would cut it; that was not tried. By ideal clocks the worst endpoint (+68 ps) is om_leaf's word
+  error flag, behind unbuffered nets of fanout 62 to 132. The worst paths move between syntheses of designs that
+  differ elsewhere: the synthesis before om_csr's counter read map changed (which adds 72 cells to om_csr synthesized
+  alone) gave +62 ps by the estimate, from a RAM read-row register in a memory level (a net of fanout 286 behind one
+  gate) through the tile crossbar and the SECDED decoder to the correction flips in om_mem, which has no simple cut
+  (the same family gave +47 ps and +25 ps earlier), then +75 ps on the scrub path, and +236 ps by ideal clocks in
+  om_leaf's suffix compare. Two rounds of cuts were made in release 1.0 (om_csr's counters, error log pop and overflow
+  count, then its LOG_OVERFLOW cause and om_res's choice of the best engine); the paths still within a tenth of the
+  period are listed here rather than cut again. The uRPF paths are not among them: the key port's ready decision, the
+  join in om_res and the new counters have more than 500 ps of slack. The full geometry has not been through place and
+  route.
 - The glue of `om_top` and `om_mem` is not laid out. The table test on the synthesized netlist runs on the
   simulator's two-state compiled model from a random start, because the four-state simulator took 0.5 to 2 s a cycle
   on that netlist with the testbench attached, so only the reset test starts that netlist from x.
