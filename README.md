@@ -126,9 +126,7 @@ time), the two builds of `om_top` 11 to 17 minutes each, on this machine shared 
 The last run of `make coverage`, inside `.ci/run` on a clean clone, gave the figures below. The waiver list is
 empty, so the figures with and without waivers are the same. The places left uncovered are the default arm of
 om_upd_dec's state machine, which no state reaches, and the saturation of om_csr's interrupt-coalescing age counter
-at 65,535 cycles. The om_csr row is from a later run of its own four tests alone (`make coverage-csr_unit` and the
-other om_csr rows of `dv/tests.txt`, merged by `dv/coverage.py` as `make coverage` does), after its counter read map
-changed.
+at 65,535 cycles.
 
 | Unit | Lines covered | Branches covered |
 | --- | --- | --- |
@@ -149,19 +147,19 @@ changed.
 | --- | --- | --- | --- |
 | Key-to-result latency | at most 56 cycles, one value | 52 cycles for every result checked, with and without uRPF, the value that GEOMETRY gives | `make test` (every top-level test reads GEOMETRY and checks each result) |
 | Bytes per prefix, 256k IPv6 + 64k IPv4 at full geometry | at most 14 | 11.90 | `make fit` |
-| No intake stall at 75% offered load with updates; node-word writes, mostly posted stream | none; at least one every 4 cycles | none; 0.512 per cycle, the whole offered rate | `make test` (`top_rate75`) |
-| The same on a 58k table over 20,000 cycles, the builder's incremental stream (in-place commits, copy-on-write blocks, records, a fence every 16 updates); the table's node words are loaded by the backdoor | none; at least one every 4 cycles | none; 0.314 per cycle, the whole offered rate | `make test` (`top_rate75_incremental`) |
+| No intake stall at 75% offered load with updates; node-word writes, mostly posted stream | none; at least one every 4 cycles | none; 0.514 per cycle, the whole offered rate | `make test` (`top_rate75`) |
+| The same on a 58k table over 20,000 cycles, the builder's incremental stream (in-place commits, copy-on-write blocks, records, a fence every 16 updates); the table's node words are loaded by the backdoor | none; at least one every 4 cycles | none; 0.325 per cycle, the whole offered rate | `make test` (`top_rate75_incremental`) |
 | The same, in-place leaf commits alone over levels and engines | none; at least one every 4 cycles | none; 0.326 per cycle, the whole offered rate | `make test` (`top_rate75_leaf_commits`) |
 | With uRPF on every key, 75% slot load (37.5% of cycles offer a key) with the builder's incremental stream on a 58k table, from a pipe that offers no key in a second slot | no intake stall; at least one node-word write every 4 cycles | none (counters 5, 6, 7 and 16 still); 0.306 node words per cycle at a slot load of 0.775 | `make test` (`top_urpf_rate75`) |
 | The same with random arrivals that ignore the second slot: wait per key from first offer to transfer | measured, no target | mean 0.401 cycles, maximum 1 (40.1% of keys waited, all in second slots); no stall; 0.321 node words per cycle | `make test` (`top_urpf_rate75_random`) |
 | Each tile gets a write slot at 75% load and above | at least once every 64 cycles | while anything waits no run of lookup slots is longer than BUBBLE (63 after reset), with or without uRPF; keys without uRPF see the bubble after 62 | `make test` (`kin_unit`, `top_urpf_pairs_meet`, `top_latency`), `make formal` (om_kin) |
-| A memory level's scrub pass beside a steady posted stream to one tile at 75% load, with a planted single-bit error in that tile | within the specification's bound with updates waiting (1,361,528 cycles at BUBBLE 63), error corrected; no stall and a node word every 4 cycles | first pass in 6,863 cycles, error corrected; no stall; 0.383 node words per cycle | `make test` (`top_scrub_posted_stream`) |
+| A memory level's scrub pass beside a steady posted stream to one tile at 75% load, with a planted single-bit error in that tile | within the specification's bound with updates waiting (1,361,528 cycles at BUBBLE 63), error corrected; no stall and a node word every 4 cycles | first pass in 7,003 cycles, error corrected; no stall; 0.383 node words per cycle | `make test` (`top_scrub_posted_stream`) |
 | Test-plan cover points | none at zero | 122 points (14 of them for uRPF verdicts and source answers), none at zero | `make cover` |
 | Proofs | proved, or bounded with the depth stated | 10 proved; the update engine bounded to depth 24 | `make formal` |
 | Worst setup slack, full geometry, ASAP7 slow corner, 400 MHz | not negative | +68 ps by ideal clocks before buffering; +106 ps by the synthesis tool's layout estimate (see the known issues) | `make synth` |
 | Cells after synthesis, full geometry | — | 1,053,462 | `make synth` |
 | Line and branch coverage per unit | at least 90% of lines and of branches | 99.6% to 100% of lines and 98.5% to 100% of branches in every unit, with no waiver (see `make coverage` above) | `make coverage` |
-| Mutants (deliberate test bugs, `dv/mutants`) | every row killed, at most two waived with a proof | 44 killed (40 drawn, 12 of them over the lines that uRPF, the scrub age and om_csr's counter read map changed; 4 hand-placed for the posted-write and fence-drain tests), 2 waived with an equivalence proof (M07, M36); after the counter read map changed, om_csr's five rows and M36 with its proof were run again, not the whole table | `make mutants` |
+| Mutants (deliberate test bugs, `dv/mutants`) | every row killed, at most two waived with a proof | 44 killed (40 drawn, 12 of them over the lines that uRPF, the scrub age and om_csr's counter read map changed; 4 hand-placed for the posted-write and fence-drain tests), 2 waived with an equivalence proof (M07, M36) | `make mutants` |
 | Layout at the place-and-route geometry, per unit: setup WNS at WC, hold WNS at BC, router DRC, unrouted nets and wiring faults | no negative slack, no violation, every net routed | met in every unit (setup from +342 ps in om_upd, hold from +17.2 ps in om_eng, 0 violations, 0 unrouted nets, 0 wiring faults, see the table below) | `make pnr` |
 | Synthesized netlist of `om_top` at the place-and-route geometry: reset from x, and one top-level test | every control output known after reset; the test passes | both pass; the table test checked 17,111 answers (11,388 keys, 5,723 of them with uRPF) over 22,622 cycles, 103 s with its model build; synthesis 161 s, 802,107 cells | `make pnr-gate` |
 
@@ -191,14 +189,16 @@ proof up to 2.2 minutes.
 Tests that fail on the current RTL are listed in `dv/known_issues.txt` (none at present). Features not yet built,
 targets not yet measured, and weaknesses found:
 
-- `.ci/run` took 38 minutes (2,264 s) on a clean clone with an empty home folder on this 8-core machine (142
-  passed, 0 failed; `make test` 131 passed), above the aims of ten minutes for lint, test and elab and half an hour
-  with coverage, proofs and mutants. Release 1.0 took 35 minutes with 118 test rows; since then the coverage models
-  build beside the tests with their hot code at `-O1`, the equivalence proof of mutant M07 takes 91 s instead of
-  260 s, and the proofs run first, on their own (about 70 s), because beside the tests and mutants the update
-  engine's bounded proof timed out. The 13 new test rows and 12 new mutant rows took more than those savings. The
-  test phase took 19 minutes and the coverage runs after it most of the rest. An earlier clean run, with layout runs
-  sharing the machine, took 41 minutes and failed on proofs that timed out, which led to running them first.
+- `.ci/run` took 36 minutes (2,180 s) on a clean clone with an empty home folder on this 8-core machine (146 passed, 0
+  failed; `make test` 135 passed), above the aims of ten minutes for lint, test and elab and half an hour with
+  coverage, proofs and mutants. Release 1.0 took 35 minutes with 118 test rows. The proofs run first, on their own (71
+  seconds), because beside the tests and mutants the update engine's bounded proof timed out. The test phase then took
+  14 minutes, with the mutants on half the cores and the coverage models building at the same priority, but the
+  Verilator models of the coverage runs were done only 13 minutes after the tests, and the coverage runs took 9
+  minutes after that. The models take about 6,300 s of CPU time, the two of `om_top` 12 to 18 minutes each. Building
+  four models at a time instead of two lengthened the test phase to 24 minutes and was dropped. A run with the mutants
+  on every core and the models at a lower priority took 38 minutes, and another such run failed because two rate rows
+  ran past their wall-clock limit of 600 s, since raised to the 900 s of the other rate rows.
 - A bound checker that ends a run without having seen its reset low fails the test, but the check is made once per
   simulation run, not per test function: in a run of several test functions the first reset arms the checkers for
   all of them.
