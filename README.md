@@ -196,9 +196,10 @@ targets not yet measured, and weaknesses found:
   14 minutes, with the mutants on half the cores and the coverage models building at the same priority, but the
   Verilator models of the coverage runs were done only 13 minutes after the tests, and the coverage runs took 9
   minutes after that. The models take about 6,300 s of CPU time, the two of `om_top` 12 to 18 minutes each. Building
-  four models at a time instead of two lengthened the test phase to 24 minutes and was dropped. A run with the mutants
-  on every core and the models at a lower priority took 38 minutes, and another such run failed because two rate rows
-  ran past their wall-clock limit of 600 s, since raised to the 900 s of the other rate rows.
+  four models at a time instead of two lengthened the test phase to 24 minutes and the run to 48 minutes, and was
+  dropped. A run with the mutants on every core and the models at a lower priority took 38 minutes, and another such
+  run failed because two rate rows ran past their wall-clock limit of 600 s, since raised to the 900 s of the other
+  rate rows.
 - A bound checker that ends a run without having seen its reset low fails the test, but the check is made once per
   simulation run, not per test function: in a run of several test functions the first reset arms the checkers for
   all of them.
