@@ -7,7 +7,9 @@ perfect hash, with up to four hybrid trie-trees per bin (one per prefix-length g
 VRF default table. Software changes the table by posting commands on a ring in host memory. Lookups never stop for
 an update, and every lookup answers from exactly one committed version of the table. A key may also ask for a
 lookup of its source address, for a loose unicast reverse-path-forwarding (uRPF) check; such a key takes two
-lookup slots and its result carries both answers and a verdict.
+lookup slots and its result carries both answers and a verdict. A route may name a weighted ECMP group instead of
+a next hop, and the block then returns the result index of one member of the group, chosen from a flow hash that
+the key carries.
 
 This document specifies everything that is visible at the ports and in the registers. Field positions are given
 once here and are repeated, as named constants, in the include files of the RTL (``rtl/include``).
@@ -56,6 +58,14 @@ The design has eight memory levels and four group engines at every size. The oth
      - 12
      - 12
      - 8
+   * - ``GROUP_BITS`` (ECMP group entries)
+     - 12
+     - 10
+     - 8
+   * - ``SLOT_BITS`` (ECMP member slots; member words = 2^(SLOT_BITS − 1))
+     - 14
+     - 12
+     - 10
 
 Short-prefix entries (256) and VRF defaults (8,192) are the same at every size. A pointer is 14 bits at every size,
 tile in bits 13:10 and word in bits 9:0. A pointer whose tile is not below 2^TILE_BITS or whose word is not below
@@ -87,7 +97,7 @@ There is one clock and one active-low asynchronous reset.
      - Key stream handshake
    * - ``s_key_tdata``
      - in
-     - 288
+     - 304
      - Key, packed as below
    * - ``m_res_tvalid``, ``m_res_tready``
      - out, in
@@ -95,7 +105,7 @@ There is one clock and one active-low asynchronous reset.
      - Result stream handshake
    * - ``m_res_tdata``
      - out
-     - 80
+     - 96
      - Result, packed as below
    * - ``s_axil_*``
      - slave
@@ -144,6 +154,9 @@ Key and result packing
    * - key
      - 287:160
      - Source address, in the key's VRF and family; an IPv4 source is in bits 191:160 (ignored when URPF is 0)
+   * - key
+     - 303:288
+     - Flow hash, computed by the forwarding pipe over the packet's flow (see `ECMP resolution`_)
    * - result
      - 19:0
      - Result index (0 unless the status is hit)
@@ -152,9 +165,12 @@ Key and result packing
      - Matched prefix length (0 unless the status is hit)
    * - result
      - 29:28
-     - Status: 0 miss, 1 hit, 2 poison
+     - Status: 0 miss, 1 hit, 2 poison, 3 empty group
    * - result
-     - 31:30
+     - 30
+     - Resolved: the result index is that of a member of an ECMP group
+   * - result
+     - 31
      - Zero
    * - result
      - 47:32
@@ -171,16 +187,23 @@ Key and result packing
    * - result
      - 79:78
      - Verdict: 0 not checked, 1 pass, 2 fail, 3 unknown
+   * - result
+     - 91:80
+     - ECMP group number (0 unless the result is resolved or its status is empty group)
+   * - result
+     - 95:92
+     - Zero
 
-Bits 79:48 are zero for a key whose URPF bit is 0. Results leave in key order, one per key. A transfer on either stream follows the AXI4-Stream rules: once tvalid is high, tdata
+Bits 79:48 are zero for a key whose URPF bit is 0. The matched length is the route's length for a hit, resolved or
+not, and for an empty group; it is 0 for a miss and a poisoned result. Results leave in key order, one per key. A transfer on either stream follows the AXI4-Stream rules: once tvalid is high, tdata
 holds until the transfer.
 
 Latency and rate
 ~~~~~~~~~~~~~~~~
 
-With ``m_res_tready`` held high, the result of a key that transfers at clock edge *n* transfers at edge *n* + 52.
-The latency is 52 cycles for every key, with or without uRPF, and for every table, configuration and update
-activity. The key port can accept a key in every cycle. The only flow control is at the key port: ``s_key_tready``
+With ``m_res_tready`` held high, the result of a key that transfers at clock edge *n* transfers at edge *n* + 56.
+The latency is 56 cycles for every key, with or without uRPF, resolved through an ECMP group or not, and for every
+table, configuration and update activity. The key port can accept a key in every cycle. The only flow control is at the key port: ``s_key_tready``
 is low when
 
 * the cycle is the second slot of a key with uRPF (see `Source lookup`_);
@@ -200,7 +223,8 @@ Reset
 The reset clears every register, counter, FIFO and queue, the tile map (to its reset value), the displacement bank
 select and the ring state. During reset ``s_key_tready``, ``m_res_tvalid``, every AXI4-Lite ready and valid, every
 AXI4 master valid and ``irq`` are low. After reset a clearing sweep writes every RAM (tiles, bin records, both
-displacement banks, VRF defaults) with zero data and valid check bits; short-prefix entries are reset to invalid.
+displacement banks, VRF defaults, ECMP group entries and member words) with zero data and valid check bits, so every
+group has size 0 after reset; short-prefix entries are reset to invalid.
 ``STATUS.INIT_DONE`` rises when the sweep is done.
 
 During the sweep the AXI4-Lite port works normally. The AXI4 master issues nothing, and a write to ``CMD_PROD`` is
@@ -548,6 +572,8 @@ Resolution
 3. On a bin miss the candidate is the short-prefix table's answer.
 4. When no candidate matched, a valid VRF default answers with length 0.
 5. Otherwise the status is miss, with result and length 0.
+6. A destination answer with status hit whose result index lies in the ECMP window is resolved through its group
+   (see `ECMP resolution`_). Source answers are never resolved.
 
 Source lookup
 ~~~~~~~~~~~~~
@@ -589,6 +615,121 @@ A poisoned source answer is reported with result and length 0, like a poisoned d
 is logged like that of any lookup. It never changes the destination answer, and a poisoned destination answer
 never changes the verdict. The strict check, that the source route points at the packet's ingress interface,
 needs the next-hop table and is left to the forwarding pipe, which reads the source result index.
+
+
+ECMP resolution
+~~~~~~~~~~~~~~~
+
+A route names a weighted ECMP group through its result index. ``ECMP_WINDOW`` marks 4,096 result indices, from
+BASE × 4,096 to BASE × 4,096 + 4,095, as group routes, and the low 12 bits of such an index are the group number.
+The window is disabled at reset. A destination answer is resolved when all of the following hold: the window is
+enabled, the key's answer has status hit, and its result index lies in the window. The answer may come from an
+engine, a bin default, the short-prefix table or the VRF default. A miss or a poisoned answer carries index 0 and is
+never resolved, so a window at BASE 0 never turns a miss into a next hop. The source answer of a key with uRPF is
+never resolved, and its verdict uses the route's own index.
+
+The group table has 2^GROUP_BITS entries and the member table 2^SLOT_BITS slots, two slots per member word. A group
+entry gives a base slot and a size in slots. Software spreads a group's members over its slots in proportion to
+their weights, so a member with *w* slots of a group of size *n* gets the share *w* / *n* of the flows.
+
+Group entry (one codeword per group):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 13:0
+     - Base: the group's first slot, even
+   * - 15:14
+     - Reserved, zero
+   * - 26:16
+     - Size in slots, 0 to 1,024
+   * - 63:27
+     - Reserved, zero
+
+Member word (one codeword per word; word *k* holds slots 2\ *k* and 2\ *k* + 1):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 19:0
+     - Result index of slot 2\ *k*
+   * - 39:20
+     - Result index of slot 2\ *k* + 1
+   * - 63:40
+     - Reserved, written as given and ignored by lookups
+
+Group bases are even, so no member word holds slots of two groups. The slot after the last one of a group of odd
+size is not used. The block accepts a group entry only with base + size ≤ 2^SLOT_BITS (see `Errors on the ring`_).
+
+Mixing. The key's 16-bit flow hash *h* is mixed with the 16-bit ``ECMP_SEED`` *s*, with every step taken modulo
+2^16:
+
+* *L*\ (*x*) = *x3*, where *x1* = *x* xor (*x* << 7), *x2* = *x1* xor (*x1* >> 9) and *x3* = *x2* xor (*x2* << 8)
+* *m* = *L*\ ((*L*\ (*h*) + *s*) mod 2^16)
+
+*L* is invertible, so for each seed the mixing is a bijection of the 16-bit values. Examples: *h* = 0x0001 and *s* =
+0 give *L*\ (*h*) = 0x8181 and *m* = 0x6021; *h* = 0xBEEF gives *L*\ (*h*) = 0xC20B, and *m* = 0x2FE8 with *s* = 0 or
+*m* = 0x11DA with *s* = 0x1234.
+
+Slot rule. With base *b* and size *n* of the group, the chosen slot is
+
+  *slot* = *b* + ⌊(*m* × *n*) / 2^16⌋
+
+and the result carries the index held in that slot. Of the 65,536 values of *m*, each slot of the group receives
+either ⌊65,536 / *n*⌋ or ⌈65,536 / *n*⌉, so two slots of one group receive numbers of mixed hash values that differ
+by at most one, and a member with *w* slots gets its share *w* / *n* to within *w* / 65,536.
+
+Outcomes of a resolved answer, with the route's matched length kept in every case but poison:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Status
+     - Result index
+     - Resolved
+     - Group field
+   * - Group number at or above 2^GROUP_BITS
+     - 2, poison
+     - 0
+     - 0
+     - 0
+   * - Uncorrectable error in the group entry
+     - 2, poison
+     - 0
+     - 0
+     - 0
+   * - Size 0
+     - 3, empty group
+     - 0
+     - 0
+     - Group number
+   * - Uncorrectable error in the member word read
+     - 2, poison
+     - 0
+     - 0
+     - 0
+   * - Otherwise
+     - 1, hit
+     - Index in the chosen slot
+     - 1
+     - Group number
+
+A poisoned result has length 0, as every poisoned result. A group number at or above 2^GROUP_BITS reads no entry
+and is logged as a format error of the group table with the group number as address. An uncorrectable group entry
+or member word is logged like any lookup error, and the member table is not read for a group of size 0, for a
+group number out of range or for an uncorrectable group entry.
+
+Timing. The window is compared in stage 49 of the key's destination half: a key uses the ``ECMP_WINDOW`` value of the
+cycle in which its destination half is in stage 49, so a key whose destination half is in stage 49 in the cycle
+after the edge that accepts a write sees the new value. The flow hash is mixed in stage 1: a key uses the
+``ECMP_SEED`` value of the cycle after the edge at which it transfers, so a key that transfers at the edge that
+accepts a seed write already uses the new seed. The group table is read in stage 49 and the member table in stage 52
+(see `Versions`_ for the commits that write them).
 
 Memory and tile map
 -------------------
@@ -634,6 +775,12 @@ Commands execute in ring order.
    * - 0x06
      - Fence
      - 1
+   * - 0x07
+     - Write group entry
+     - 1
+   * - 0x08
+     - Write member words
+     - 1 + ⌈*n* / 4⌉
 
 Every command begins with the opcode in bits 7:0 of its first beat. Bits that this section calls reserved must be
 zero.
@@ -660,23 +807,37 @@ hold six entries each, entry *k* of a beat in the 40 bits starting at bit 40\ *k
 
 Fence (0x06). Bits 63:8 are reserved, bits 127:64 hold a 64-bit cookie, bits 255:128 are reserved.
 
+Write group entry (0x07). Bits 19:8 hold the group number, bits 63:20 are reserved, bits 127:64 hold the group entry,
+and bits 255:128 are reserved. Reserved bits of the entry must be zero. The write is always a commit.
+
+Write member words (0x08). Bit 8 is the commit flag, bits 15:9 are reserved, bits 28:16 hold the first word index,
+bits 31:29 are reserved, bits 40:32 hold the word count *n* minus one (1 to 512 words), and bits 255:41 are reserved.
+The payload follows in ⌈*n* / 4⌉ beats, four member words to a beat: word *j* of the command is in bits 64\ *i* + 63
+to 64\ *i* of payload beat ⌊*j* / 4⌋, with *i* = *j* mod 4. The words after the *n*-th in the last beat are ignored.
+Each word is written whole, both slots from the command, so a member write never reads the table. Without the commit
+flag the words are posted writes. With it the command writes exactly one word, as a commit.
+
 Versions
 ~~~~~~~~
 
 Writes fall into two kinds.
 
-* A *posted* write is a node-word target without the commit flag. It goes to a free word, one that no lookup can
-  reach in any version that may be in force. Posted writes land in memory cycles that lookups leave idle, in
+* A *posted* write is a node-word target without the commit flag, or a member word written without the commit
+  flag. It goes to a free word, one that no lookup can reach in any version that may be in force (for a member
+  word, one that no group entry in such a version covers). Posted writes land in memory cycles that lookups leave idle, in
   command order per level and in any order across levels.
 * A *commit* is a node-word target with the commit flag (an in-place rewrite of one word), a bin record, a
-  short-prefix or VRF-default entry, a tile reassign, or the bank toggle of a flip.
+  short-prefix or VRF-default entry, a tile reassign, the bank toggle of a flip, a group entry, or a member word
+  written with the commit flag.
 
 Commits go into force in groups. A group is a run of commits that are consecutive in ring order, carried by one
 token. The token enters the lookup pipeline at the key port's position, in a cycle in which no key is admitted, and
 each commit of the group writes its RAM in the stage at which lookups read that RAM. A group holds at most one commit
 per RAM, where the RAMs are the node words of each level (whatever the tile), the tile map of each level, the bin
-records, the short-prefix and VRF-default entries (which share one commit queue and count as one RAM), and the
-displacement bank toggle.
+records, the short-prefix and VRF-default entries (which share one commit queue and count as one RAM), the
+displacement bank toggle, the ECMP group table and the ECMP member table. The group table is written in stage 49 and
+the member table in stage 52, the stages at which lookups read them, so a lookup reads its group entry and its
+member word from one version.
 
 A commit joins a group only when every posted write before it in the ring, and every posted target of its own
 command, has landed. The commit targets of a node command join only after the command's last beat has arrived with
@@ -704,7 +865,7 @@ of a command that had not been fully fetched and checked when the key transferre
 
 A fence writes nothing. It is the last member of its group, which it joins once every earlier posted write has landed
 and the copy-back of every earlier flip is done. When the fence's token has passed the last memory read of the
-pipeline, 44 cycles after it entered, every lookup admitted before it has finished reading memory, and the fence's
+pipeline, the member table's read in stage 52, 53 cycles after it entered, every lookup admitted before it has finished reading memory, and the fence's
 completion may be written (see Completions_). Commands after the fence keep executing in the meantime. Their posted
 writes may land, and their commits go into force in later groups, before the fence's completion is written.
 
@@ -723,6 +884,11 @@ Software rules. Software must follow these rules; the block does not check them.
   and before the next flip of the same bucket. Until then a stale record could be exposed by a later displacement
   that maps its old bin back to it.
 * A tile is reassigned only when it holds no word that any version in force can reach.
+* Posted member words go only to words that no group entry covers in any version that may be in force. To change
+  a group without a mixed state, software writes the new slot block with posted member words, commits the group
+  entry to it, and reuses the old block only after the completion of a later fence. To move only the flows of one
+  member, software rewrites the member words that hold its slots with committed one-word writes, each carrying
+  both slots of its word.
 
 Flip. The block reads the whole flip, checks every payload beat and entry, and only then writes its entries into the
 inactive bank, so a flip that fails changes no bank. Its toggle is a commit. After the toggle the block copies the
@@ -799,6 +965,28 @@ Requests that meet
    * - A write of ``URPF_DISCARD_LO`` or ``URPF_DISCARD_HI`` against keys in flight
      - Each key's verdict uses the values of the cycle in which its source half is in stage 49. A key whose source
        half is in stage 49 in the cycle after the accepting edge sees the new value.
+   * - A lookup read, a posted member word and a scrub access on the group or member table in one cycle
+     - The lookup reads. The posted word and the scrub access wait for a cycle in which the table has no read; a
+       table is never read and written in one cycle. A lookup that is not resolved, a source half, a token and a
+       cycle without a key leave both tables free in their stages.
+   * - A token's group or member commit, the posted member word at the head of its queue and a scrub access on
+       that table in one cycle
+     - The commit writes. The posted word and the scrub access use a later free cycle.
+   * - A group commit and a member commit against lookups
+     - Each table is written in the token's own slot at its read stage, so a lookup before the token reads the old
+       entry and the old words, and a lookup after it the new ones. A lookup never reads a group entry of one version
+       and a member word of another.
+   * - A committed member word against lookups of the other slot of its word
+     - The word is written whole from the command, so the other slot holds the command's value from the token on.
+   * - A commit against earlier posted member words
+     - The commit's token enters only after those words have landed, so a committed group entry never points at
+       slots whose posted words are still waiting.
+   * - A write of ``ECMP_WINDOW`` against keys in flight
+     - Each key uses the value of the cycle in which its destination half is in stage 49. A key whose destination
+       half is in stage 49 in the cycle after the accepting edge sees the new value.
+   * - A write of ``ECMP_SEED`` against keys in flight
+     - Each key uses the value of the cycle after the edge at which it transfers. A key that transfers at the edge
+       that accepts the write uses the new seed.
 
 Completions
 ~~~~~~~~~~~
@@ -894,6 +1082,16 @@ A command is checked before any of its writes is made. The first failing check, 
    * - 10
      - BUCKET
      - A flip entry with a bucket out of range
+   * - 6
+     - COUNT
+     - A member word write with the commit flag and a count other than 1
+   * - 13
+     - GROUP
+     - A group number at or above 2^GROUP_BITS, or a group entry with a size above 1,024, an odd base, or a base plus
+       size above 2^SLOT_BITS
+   * - 14
+     - MEMBER
+     - A member word index at or above 2^(SLOT_BITS − 1), or a member write that runs past the end of the member table
    * - 11
      - SLVERR
      - A beat of the command was fetched with SLVERR
@@ -976,7 +1174,8 @@ The bubble is decided one slot early because a key with uRPF accepted in the las
 back by a cycle. While something waits, no run of lookup slots is longer than ``BUBBLE`` (or 2 when ``BUBBLE`` is
 1), and keys without uRPF see a forced bubble after ``BUBBLE`` − 1 of them (after 1 when ``BUBBLE`` is 1). The cycle
 without a key passes every RAM of the lookup path in turn, one stage per cycle, so while anything waits every tile,
-both directory RAMs and the VRF-default RAM see a cycle without a lookup at least once in every ``BUBBLE`` + 1
+both directory RAMs, the VRF-default RAM and both ECMP tables see a cycle without a lookup at least once in every
+``BUBBLE`` + 1
 cycles (3 when ``BUBBLE`` is 1), and a token can enter. Below that load the natural gaps serve. A forced bubble is
 counted as a stall. These bounds hold while ``BUBBLE`` keeps its value; a run under way when ``BUBBLE`` is lowered
 can go on for up to two slots past the new bound.
@@ -1010,14 +1209,14 @@ cycle *t* + 2, so a read accepted in cycle *t* + 2 or later returns it.
    * - 0x004
      - VERSION
      - RO
-     - 0x00010001
+     - 0x00010002
      - Major in 31:16, minor in 15:0
    * - 0x008
      - GEOMETRY
      - RO
      - per build
      - 3:0 levels (8), 7:4 TILE_BITS, 11:8 WORD_BITS, 15:12 engines (4), 19:16 RECORD_BITS, 23:20 BUCKET_BITS,
-       31:24 latency (52)
+       31:24 latency (56)
    * - 0x00C
      - CTRL
      - RW
@@ -1114,6 +1313,21 @@ cycle *t* + 2, so a read accepted in cycle *t* + 2 or later returns it.
      - RW
      - 0
      - 19:0 last result index of the discard range
+   * - 0x078
+     - ECMP_WINDOW
+     - RW
+     - 0
+     - 0 ENABLE, 19:12 BASE (result indices BASE × 4,096 to BASE × 4,096 + 4,095 name groups)
+   * - 0x07C
+     - ECMP_SEED
+     - RW
+     - 0
+     - 15:0 seed of the flow hash mixing
+   * - 0x080
+     - ECMP_GEOMETRY
+     - RO
+     - per build
+     - 3:0 GROUP_BITS, 7:4 SLOT_BITS
    * - 0x100 + 8 *i*
      - COUNTER *i* LO, HI at +4
      - RO
@@ -1165,8 +1379,11 @@ completions have been written since it was last set (a COUNT of 0 acts as 1), or
 the first completion that has not yet set it (TIMER 0 disables the timer). The other causes are set by their events.
 
 Counters. Counter *i* is 64 bits; reading LO captures HI for the next read of HI. Counters clear on reset and wrap.
-Counters 0 to 4 count the destination answer of each key, so a key with uRPF counts once. Counters 0 to 4 and 13 to 15
-count a result when it leaves the lookup pipeline for the result FIFO, not when it transfers on the result port, so a
+Counters 0 to 4 count the destination answer of each key, so a key with uRPF counts once. Hits (counter 1) are
+the results with status hit, resolved or not; a result with status empty group is counted in counter 18 only, so
+counters 1, 2, 3 and 18 add up to counter 0. A result poisoned by the group or member table counts in counter 3.
+Counter 4 counts the results whose route came from the short-prefix table and whose status is hit or empty group. Counters 0 to 4, 13 to 15, 17
+and 18 count a result when it leaves the lookup pipeline for the result FIFO, not when it transfers on the result port, so a
 result that ``m_res_tready`` holds back is already counted. A cycle with tvalid high and ``s_key_tready`` low counts
 in exactly one of counters 5, 6, 7 and 16, by the first reason that applies in the order 16 (second slot), 7, 5, 6.
 Counter 16 is not a stall: it is the cost of the second slot, which a forwarding pipe avoids by offering no key in it.
@@ -1201,7 +1418,7 @@ Counter 16 is not a stall: it is the cost of the second slot, which a forwarding
    * - 11
      - Uncorrectable errors
    * - 12
-     - Scrub passes completed, one for each pass of each of the 11 scrubbers (see `Scrubbing`_)
+     - Scrub passes completed, one for each pass of each of the 13 scrubbers (see `Scrubbing`_)
    * - 13
      - Keys checked by uRPF (results with a verdict other than 0)
    * - 14
@@ -1210,10 +1427,14 @@ Counter 16 is not a stall: it is the cost of the second slot, which a forwarding
      - uRPF verdicts unknown
    * - 16
      - Second slots of keys with uRPF in which tvalid was high
+   * - 17
+     - Results resolved through an ECMP group (status hit with the resolved bit)
+   * - 18
+     - Results with status empty group
 
 Error log. Every corrected or uncorrectable error, format error and map fault found by a lookup or the scrubber is
-reported with its RAM (0 to 7 the memory levels, 8 bin records, 9 displacement, 10 VRF defaults), address (pointer,
-slot, bank × 2^BUCKET_BITS + bucket, or index), kind (0 corrected, 1 uncorrectable, 2 format, 3 map fault), source
+reported with its RAM (0 to 7 the memory levels, 8 bin records, 9 displacement, 10 VRF defaults, 11 ECMP group table, 12 ECMP
+member table), address (pointer, slot, bank × 2^BUCKET_BITS + bucket, index, group number or member word index), kind (0 corrected, 1 uncorrectable, 2 format, 3 map fault), source
 (scrub or lookup), syndrome and codeword. Each RAM has one staging entry in front of a 16-entry FIFO, which takes one
 staged entry per cycle, lowest RAM first, and is read through ERRLOG_DATA0, ERRLOG_DATA1 and ERRLOG_POP. A staged
 entry waits while the FIFO is full. A corrected error at an address of the same RAM that is already in the FIFO is
@@ -1226,22 +1447,25 @@ each RAM is held in UELOG_ADDR until software clears its pending bit, so a full 
 Scrubbing
 ---------
 
-Every memory level, the record RAM, the displacement RAM and the VRF-default RAM has a scrubber of its own. A
-scrubber reads the words of its RAM in address order and starts again at address 0 after the last one. The
+Every memory level, the record RAM, the displacement RAM, the VRF-default RAM and the two ECMP tables has a scrubber
+of its own. A scrubber reads the words of its RAM in address order and starts again at address 0 after the last one. The
 addresses are the ones of the error log: a memory level is read tile by tile (2^(TILE_BITS + WORD_BITS) words), the
-records by slot (2^RECORD_BITS), the displacement RAM over both banks (2^(BUCKET_BITS + 1) words) and the VRF
-defaults by index (8,192). Every error found is logged with the scrub source. A correctable word is written back
+records by slot (2^RECORD_BITS), the displacement RAM over both banks (2^(BUCKET_BITS + 1) words), the VRF
+defaults by index (8,192), the group table by group number (2^GROUP_BITS) and the member table by word
+(2^(SLOT_BITS − 1)). Every error found is logged with the scrub source. A correctable word is written back
 corrected, and an uncorrectable word is left alone.
 
-A read is due ``SCRUB`` cycles after the scrubber's previous read, but not while a write-back waits. The directory
-and VRF-default scrubbers have one access in flight, so for them a read is also due no earlier than 3 cycles after
+A read is due ``SCRUB`` cycles after the scrubber's previous read, but not while a write-back waits. The directory,
+VRF-default and ECMP scrubbers have one access in flight, so for them a read is also due no earlier than 3 cycles after
 the previous read. A write-back is due 4 cycles after its read in a memory level and 3 cycles after it in the other
-RAMs. It is dropped when a commit, a posted write or a flip entry has written the word since the scrub read. In a
+RAMs. It is dropped when a commit, a posted write or a flip entry has written the word since the scrub read.
+In the member table a posted member word to the word that waits at the head of the posted queue drops it too. In a
 memory level a posted write to the word that waits at the head of the posted queue drops it too. ``SCRUB`` = 0
 stops the reads, and a write-back that is already due still completes.
 
 A due access is made in the first cycle in which its tile or RAM is free: no lookup reads it, no commit writes it
-and, in a memory level, the posted-queue head does not target that tile (an aged access excepted, see below). A due
+and, in a memory level or the member table, the posted-queue head does not target that tile or table (an aged
+access excepted, see below). A due
 access counts as waiting in the bubble rule (see `Write slots`_), so the scrubbers also make progress at 100% offered
 load.
 
@@ -1262,6 +1486,10 @@ at which lookups read the RAM.
      - 5
    * - Memory level *l*
      - 8 + 5\ *l*
+   * - ECMP group table
+     - 49
+   * - ECMP member table
+     - 52
 
 * A due access is made within ``BUBBLE`` + 1 + *s* cycles.
 * A correctable word is written back within ``BUBBLE`` + *s* + 5 cycles of its scrub read.
@@ -1275,18 +1503,21 @@ entries are written into the displacement RAM are not counted in these bounds.
 
 Updates take free cycles from a due access only a limited number of times. Each scrubber counts the free cycles
 that updates take from its due access. In a memory level these are the cycles in which the posted-queue head lands
-on the tile of the due access, and in the record and VRF-default RAMs the cycles without a lookup in which a commit
-writes the RAM. The count returns to 0 when the scrubber makes an access, and once it reaches 4 the access has
+on the tile of the due access, in the record, VRF-default and ECMP group RAMs the cycles without a lookup in which a commit
+writes the RAM, and in the member table both of these: the cycles in which a posted member word lands and the cycles
+without a lookup in which a committed member word is written. The count returns to 0 when the scrubber makes an access, and once it reaches 4 the access has
 aged. An aged access in a memory level takes the next cycle in which no lookup reads its tile and no commit writes
 it, and the posted-queue head waits. While an aged access waits in the record or VRF-default RAM, the block takes no
 further record write, or no further short-prefix or VRF-default entry write, into that RAM's commit queue, and the
-commits already queued keep their token cycles. The displacement scrubber has no count, because no flip entry is
+commits already queued keep their token cycles. An aged access in an ECMP table takes the next cycle in which no
+lookup reads the table and no commit writes it; in the member table the posted-queue head waits, and in both tables
+the block takes no further commit into the table's commit queue of 4 entries while the access waits. The displacement scrubber has no count, because no flip entry is
 written and no lookup reads the RAM in the cycle of a flip's toggle token.
 
 With updates waiting the bounds below hold, under the assumptions above and, in a memory level, with no commit to
-the tile of the due access meanwhile. Here *K* is 5 in a memory level, 14 for the records and 13 for the VRF
-defaults: 4 cycles before the access ages, the 9 record commits or 8 entries that a commit queue can hold, and the
-access itself.
+the tile of the due access meanwhile. Here *K* is 5 in a memory level, 14 for the records, 13 for the VRF
+defaults and 9 for each ECMP table: 4 cycles before the access ages, the 9 record commits, 8 entries or 4 ECMP
+commits that a commit queue can hold, and the access itself.
 
 * A due access is made within *K* × (``BUBBLE`` + 1) + *s* cycles.
 * A correctable word is written back within *K* × (``BUBBLE`` + 1) + *s* + 4 cycles of its scrub read.

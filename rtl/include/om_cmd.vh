@@ -10,6 +10,8 @@ localparam [7:0] OM_OP_ENTRY = 8'h03;
 localparam [7:0] OM_OP_REASSIGN = 8'h04;
 localparam [7:0] OM_OP_FLIP = 8'h05;
 localparam [7:0] OM_OP_FENCE = 8'h06;
+localparam [7:0] OM_OP_GROUP = 8'h07;
+localparam [7:0] OM_OP_MEMBER = 8'h08;
 
 // node write header and its targets
 localparam OM_NODE_NTGT_MSB = 11;
@@ -82,6 +84,29 @@ localparam OM_FENCE_COOKIE_MSB = 127;
 localparam OM_FENCE_COOKIE_LSB = 64;
 localparam OM_FENCE_RSVD1_LSB = 128;
 
+// ECMP group entry write, always a commit
+localparam OM_GRPW_GROUP_MSB = 19;
+localparam OM_GRPW_GROUP_LSB = 8;
+localparam OM_GRPW_RSVD0_MSB = 63;
+localparam OM_GRPW_RSVD0_LSB = 20;
+localparam OM_GRPW_DATA_MSB = 127;
+localparam OM_GRPW_DATA_LSB = 64;
+localparam OM_GRPW_RSVD1_LSB = 128;
+
+// ECMP member word write, posted or one committed word
+localparam OM_MBRW_COMMIT_BIT = 8;
+localparam OM_MBRW_RSVD0_MSB = 15;
+localparam OM_MBRW_RSVD0_LSB = 9;
+localparam OM_MBRW_WORD_MSB = 28;
+localparam OM_MBRW_WORD_LSB = 16;
+localparam OM_MBRW_RSVD1_MSB = 31;
+localparam OM_MBRW_RSVD1_LSB = 29;
+localparam OM_MBRW_CNTM1_MSB = 40;
+localparam OM_MBRW_CNTM1_LSB = 32;
+localparam OM_MBRW_RSVD2_LSB = 41;
+localparam OM_MBRW_PER_BEAT = 4;
+localparam OM_MBRW_WORDS_MAX = 512;
+
 // completion record, one beat
 localparam OM_CPL_COOKIE_MSB = 63;
 localparam OM_CPL_COOKIE_LSB = 0;
@@ -107,6 +132,8 @@ localparam [7:0] OM_ERR_ENGINE = 8'd9;
 localparam [7:0] OM_ERR_BUCKET = 8'd10;
 localparam [7:0] OM_ERR_SLVERR = 8'd11;
 localparam [7:0] OM_ERR_DECERR = 8'd12;
+localparam [7:0] OM_ERR_GROUP = 8'd13;
+localparam [7:0] OM_ERR_MEMBER = 8'd14;
 
 // host memory master
 localparam OM_AXI_ADDR_BITS = 64;

@@ -56,9 +56,13 @@ localparam OM_LEVEL_CYCLES = 5;
 localparam OM_STAGE_LEVEL0 = 8;
 localparam OM_MEM_RESP_DELAY = 2;
 localparam OM_STAGE_WALK_DONE = 48;
-localparam OM_STAGE_LAST_READ = 43;
-localparam OM_STAGE_RESULT = 51;
-localparam OM_LATENCY = 52;
+localparam OM_STAGE_GROUP_READ = 49;
+localparam OM_STAGE_GROUP_CHECK = 51;
+localparam OM_STAGE_MEMBER_READ = 52;
+localparam OM_STAGE_MEMBER_DONE = 54;
+localparam OM_STAGE_LAST_READ = 52;
+localparam OM_STAGE_RESULT = 55;
+localparam OM_LATENCY = 56;
 localparam OM_RESULT_CREDITS = 64;
 
 // free cycles that updates may take from a waiting scrub access before it goes first
@@ -194,7 +198,7 @@ localparam OM_VDEF_RESULT_LSB = 0;
 localparam OM_VDEF_ENTRIES = 8192;
 
 // key stream
-localparam OM_KEY_TDATA_BITS = 288;
+localparam OM_KEY_TDATA_BITS = 304;
 localparam OM_KEY_ADDR_MSB = 127;
 localparam OM_KEY_ADDR_LSB = 0;
 localparam OM_KEY_TAG_MSB = 143;
@@ -206,15 +210,18 @@ localparam OM_KEY_URPF_BIT = 157;
 localparam OM_KEY_ALLOW_DEFAULT_BIT = 158;
 localparam OM_KEY_SOURCE_MSB = 287;
 localparam OM_KEY_SOURCE_LSB = 160;
+localparam OM_KEY_HASH_MSB = 303;
+localparam OM_KEY_HASH_LSB = 288;
 
 // result stream
-localparam OM_RES_TDATA_BITS = 80;
+localparam OM_RES_TDATA_BITS = 96;
 localparam OM_RES_RESULT_MSB = 19;
 localparam OM_RES_RESULT_LSB = 0;
 localparam OM_RES_LEN_MSB = 27;
 localparam OM_RES_LEN_LSB = 20;
 localparam OM_RES_STATUS_MSB = 29;
 localparam OM_RES_STATUS_LSB = 28;
+localparam OM_RES_RESOLVED_BIT = 30;
 localparam OM_RES_TAG_MSB = 47;
 localparam OM_RES_TAG_LSB = 32;
 localparam OM_RES_SRC_RESULT_MSB = 67;
@@ -225,9 +232,12 @@ localparam OM_RES_SRC_STATUS_MSB = 77;
 localparam OM_RES_SRC_STATUS_LSB = 76;
 localparam OM_RES_VERDICT_MSB = 79;
 localparam OM_RES_VERDICT_LSB = 78;
+localparam OM_RES_GROUP_MSB = 91;
+localparam OM_RES_GROUP_LSB = 80;
 localparam [1:0] OM_STATUS_MISS = 2'd0;
 localparam [1:0] OM_STATUS_HIT = 2'd1;
 localparam [1:0] OM_STATUS_POISON = 2'd2;
+localparam [1:0] OM_STATUS_EMPTY = 2'd3;
 
 // uRPF verdicts
 localparam [1:0] OM_VERDICT_NONE = 2'd0;
@@ -235,8 +245,31 @@ localparam [1:0] OM_VERDICT_PASS = 2'd1;
 localparam [1:0] OM_VERDICT_FAIL = 2'd2;
 localparam [1:0] OM_VERDICT_UNKNOWN = 2'd3;
 
+// weighted ECMP: flow hash, group entry and member word
+localparam OM_FLOW_HASH_BITS = 16;
+localparam OM_GROUP_NUM_BITS = 12;
+localparam OM_WINDOW_BASE_BITS = 8;
+localparam OM_SLOT_INDEX_BITS = 14;
+localparam OM_MEMBER_WORD_INDEX_BITS = 13;
+localparam OM_GROUP_SIZE_BITS = 11;
+localparam OM_GROUP_SIZE_MAX = 1024;
+localparam OM_GRP_BASE_MSB = 13;
+localparam OM_GRP_BASE_LSB = 0;
+localparam OM_GRP_SIZE_MSB = 26;
+localparam OM_GRP_SIZE_LSB = 16;
+localparam OM_MBR_SLOT0_MSB = 19;
+localparam OM_MBR_SLOT0_LSB = 0;
+localparam OM_MBR_SLOT1_MSB = 39;
+localparam OM_MBR_SLOT1_LSB = 20;
+localparam OM_ECMP_COMMIT_QUEUE = 4;
+
+// flow hash mixing shifts, see the specification
+localparam OM_MIX_S1 = 7;
+localparam OM_MIX_S2 = 9;
+localparam OM_MIX_S3 = 8;
+
 // commit tokens in the lookup pipeline: one bit per RAM that the token's group commits to
-localparam OM_TOK_MASK_BITS = 21;
+localparam OM_TOK_MASK_BITS = 23;
 localparam OM_TOK_NODE_LSB = 0;
 localparam OM_TOK_MAP_LSB = 8;
 localparam OM_TOK_RECORD_BIT = 16;
@@ -244,6 +277,8 @@ localparam OM_TOK_SPT_BIT = 17;
 localparam OM_TOK_VDEF_BIT = 18;
 localparam OM_TOK_FLIP_BIT = 19;
 localparam OM_TOK_FENCE_BIT = 20;
+localparam OM_TOK_GROUP_BIT = 21;
+localparam OM_TOK_MEMBER_BIT = 22;
 
 // error event from a RAM to the error log
 localparam OM_ERR_INFO_BITS = 33;

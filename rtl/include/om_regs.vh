@@ -23,6 +23,9 @@ localparam [11:0] OM_REG_INT_ENABLE = 12'h064;
 localparam [11:0] OM_REG_INT_COALESCE = 12'h068;
 localparam [11:0] OM_REG_URPF_DISCARD_LO = 12'h070;
 localparam [11:0] OM_REG_URPF_DISCARD_HI = 12'h074;
+localparam [11:0] OM_REG_ECMP_WINDOW = 12'h078;
+localparam [11:0] OM_REG_ECMP_SEED = 12'h07C;
+localparam [11:0] OM_REG_ECMP_GEOMETRY = 12'h080;
 localparam [11:0] OM_REG_COUNTER_BASE = 12'h100;
 localparam [11:0] OM_REG_ERRLOG_STATUS = 12'h200;
 localparam [11:0] OM_REG_ERRLOG_DATA0 = 12'h204;
@@ -33,7 +36,7 @@ localparam [11:0] OM_REG_UELOG_BASE = 12'h240;
 
 // register values
 localparam [31:0] OM_ID_VALUE = 32'h4F4C504D;
-localparam [31:0] OM_VERSION_VALUE = 32'h0001_0001;
+localparam [31:0] OM_VERSION_VALUE = 32'h0001_0002;
 
 // CTRL fields
 localparam OM_CTRL_LOOKUP_EN = 0;
@@ -77,18 +80,27 @@ localparam OM_CNT_URPF_CHECKED = 13;
 localparam OM_CNT_URPF_FAILS = 14;
 localparam OM_CNT_URPF_UNKNOWN = 15;
 localparam OM_CNT_STALL_SECOND_SLOT = 16;
-localparam OM_COUNTERS = 17;
+localparam OM_CNT_ECMP_RESOLVED = 17;
+localparam OM_CNT_ECMP_EMPTY = 18;
+localparam OM_COUNTERS = 19;
 
 // discard range of source results, empty (first above last) after reset
 localparam [19:0] OM_DISCARD_LO_RESET = 20'hFFFFF;
 localparam [19:0] OM_DISCARD_HI_RESET = 20'h00000;
+
+// ECMP_WINDOW fields
+localparam OM_ECMP_WINDOW_ENABLE = 0;
+localparam OM_ECMP_WINDOW_BASE_MSB = 19;
+localparam OM_ECMP_WINDOW_BASE_LSB = 12;
 
 // RAM identifiers in the error logs
 localparam [3:0] OM_RAM_LEVEL0 = 4'd0;
 localparam [3:0] OM_RAM_RECORD = 4'd8;
 localparam [3:0] OM_RAM_DISP = 4'd9;
 localparam [3:0] OM_RAM_VDEF = 4'd10;
-localparam OM_RAMS = 11;
+localparam [3:0] OM_RAM_GROUP = 4'd11;
+localparam [3:0] OM_RAM_MEMBER = 4'd12;
+localparam OM_RAMS = 13;
 
 // error kinds
 localparam [1:0] OM_ERRK_CORRECTED = 2'd0;
