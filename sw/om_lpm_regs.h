@@ -28,6 +28,9 @@
 #define OM_REG_INT_COALESCE     0x068u
 #define OM_REG_URPF_DISCARD_LO  0x070u
 #define OM_REG_URPF_DISCARD_HI  0x074u
+#define OM_REG_ECMP_WINDOW      0x078u
+#define OM_REG_ECMP_SEED        0x07Cu
+#define OM_REG_ECMP_GEOMETRY    0x080u
 #define OM_REG_COUNTER_LO(i)    (0x100u + 8u * (uint32_t)(i))
 #define OM_REG_COUNTER_HI(i)    (0x104u + 8u * (uint32_t)(i))
 #define OM_REG_ERRLOG_STATUS    0x200u
@@ -38,7 +41,7 @@
 #define OM_REG_UELOG_ADDR(r)    (0x240u + 4u * (uint32_t)(r))
 
 #define OM_ID_VALUE             0x4F4C504Du
-#define OM_VERSION_VALUE        0x00010001u
+#define OM_VERSION_VALUE        0x00010002u
 
 /* CTRL */
 #define OM_CTRL_LOOKUP_EN       (1u << 0)
@@ -75,6 +78,18 @@
 #define OM_DISCARD_LO_RESET     0xFFFFFu
 #define OM_DISCARD_HI_RESET     0x00000u
 
+/* ECMP_WINDOW: result indexes BASE * 4096 to BASE * 4096 + 4095 name ECMP groups */
+#define OM_ECMP_WINDOW_ENABLE   (1u << 0)
+#define OM_ECMP_WINDOW_BASE(v)  (((uint32_t)(v) & 0xFFu) << 12)
+#define OM_ECMP_GROUP_SPAN      4096u
+
+/* ECMP_SEED */
+#define OM_ECMP_SEED_MASK       0xFFFFu
+
+/* ECMP_GEOMETRY */
+#define OM_ECMP_GEOMETRY_GROUP_BITS(r) ((uint32_t)(r) & 0xFu)
+#define OM_ECMP_GEOMETRY_SLOT_BITS(r)  (((uint32_t)(r) >> 4) & 0xFu)
+
 /* counters */
 enum om_counter {
   OM_CNT_LOOKUPS = 0,
@@ -93,13 +108,15 @@ enum om_counter {
   OM_CNT_URPF_CHECKED = 13,
   OM_CNT_URPF_FAILS = 14,
   OM_CNT_URPF_UNKNOWN = 15,
-  OM_CNT_STALL_SECOND_SLOT = 16
+  OM_CNT_STALL_SECOND_SLOT = 16,
+  OM_CNT_ECMP_RESOLVED = 17,
+  OM_CNT_ECMP_EMPTY = 18
 };
 
-#define OM_COUNTERS             17u
+#define OM_COUNTERS             19u
 
 /* key beat, bit positions in s_key_tdata */
-#define OM_KEY_TDATA_BITS       288u
+#define OM_KEY_TDATA_BITS       304u
 #define OM_KEY_ADDR_LSB         0u
 #define OM_KEY_ADDR_MSB         127u
 #define OM_KEY_TAG_LSB          128u
@@ -111,15 +128,18 @@ enum om_counter {
 #define OM_KEY_ALLOW_DEFAULT_BIT 158u
 #define OM_KEY_SOURCE_LSB       160u
 #define OM_KEY_SOURCE_MSB       287u
+#define OM_KEY_HASH_LSB         288u
+#define OM_KEY_HASH_MSB         303u
 
 /* result beat, bit positions in m_res_tdata */
-#define OM_RES_TDATA_BITS       80u
+#define OM_RES_TDATA_BITS       96u
 #define OM_RES_RESULT_LSB       0u
 #define OM_RES_RESULT_MSB       19u
 #define OM_RES_LEN_LSB          20u
 #define OM_RES_LEN_MSB          27u
 #define OM_RES_STATUS_LSB       28u
 #define OM_RES_STATUS_MSB       29u
+#define OM_RES_RESOLVED_BIT     30u
 #define OM_RES_TAG_LSB          32u
 #define OM_RES_TAG_MSB          47u
 #define OM_RES_SRC_RESULT_LSB   48u
@@ -130,12 +150,15 @@ enum om_counter {
 #define OM_RES_SRC_STATUS_MSB   77u
 #define OM_RES_VERDICT_LSB      78u
 #define OM_RES_VERDICT_MSB      79u
+#define OM_RES_GROUP_LSB        80u
+#define OM_RES_GROUP_MSB        91u
 
-/* result status, destination and source */
+/* result status, destination and source; a source answer is never an empty group */
 enum om_res_status {
   OM_RES_MISS = 0,
   OM_RES_HIT = 1,
-  OM_RES_POISON = 2
+  OM_RES_POISON = 2,
+  OM_RES_EMPTY_GROUP = 3
 };
 
 /* uRPF verdict */
@@ -151,8 +174,12 @@ enum om_ram {
   OM_RAM_LEVEL0 = 0,
   OM_RAM_RECORD = 8,
   OM_RAM_DISP = 9,
-  OM_RAM_VDEF = 10
+  OM_RAM_VDEF = 10,
+  OM_RAM_GROUP = 11,
+  OM_RAM_MEMBER = 12
 };
+
+#define OM_RAMS                 13u
 
 /* command opcodes and completion codes */
 #define OM_OP_NODE              0x01u
@@ -161,6 +188,8 @@ enum om_ram {
 #define OM_OP_REASSIGN          0x04u
 #define OM_OP_FLIP              0x05u
 #define OM_OP_FENCE             0x06u
+#define OM_OP_GROUP             0x07u
+#define OM_OP_MEMBER            0x08u
 
 enum om_code {
   OM_ERR_NONE = 0,
@@ -175,7 +204,9 @@ enum om_code {
   OM_ERR_ENGINE = 9,
   OM_ERR_BUCKET = 10,
   OM_ERR_SLVERR = 11,
-  OM_ERR_DECERR = 12
+  OM_ERR_DECERR = 12,
+  OM_ERR_GROUP = 13,
+  OM_ERR_MEMBER = 14
 };
 
 /* completion record, 32 bytes, little-endian */

@@ -3,7 +3,9 @@ module om_csr #(
     parameter WORD_BITS   = 10,
     parameter RECORD_BITS = 14,
     parameter BUCKET_BITS = 12,
-    parameter COUNTERS    = 17
+    parameter GROUP_BITS  = 12,
+    parameter SLOT_BITS   = 14,
+    parameter COUNTERS    = 19
 ) (
     input  wire                clk,
     input  wire                rst_n,
@@ -46,6 +48,9 @@ module om_csr #(
     output wire [        15:0] csr_scrub_interval,
     output wire [        19:0] csr_discard_lo,
     output wire [        19:0] csr_discard_hi,
+    output wire                csr_ecmp_enable,
+    output wire [         7:0] csr_ecmp_base,
+    output wire [        15:0] csr_ecmp_seed,
     input  wire                csr_init_done,
     input  wire                csr_pipe_empty,
     input  wire                csr_halted,
@@ -59,10 +64,10 @@ module om_csr #(
     input  wire                csr_halt_event,
     input  wire                csr_cpl_wr_error_event,
     input  wire                csr_reset_done_event,
-    input  wire [        10:0] csr_err_valid,
-    input  wire [       362:0] csr_err_info,
+    input  wire [        12:0] csr_err_valid,
+    input  wire [       428:0] csr_err_info,
     input  wire [COUNTERS-1:0] csr_cnt_inc,
-    input  wire [        10:0] csr_scrub_pass
+    input  wire [        12:0] csr_scrub_pass
 );
 
   `include "om_defs.vh"
@@ -143,6 +148,9 @@ module om_csr #(
   reg [19:0] csr_cons_wdata_q;
   reg [19:0] csr_discard_lo_q;
   reg [19:0] csr_discard_hi_q;
+  reg        csr_ecmp_enable_q;
+  reg [ 7:0] csr_ecmp_base_q;
+  reg [15:0] csr_ecmp_seed_q;
 
   // merged write value of a register
   function [31:0] merge;
@@ -173,6 +181,9 @@ module om_csr #(
   );
   wire [31:0] discard_lo_new = merge({12'd0, csr_discard_lo_q}, s_axil_wdata, csr_wr_mask);
   wire [31:0] discard_hi_new = merge({12'd0, csr_discard_hi_q}, s_axil_wdata, csr_wr_mask);
+  wire [31:0] ecmp_window_now = {12'd0, csr_ecmp_base_q, 11'd0, csr_ecmp_enable_q};
+  wire [31:0] ecmp_window_new = merge(ecmp_window_now, s_axil_wdata, csr_wr_mask);
+  wire [31:0] ecmp_seed_new = merge({16'd0, csr_ecmp_seed_q}, s_axil_wdata, csr_wr_mask);
 
   // write decode
   reg wr_err_c;
@@ -183,11 +194,12 @@ module om_csr #(
     wr_shape_refused_c = 1'b0;
     case (csr_wr_addr)
       OM_REG_ID, OM_REG_VERSION, OM_REG_GEOMETRY, OM_REG_STATUS, OM_REG_HALT_INFO, OM_REG_CPL_PROD,
-      OM_REG_ERRLOG_STATUS, OM_REG_ERRLOG_DATA0, OM_REG_ERRLOG_DATA1:
+      OM_REG_ECMP_GEOMETRY, OM_REG_ERRLOG_STATUS, OM_REG_ERRLOG_DATA0, OM_REG_ERRLOG_DATA1:
       wr_err_c = 1'b0;
       OM_REG_CTRL, OM_REG_SCRUB, OM_REG_CMD_BASE_LO, OM_REG_CMD_BASE_HI, OM_REG_CMD_PROD, OM_REG_CPL_BASE_LO,
       OM_REG_CPL_BASE_HI, OM_REG_CPL_CONS, OM_REG_INT_STATUS, OM_REG_INT_ENABLE, OM_REG_INT_COALESCE,
-      OM_REG_ERRLOG_POP, OM_REG_UELOG_PENDING, OM_REG_URPF_DISCARD_LO, OM_REG_URPF_DISCARD_HI:
+      OM_REG_ERRLOG_POP, OM_REG_UELOG_PENDING, OM_REG_URPF_DISCARD_LO, OM_REG_URPF_DISCARD_HI,
+      OM_REG_ECMP_WINDOW, OM_REG_ECMP_SEED:
       wr_err_c = 1'b0;
       OM_REG_SHAPE: begin
         wr_err_c = !shape_ok;
@@ -490,6 +502,9 @@ module om_csr #(
       csr_cons_wdata_q <= 20'd0;
       csr_discard_lo_q <= OM_DISCARD_LO_RESET;
       csr_discard_hi_q <= OM_DISCARD_HI_RESET;
+      csr_ecmp_enable_q <= 1'b0;
+      csr_ecmp_base_q <= 8'd0;
+      csr_ecmp_seed_q <= 16'd0;
     end else begin
       csr_live_q <= 1'b1;
       csr_ring_reset_q <= 1'b0;
@@ -549,6 +564,11 @@ module om_csr #(
           end
           OM_REG_URPF_DISCARD_LO: csr_discard_lo_q <= discard_lo_new[19:0];
           OM_REG_URPF_DISCARD_HI: csr_discard_hi_q <= discard_hi_new[19:0];
+          OM_REG_ECMP_WINDOW: begin
+            csr_ecmp_enable_q <= ecmp_window_new[OM_ECMP_WINDOW_ENABLE];
+            csr_ecmp_base_q   <= ecmp_window_new[OM_ECMP_WINDOW_BASE_MSB:OM_ECMP_WINDOW_BASE_LSB];
+          end
+          OM_REG_ECMP_SEED: csr_ecmp_seed_q <= ecmp_seed_new[15:0];
           default: ;
         endcase
       end
@@ -638,6 +658,9 @@ module om_csr #(
       OM_REG_INT_COALESCE: rd_data_c = {csr_coal_timer_q, 8'd0, csr_coal_count_q};
       OM_REG_URPF_DISCARD_LO: rd_data_c = {12'd0, csr_discard_lo_q};
       OM_REG_URPF_DISCARD_HI: rd_data_c = {12'd0, csr_discard_hi_q};
+      OM_REG_ECMP_WINDOW: rd_data_c = ecmp_window_now;
+      OM_REG_ECMP_SEED: rd_data_c = {16'd0, csr_ecmp_seed_q};
+      OM_REG_ECMP_GEOMETRY: rd_data_c = {24'd0, SLOT_BITS[3:0], GROUP_BITS[3:0]};
       OM_REG_ERRLOG_STATUS: rd_data_c = {8'd0, log_overflow_q, 8'd0, 3'd0, log_count_q};
       OM_REG_ERRLOG_DATA0:
       rd_data_c = (log_count_q != 0) ? {2'd0, log_head_entry[OM_ERRI_CW_MSB:OM_ERRI_ADDR_LSB]} : 32'd0;
@@ -692,6 +715,7 @@ module om_csr #(
                       cmd_size_new[31:5], cpl_size_new[31:5], cmd_cons_new[31:20], scrub_new[31:16],
                       cmd_prod_new[31:20], cpl_cons_new[31:20], int_enable_new[31:8], coalesce_new[15:8], k[LOG_DEPTH_BITS],
                       discard_lo_new[31:20], discard_hi_new[31:20],
+                      ecmp_window_new[31:20], ecmp_window_new[11:1], ecmp_seed_new[31:16],
                       cnt_offset[11:8], cnt_offset[1:0], ue_offset[11:6], ue_offset[1:0]};
 
   // outputs
@@ -715,5 +739,8 @@ module om_csr #(
   assign csr_scrub_interval = csr_scrub_q;
   assign csr_discard_lo = csr_discard_lo_q;
   assign csr_discard_hi = csr_discard_hi_q;
+  assign csr_ecmp_enable = csr_ecmp_enable_q;
+  assign csr_ecmp_base = csr_ecmp_base_q;
+  assign csr_ecmp_seed = csr_ecmp_seed_q;
 
 endmodule

@@ -1,4 +1,7 @@
-module om_csr_sva (
+module om_csr_sva #(
+    parameter GROUP_BITS = 12,
+    parameter SLOT_BITS  = 14
+) (
     input logic         clk,
     input logic         rst_n,
     input logic         s_axil_awvalid,
@@ -34,21 +37,31 @@ module om_csr_sva (
     input logic [  5:0] csr_bubble_limit,
     input logic [ 19:0] csr_discard_lo,
     input logic [ 19:0] csr_discard_hi,
+    input logic         csr_ecmp_enable,
+    input logic [  7:0] csr_ecmp_base,
+    input logic [ 15:0] csr_ecmp_seed,
     input logic         csr_pipe_empty,
     input logic         csr_halted,
     input logic         csr_halt_event,
     input logic         csr_cpl_wr_error_event,
     input logic         csr_reset_done_event,
-    input logic [ 10:0] csr_err_valid,
-    input logic [362:0] csr_err_info,
+    input logic [ 12:0] csr_err_valid,
+    input logic [428:0] csr_err_info,
+    input logic [ 12:0] csr_scrub_pass,
     input logic [  7:0] csr_int_status_q,
     input logic [  7:0] csr_int_enable_q,
     input logic [  7:0] int_set,
     input logic [  4:0] log_count_q,
     input logic         log_pop_q,
     input logic [  7:0] log_overflow_q,
-    input logic [ 10:0] ue_pending_q,
-    input logic [219:0] ue_addr
+    input logic [ 12:0] ue_pending_q,
+    input logic [259:0] ue_addr,
+    input logic [ 12:0] stage_valid_q,
+    input logic         ev_valid_c,
+    input logic [  3:0] ev_ram_c,
+    input logic [  3:0] ev_corr_c,
+    input logic [  3:0] ev_unc_c,
+    input logic [  3:0] scrub_pass_c
 );
 
   `include "om_defs.vh"
@@ -90,7 +103,7 @@ module om_csr_sva (
       OM_REG_HALT_INFO, OM_REG_CPL_BASE_LO, OM_REG_CPL_BASE_HI, OM_REG_CPL_SIZE, OM_REG_CPL_PROD, OM_REG_CPL_CONS,
       OM_REG_INT_STATUS, OM_REG_INT_ENABLE, OM_REG_INT_COALESCE, OM_REG_ERRLOG_STATUS, OM_REG_ERRLOG_DATA0,
       OM_REG_ERRLOG_DATA1, OM_REG_ERRLOG_POP, OM_REG_UELOG_PENDING, OM_REG_URPF_DISCARD_LO,
-      OM_REG_URPF_DISCARD_HI:
+      OM_REG_URPF_DISCARD_HI, OM_REG_ECMP_WINDOW, OM_REG_ECMP_SEED, OM_REG_ECMP_GEOMETRY:
       mapped = 1'b1;
       default:
       mapped = (word >= OM_REG_COUNTER_BASE && word < OM_REG_COUNTER_BASE + 12'(8 * OM_COUNTERS)) ||
@@ -103,7 +116,7 @@ module om_csr_sva (
     word = {address, 2'b00};
     case (word)
       OM_REG_ID, OM_REG_VERSION, OM_REG_GEOMETRY, OM_REG_STATUS, OM_REG_HALT_INFO, OM_REG_CPL_PROD,
-      OM_REG_ERRLOG_STATUS, OM_REG_ERRLOG_DATA0, OM_REG_ERRLOG_DATA1:
+      OM_REG_ECMP_GEOMETRY, OM_REG_ERRLOG_STATUS, OM_REG_ERRLOG_DATA0, OM_REG_ERRLOG_DATA1:
       read_only = 1'b1;
       default:
       read_only = (word >= OM_REG_COUNTER_BASE && word < OM_REG_COUNTER_BASE + 12'(8 * OM_COUNTERS)) ||
@@ -341,6 +354,69 @@ module om_csr_sva (
   assert property (ar_fire && read_word == OM_REG_VERSION |=> s_axil_rdata == OM_VERSION_VALUE)
   else $error("VERSION read differs from the release");
 
+  // ECMP window, seed and table sizes
+  logic [31:0] ecmp_window;
+  logic [31:0] ecmp_window_merged;
+  logic [15:0] ecmp_seed_merged;
+  logic [31:0] write_mask;
+
+  assign ecmp_window = 32'({csr_ecmp_base, 12'd0}) | 32'(csr_ecmp_enable);
+  assign write_mask = {
+    {8{s_axil_wstrb[3]}}, {8{s_axil_wstrb[2]}}, {8{s_axil_wstrb[1]}}, {8{s_axil_wstrb[0]}}
+  };
+  assign ecmp_window_merged = (ecmp_window & ~write_mask) | (s_axil_wdata & write_mask);
+  assign ecmp_seed_merged = (csr_ecmp_seed & ~write_mask[15:0]) | (s_axil_wdata[15:0] & write_mask[15:0]);
+
+  a_ecmp_reset :
+  assert property (disable iff (1'b0) !rst_n && edge_seen |->
+      !csr_ecmp_enable && csr_ecmp_base == 8'd0 && csr_ecmp_seed == 16'd0)
+  else $error("ECMP window or seed not zero in reset");
+
+  a_ecmp_window_write :
+  assert property (write_to && write_word == OM_REG_ECMP_WINDOW |=> s_axil_bresp == OKAY &&
+      csr_ecmp_enable == $past(
+      ecmp_window_merged[OM_ECMP_WINDOW_ENABLE]
+  ) && csr_ecmp_base == $past(
+      ecmp_window_merged[OM_ECMP_WINDOW_BASE_MSB:OM_ECMP_WINDOW_BASE_LSB]
+  ))
+  else $error("ECMP_WINDOW write not taken at its accepting edge");
+
+  a_ecmp_seed_write :
+  assert property (write_to && write_word == OM_REG_ECMP_SEED |=> s_axil_bresp == OKAY &&
+      csr_ecmp_seed == $past(
+      ecmp_seed_merged
+  ))
+  else $error("ECMP_SEED write not taken at its accepting edge");
+
+  a_ecmp_window_held :
+  assert property (!(write_to && write_word == OM_REG_ECMP_WINDOW) |=> $stable(
+      csr_ecmp_enable
+  ) && $stable(
+      csr_ecmp_base
+  ))
+  else $error("ECMP_WINDOW changed without a write");
+
+  a_ecmp_seed_held :
+  assert property (!(write_to && write_word == OM_REG_ECMP_SEED) |=> $stable(csr_ecmp_seed))
+  else $error("ECMP_SEED changed without a write");
+
+  a_ecmp_window_read :
+  assert property (ar_fire && read_word == OM_REG_ECMP_WINDOW |=> s_axil_rdata == $past(
+      ecmp_window
+  ))
+  else $error("ECMP_WINDOW read differs from the register");
+
+  a_ecmp_seed_read :
+  assert property (ar_fire && read_word == OM_REG_ECMP_SEED |=> s_axil_rdata == {16'd0, $past(
+      csr_ecmp_seed
+  )})
+  else $error("ECMP_SEED read differs from the register");
+
+  a_ecmp_geometry_read :
+  assert property (ar_fire && read_word == OM_REG_ECMP_GEOMETRY |=>
+      s_axil_rdata == {24'd0, 4'(SLOT_BITS), 4'(GROUP_BITS)})
+  else $error("ECMP_GEOMETRY read differs from the build");
+
   // consumer index writes and control pulses
   a_cons_refused :
   assert property (write_to && write_word == OM_REG_CMD_CONS && csr_ring_en && !csr_halted |=>
@@ -438,7 +514,7 @@ module om_csr_sva (
   logic [OM_RAMS-1:0] ue_clear;
   logic [OM_RAMS-1:0] ue_event;
   logic [OM_RAMS-1:0] ce_event;
-  logic [      219:0] ue_addr_before;
+  logic [      259:0] ue_addr_before;
 
   always_comb begin
     for (int r = 0; r < OM_RAMS; r++) begin
@@ -460,6 +536,25 @@ module om_csr_sva (
   assert property (|ce_event |-> int_set[OM_INT_ECC_CORRECTED])
   else $error("corrected error raised no interrupt cause");
 
+  // counter steps of the error and scrub counters, one per RAM
+  a_error_steps :
+  assert property (ev_corr_c == 4'($countones(ce_event)) && ev_unc_c == 4'($countones(ue_event)))
+  else $error("error counter steps differ from the events of the cycle");
+
+  a_scrub_steps :
+  assert property (scrub_pass_c == 4'($countones(csr_scrub_pass)))
+  else $error("scrub pass step differs from the passes ended in the cycle");
+
+  // the lowest staged RAM goes to the FIFO
+  logic [OM_RAMS-1:0] staged_below;
+
+  assign staged_below = stage_valid_q & ((OM_RAMS'(1) << ev_ram_c) - OM_RAMS'(1));
+
+  a_lowest_first :
+  assert property (ev_valid_c == |stage_valid_q && (!ev_valid_c || (ev_ram_c < 4'(OM_RAMS) &&
+      stage_valid_q[ev_ram_c] && staged_below == '0)))
+  else $error("error log offered RAM %0d with a lower RAM staged", ev_ram_c);
+
   genvar ram;
   generate
     for (ram = 0; ram < OM_RAMS; ram++) begin : g_ram
@@ -480,12 +575,19 @@ module om_csr_sva (
       a_ue_cleared :
       assert property (ue_clear[ram] |=> !ue_pending_q[ram])
       else $error("pending bit of RAM %0d not cleared by writing 1", ram);
+
+      a_event_staged :
+      assert property (csr_err_valid[ram] |=> stage_valid_q[ram])
+      else $error("error event of RAM %0d not staged", ram);
     end
   endgenerate
 
 endmodule
 
-bind om_csr om_csr_sva u_om_csr_sva (
+bind om_csr om_csr_sva #(
+    .GROUP_BITS(GROUP_BITS),
+    .SLOT_BITS (SLOT_BITS)
+) u_om_csr_sva (
     .clk                   (clk),
     .rst_n                 (rst_n),
     .s_axil_awvalid        (s_axil_awvalid),
@@ -521,6 +623,9 @@ bind om_csr om_csr_sva u_om_csr_sva (
     .csr_bubble_limit      (csr_bubble_limit),
     .csr_discard_lo        (csr_discard_lo),
     .csr_discard_hi        (csr_discard_hi),
+    .csr_ecmp_enable       (csr_ecmp_enable),
+    .csr_ecmp_base         (csr_ecmp_base),
+    .csr_ecmp_seed         (csr_ecmp_seed),
     .csr_pipe_empty        (csr_pipe_empty),
     .csr_halted            (csr_halted),
     .csr_halt_event        (csr_halt_event),
@@ -528,6 +633,7 @@ bind om_csr om_csr_sva u_om_csr_sva (
     .csr_reset_done_event  (csr_reset_done_event),
     .csr_err_valid         (csr_err_valid),
     .csr_err_info          (csr_err_info),
+    .csr_scrub_pass        (csr_scrub_pass),
     .csr_int_status_q      (csr_int_status_q),
     .csr_int_enable_q      (csr_int_enable_q),
     .int_set               (int_set),
@@ -535,5 +641,11 @@ bind om_csr om_csr_sva u_om_csr_sva (
     .log_pop_q             (log_pop_q),
     .log_overflow_q        (log_overflow_q),
     .ue_pending_q          (ue_pending_q),
-    .ue_addr               ({>>{ue_addr_q}})
+    .ue_addr               ({>>{ue_addr_q}}),
+    .stage_valid_q         (stage_valid_q),
+    .ev_valid_c            (ev_valid_c),
+    .ev_ram_c              (ev_ram_c),
+    .ev_corr_c             (ev_corr_c),
+    .ev_unc_c              (ev_unc_c),
+    .scrub_pass_c          (scrub_pass_c)
 );

@@ -15,15 +15,21 @@ CMD_BASE_LO, CMD_BASE_HI, CMD_SIZE, CMD_PROD, CMD_CONS, HALT_INFO = 0x020, 0x024
 CPL_BASE_LO, CPL_BASE_HI, CPL_SIZE, CPL_PROD, CPL_CONS = 0x040, 0x044, 0x048, 0x04C, 0x050
 INT_STATUS, INT_ENABLE, INT_COALESCE = 0x060, 0x064, 0x068
 URPF_DISCARD_LO, URPF_DISCARD_HI = 0x070, 0x074
-COUNTER_BASE, COUNTERS = 0x100, 17
+ECMP_WINDOW, ECMP_SEED, ECMP_GEOMETRY = 0x078, 0x07C, 0x080
+COUNTER_BASE, COUNTERS = 0x100, 19
 ERRLOG_STATUS, ERRLOG_DATA0, ERRLOG_DATA1, ERRLOG_POP = 0x200, 0x204, 0x208, 0x20C
-UELOG_PENDING, UELOG_BASE, RAMS = 0x220, 0x240, 11
+UELOG_PENDING, UELOG_BASE, RAMS = 0x220, 0x240, 13
 
 CTRL_LOOKUP_EN, CTRL_RING_EN, CTRL_RING_RESET, CTRL_RING_RESTART = 0, 1, 2, 3
 INT_COMPLETION, INT_RING_HALT, INT_CPL_WRITE_ERROR, INT_ECC_CORRECTED = 0, 1, 2, 3
 INT_ECC_UNCORRECTABLE, INT_LOG_OVERFLOW, INT_SHAPE_REFUSED, INT_RING_RESET_DONE = 4, 5, 6, 7
 CNT_CORRECTED, CNT_UNCORRECTABLE, CNT_SCRUB_PASSES = 10, 11, 12
 CNT_URPF_CHECKED, CNT_URPF_FAILS, CNT_URPF_UNKNOWN, CNT_STALL_SECOND_SLOT = 13, 14, 15, 16
+CNT_ECMP_RESOLVED, CNT_ECMP_EMPTY = 17, 18
+RAM_VDEF, RAM_GROUP, RAM_MEMBER = 10, 11, 12
+VERSION_VALUE = 0x00010002
+LATENCY = 56
+ECMP_WINDOW_ENABLE, ECMP_WINDOW_BASE_SHIFT = 0x1, 12
 KIND_CORRECTED, KIND_UNCORRECTABLE, KIND_FORMAT, KIND_MAP_FAULT = 0, 1, 2, 3
 LOG_DEPTH = 16
 OVERFLOW_MAX = 255
@@ -46,8 +52,11 @@ STORED = {
     INT_COALESCE: (0x00000001, 0xFFFF00FF),
     URPF_DISCARD_LO: (0xFFFFF, 0xFFFFF),
     URPF_DISCARD_HI: (0, 0xFFFFF),
+    ECMP_WINDOW: (0, 0xFF << ECMP_WINDOW_BASE_SHIFT | ECMP_WINDOW_ENABLE),
+    ECMP_SEED: (0, 0xFFFF),
 }
-READ_ONLY = {ID, VERSION, GEOMETRY, STATUS, HALT_INFO, CPL_PROD, ERRLOG_STATUS, ERRLOG_DATA0, ERRLOG_DATA1}
+READ_ONLY = {ID, VERSION, GEOMETRY, STATUS, HALT_INFO, CPL_PROD, ECMP_GEOMETRY, ERRLOG_STATUS, ERRLOG_DATA0,
+             ERRLOG_DATA1}
 RANGES = {BUBBLE: (1, 63), CMD_SIZE: (4, 20), CPL_SIZE: (2, 20)}
 W_MIN, W_MAX = 8, 24
 
@@ -85,9 +94,10 @@ class Inputs:
 
 
 class CsrModel:
-    def __init__(self, tile_bits, word_bits, record_bits, bucket_bits):
+    def __init__(self, tile_bits, word_bits, record_bits, bucket_bits, group_bits, slot_bits):
         self.geometry = (8 | (tile_bits << 4) | (word_bits << 8) | (4 << 12) | (record_bits << 16)
-                         | (bucket_bits << 20) | (52 << 24))
+                         | (bucket_bits << 20) | (LATENCY << 24))
+        self.ecmp_geometry = group_bits | slot_bits << 4
         self.inputs = Inputs()
         self.reset()
 
@@ -181,8 +191,9 @@ class CsrModel:
             return self.ue_addr[(offset - UELOG_BASE) // 4], OKAY
         value = {
             ID: 0x4F4C504D,
-            VERSION: 0x00010001,
+            VERSION: VERSION_VALUE,
             GEOMETRY: self.geometry,
+            ECMP_GEOMETRY: self.ecmp_geometry,
             STATUS: (inputs.init_done | inputs.halted << 1 | inputs.reset_done << 2 | inputs.ring_idle << 3
                      | inputs.pipe_empty << 4),
             CMD_CONS: inputs.cmd_cons,

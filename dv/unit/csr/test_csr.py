@@ -20,11 +20,14 @@ CLOCK_PS = 2500
 TIMEOUT = 64
 GEOMETRY = tuple(int(os.environ.get(f"CSR_{name}", default))
                  for name, default in (("TILE_BITS", "4"), ("WORD_BITS", "10"), ("RECORD_BITS", "14"),
-                                       ("BUCKET_BITS", "12")))
+                                       ("BUCKET_BITS", "12"), ("GROUP_BITS", "12"), ("SLOT_BITS", "14")))
+GROUP_BITS, SLOT_BITS = GEOMETRY[4:]
 INFO_BITS = OM["OM_ERR_INFO_BITS"]
 SIDE_PORTS = ("init_done", "pipe_empty", "halted", "halt_code", "halt_opcode", "reset_done", "ring_idle",
               "cmd_cons", "cpl_prod")
 PULSE_PORTS = ("doorbell", "ring_reset", "restart")
+# registers that leave the block on ports, sampled every cycle
+REGISTER_PORTS = ("discard_lo", "discard_hi", "ecmp_enable", "ecmp_base", "ecmp_seed")
 # counters that count their own strobe; the others count error events and scrub passes
 COUNT_MASK = (1 << regs.COUNTERS) - 1 & ~(1 << regs.CNT_CORRECTED | 1 << regs.CNT_UNCORRECTABLE
                                           | 1 << regs.CNT_SCRUB_PASSES)
@@ -34,6 +37,15 @@ def error_info(event):
     return (event["addr"] << OM["OM_ERRI_ADDR_LSB"] | event["syndrome"] << OM["OM_ERRI_SYND_LSB"]
             | event["codeword"] << OM["OM_ERRI_CW_LSB"] | event["scrub"] << OM["OM_ERRI_SCRUB_BIT"]
             | event["kind"] << OM["OM_ERRI_KIND_LSB"])
+
+
+def register_ports(model):
+    """Values the register ports of REGISTER_PORTS must hold for the model's registers."""
+    stored = model.stored
+    window = stored[regs.ECMP_WINDOW]
+    return {"discard_lo": stored[regs.URPF_DISCARD_LO], "discard_hi": stored[regs.URPF_DISCARD_HI],
+            "ecmp_enable": window & regs.ECMP_WINDOW_ENABLE, "ecmp_base": window >> regs.ECMP_WINDOW_BASE_SHIFT,
+            "ecmp_seed": stored[regs.ECMP_SEED]}
 
 
 def error_event(rng, ram, kind, addr=None):
@@ -85,8 +97,8 @@ class CsrBench:
         sample = {name: int(getattr(dut, "s_axil_" + name).value)
                   for name in ("awready", "wready", "bvalid", "bresp", "arready", "rvalid", "rdata", "rresp")}
         sample["irq"] = int(dut.irq.value)
-        sample["discard_lo"] = int(dut.csr_discard_lo.value)
-        sample["discard_hi"] = int(dut.csr_discard_hi.value)
+        for name in REGISTER_PORTS:
+            sample[name] = int(getattr(dut, "csr_" + name).value)
         for name in PULSE_PORTS:
             if int(getattr(dut, "csr_" + name).value):
                 self.seen.append((name, 1))
@@ -264,12 +276,51 @@ class CsrBench:
             "csr_scrub_interval": stored[regs.SCRUB],
             "csr_discard_lo": stored[regs.URPF_DISCARD_LO],
             "csr_discard_hi": stored[regs.URPF_DISCARD_HI],
+            "csr_ecmp_enable": stored[regs.ECMP_WINDOW] & 1,
+            "csr_ecmp_base": stored[regs.ECMP_WINDOW] >> 12 & 0xFF,
+            "csr_ecmp_seed": stored[regs.ECMP_SEED],
         }
         for port, value in expected.items():
             got = int(getattr(dut, port).value)
             assert got == value, f"{port} is {got:#x}, expected {value:#x}"
         await RisingEdge(dut.clk)
         self.cycle += 1
+
+    async def timed_write(self, offset, data, strobes, address_delay, data_delay):
+        """A write whose address and data arrive after the given delays. The register ports must hold their old
+        values up to the edge that accepts the write and show the new ones right after it."""
+        dut = self.dut
+        model = self.model
+        dut.s_axil_awaddr.value = offset
+        dut.s_axil_awprot.value = self.rng.getrandbits(3)
+        dut.s_axil_wdata.value = data
+        dut.s_axil_wstrb.value = strobes
+        before = register_ports(model)
+        for cycle in range(TIMEOUT):
+            dut.s_axil_awvalid.value = int(cycle >= address_delay)
+            dut.s_axil_wvalid.value = int(cycle >= data_delay)
+            sample = await self.tick()
+            now = {name: sample[name] for name in REGISTER_PORTS}
+            assert now == before, f"register ports {now} changed before the write to {offset:#05x}, " \
+                f"expected {before}"
+            if sample["awready"]:
+                assert sample["wready"]
+                break
+        else:
+            raise AssertionError(f"write to {offset:#05x} not accepted in {TIMEOUT} cycles")
+        expected = model.write(offset, data, strobes)
+        dut.s_axil_awvalid.value = 0
+        dut.s_axil_wvalid.value = 0
+        dut.s_axil_bready.value = 1
+        sample = await self.tick()
+        dut.s_axil_bready.value = 0
+        assert sample["bvalid"] and sample["bresp"] == expected
+        now = {name: sample[name] for name in REGISTER_PORTS}
+        assert now == register_ports(model), \
+            f"register ports {now} after the edge accepting {offset:#05x}, expected {register_ports(model)}"
+        await self.idle(1)
+        self.check_quiet_pulses()
+        return expected
 
     async def read_all(self):
         for offset in sorted(regs.STORED) + sorted(regs.READ_ONLY) + [regs.CMD_CONS, regs.INT_STATUS,
@@ -335,7 +386,7 @@ async def reset_values_and_access(dut):
 
     # byte strobes select bytes
     for offset in (regs.CMD_BASE_HI, regs.CPL_BASE_LO, regs.SCRUB, regs.INT_COALESCE, regs.CMD_PROD,
-                   regs.URPF_DISCARD_LO, regs.URPF_DISCARD_HI):
+                   regs.URPF_DISCARD_LO, regs.URPF_DISCARD_HI, regs.ECMP_WINDOW, regs.ECMP_SEED):
         for strobes in (0x1, 0x2, 0x4, 0x8, 0x5, 0xA, 0x0):
             await bench.write(offset, rng.getrandbits(32), strobes)
             await bench.read(offset)
@@ -710,44 +761,11 @@ async def discard_range(dut):
     """URPF_DISCARD_LO and HI hold 20 bits, start empty, and reach their ports at the edge that accepts a write."""
     bench = await start(dut, 15)
     rng = bench.rng
-    model = bench.model
     await bench.read(regs.URPF_DISCARD_LO)
     await bench.read(regs.URPF_DISCARD_HI)
     await bench.check_ports()
 
-    def range_now():
-        return model.stored[regs.URPF_DISCARD_LO], model.stored[regs.URPF_DISCARD_HI]
-
-    async def timed_write(offset, data, strobes, address_delay, data_delay):
-        dut.s_axil_awaddr.value = offset
-        dut.s_axil_awprot.value = rng.getrandbits(3)
-        dut.s_axil_wdata.value = data
-        dut.s_axil_wstrb.value = strobes
-        before = range_now()
-        for cycle in range(TIMEOUT):
-            dut.s_axil_awvalid.value = int(cycle >= address_delay)
-            dut.s_axil_wvalid.value = int(cycle >= data_delay)
-            sample = await bench.tick()
-            assert (sample["discard_lo"], sample["discard_hi"]) == before, \
-                f"discard range {sample['discard_lo']:#x}..{sample['discard_hi']:#x} changed before the write"
-            if sample["awready"]:
-                assert sample["wready"]
-                break
-        else:
-            raise AssertionError(f"write to {offset:#05x} not accepted in {TIMEOUT} cycles")
-        expected = model.write(offset, data, strobes)
-        dut.s_axil_awvalid.value = 0
-        dut.s_axil_wvalid.value = 0
-        dut.s_axil_bready.value = 1
-        sample = await bench.tick()
-        dut.s_axil_bready.value = 0
-        assert sample["bvalid"] and sample["bresp"] == expected
-        assert (sample["discard_lo"], sample["discard_hi"]) == range_now(), \
-            f"discard range {sample['discard_lo']:#x}..{sample['discard_hi']:#x} after the accepting edge, " \
-            f"expected {range_now()[0]:#x}..{range_now()[1]:#x}"
-        await bench.idle(1)
-        bench.check_quiet_pulses()
-        return expected
+    timed_write = bench.timed_write
 
     cases = [
         (regs.URPF_DISCARD_LO, 0x00000, 0xF), (regs.URPF_DISCARD_HI, 0xFFFFF, 0xF),
@@ -826,7 +844,8 @@ async def error_log(dut):
     if repeated["kind"] == regs.KIND_CORRECTED:
         await log_event(repeated)
         await check_log()
-    for _ in range(260):
+    # each RAM stages one event while the FIFO is full, so this many are sure to saturate the count
+    for _ in range(regs.OVERFLOW_MAX + 2 * regs.RAMS):
         bench.next_events = {"errors": [error_event(rng, rng.randrange(regs.RAMS), regs.KIND_FORMAT)]}
         await bench.idle(1)
     await check_log()
@@ -842,7 +861,8 @@ async def error_log(dut):
     await bench.read(regs.UELOG_PENDING)
     for ram in range(regs.RAMS):
         await bench.read(regs.UELOG_BASE + 4 * ram)
-    for mask, strobes in ((0x005, 0xF), (0x700, 0x1), (0x700, 0x2), (0x0F0, 0xF), (0x7FF, 0xF)):
+    for mask, strobes in ((0x005, 0xF), (0x700, 0x1), (0x700, 0x2), (0x0F0, 0xF), (0x1800, 0x1), (0x1800, 0x2),
+                          ((1 << regs.RAMS) - 1, 0xF)):
         await bench.write(regs.UELOG_PENDING, mask, strobes, expect=OKAY)
         await bench.read(regs.UELOG_PENDING)
         ram = rng.randrange(regs.RAMS)
@@ -858,7 +878,7 @@ async def error_log_same_cycle(dut):
     """Errors of several RAMs in one cycle each get an entry while the log has room."""
     bench = await start(dut, 9)
     rng = bench.rng
-    for rams in ((1, 2), (0, 8, 10), (3, 4, 5, 6)):
+    for rams in ((1, 2), (0, 8, 10), (3, 4, 5, 6), (9, 10, 11, 12), (0, 12), (11, 12)):
         bench.next_events = {"errors": [error_event(rng, ram, regs.KIND_CORRECTED) for ram in rams]}
         await bench.idle(2)
         await bench.read(regs.ERRLOG_STATUS)
@@ -968,7 +988,7 @@ async def unmapped_addresses(dut):
     """Unmapped offsets read 0 with SLVERR; writes to them change nothing and get SLVERR."""
     bench = await start(dut, 10)
     rng = bench.rng
-    holes = [0x038, 0x03C, 0x054, 0x05C, 0x06C, 0x078, 0x07C, 0x0FC, 0x100 + 8 * regs.COUNTERS,
+    holes = [0x038, 0x03C, 0x054, 0x05C, 0x06C, 0x084, 0x088, 0x0FC, 0x100 + 8 * regs.COUNTERS,
              0x104 + 8 * regs.COUNTERS, 0x1FC, 0x210, 0x21C,
              0x224, 0x23C, 0x240 + 4 * regs.RAMS, 0x300, 0x7FC, 0xFFC]
     holes += [offset for offset in rng.sample(range(0, 0x1000, 4), 60) if not regs.mapped(offset)]
@@ -1034,7 +1054,7 @@ async def random_accesses(dut):
     inputs = bench.model.inputs
     offsets = sorted(regs.STORED) + sorted(regs.READ_ONLY) + [regs.CMD_CONS, regs.INT_STATUS, regs.UELOG_PENDING,
                                                               regs.ERRLOG_POP]
-    offsets += regs.counter_offsets() + regs.uelog_offsets() + [0x038, 0x06C, 0x078, 0x188, 0x26C, 0xFFC]
+    offsets += regs.counter_offsets() + regs.uelog_offsets() + [0x038, 0x06C, 0x084, 0x198, 0x274, 0xFFC]
     for step in range(1500):
         choice = rng.random()
         offset = rng.choice(offsets)
@@ -1072,3 +1092,296 @@ async def random_accesses(dut):
         if step % 100 == 0:
             await bench.check_irq()
             await bench.check_ports()
+
+
+@cocotb.test()
+async def ecmp_registers(dut):
+    """ECMP_WINDOW and ECMP_SEED: reset 0, stored bits, strobes, effect at the accepting edge; ECMP_GEOMETRY."""
+    bench = await start(dut, 17)
+    rng = bench.rng
+    model = bench.model
+    await bench.check_ports()
+    for offset in (regs.ECMP_WINDOW, regs.ECMP_SEED, regs.ECMP_GEOMETRY, regs.GEOMETRY, regs.VERSION):
+        await bench.read(offset)
+    geometry, _ = await bench.read(regs.ECMP_GEOMETRY)
+    assert geometry == GROUP_BITS | SLOT_BITS << 4, f"ECMP_GEOMETRY {geometry:#x} for {GROUP_BITS}/{SLOT_BITS}"
+    latency, _ = await bench.read(regs.GEOMETRY)
+    assert latency >> 24 == regs.LATENCY, f"GEOMETRY latency {latency >> 24}"
+
+    # stored bits: ENABLE and BASE, the seed's low half; the other bits read 0
+    for offset, ones in ((regs.ECMP_WINDOW, 0x000FF001), (regs.ECMP_SEED, 0x0000FFFF)):
+        for data in (0xFFFFFFFF, 0x00000000, 0xFFF00FFE, 0x000FF001, 0x5A5A5A5A, 0xA5A5A5A5):
+            await bench.write(offset, data, expect=OKAY)
+            value, _ = await bench.read(offset)
+            assert value == data & ones, f"{offset:#05x} reads {value:#x} after writing {data:#x}"
+            await bench.check_ports()
+        for strobes in (0x1, 0x2, 0x4, 0x8, 0x3, 0xC, 0x0):
+            await bench.write(offset, rng.getrandbits(32), strobes, expect=OKAY)
+            await bench.read(offset)
+            await bench.check_ports()
+
+    # ECMP_GEOMETRY is read-only, and neighbours leave the ECMP registers alone
+    await bench.write(regs.ECMP_WINDOW, 0x00037001, expect=OKAY)
+    await bench.write(regs.ECMP_SEED, 0x1234, expect=OKAY)
+    for offset, response in ((regs.ECMP_GEOMETRY, OKAY), (0x084, SLVERR), (regs.URPF_DISCARD_HI, OKAY)):
+        await bench.write(offset, 0xFFFFFFFF, expect=response)
+        for read_offset in (regs.ECMP_WINDOW, regs.ECMP_SEED, regs.ECMP_GEOMETRY):
+            await bench.read(read_offset)
+        await bench.check_ports()
+    await bench.read(0x084)
+
+    # each write reaches the ports at the edge that accepts it, whatever the channel delays
+    cases = [(regs.ECMP_WINDOW, 0x000FF001, 0xF), (regs.ECMP_WINDOW, 0x00000000, 0xF),
+             (regs.ECMP_WINDOW, 0xFFFFFFFF, 0x1), (regs.ECMP_WINDOW, 0xFFFFFFFF, 0x6),
+             (regs.ECMP_SEED, 0xFFFF, 0x3), (regs.ECMP_SEED, 0x0000, 0x2), (regs.ECMP_SEED, 0xBEEF, 0xF)]
+    cases += [(rng.choice((regs.ECMP_WINDOW, regs.ECMP_SEED)), rng.getrandbits(32),
+               0xF if rng.random() < 0.5 else rng.getrandbits(4)) for _ in range(30)]
+    for offset, data, strobes in cases:
+        response = await bench.timed_write(offset, data, strobes, rng.choice((0, 0, 1, 2)),
+                                           rng.choice((0, 0, 1, 2)))
+        assert response == OKAY
+        await bench.read(offset)
+
+    # back to back, window and seed in turn
+    for _ in range(12):
+        offset = rng.choice((regs.ECMP_WINDOW, regs.ECMP_SEED))
+        await bench.timed_write(offset, rng.getrandbits(32), 0xF, 0, 0)
+    await bench.check_ports()
+
+    # a read accepted at the edge of the write returns the value from before it
+    for offset in (regs.ECMP_WINDOW, regs.ECMP_SEED, regs.ECMP_WINDOW, regs.ECMP_SEED):
+        old = model.stored[offset]
+        data = rng.getrandbits(32) | 1
+        dut.s_axil_awaddr.value = offset
+        dut.s_axil_wdata.value = data
+        dut.s_axil_wstrb.value = 0xF
+        dut.s_axil_araddr.value = offset
+        dut.s_axil_awvalid.value = 1
+        dut.s_axil_wvalid.value = 1
+        dut.s_axil_arvalid.value = 1
+        dut.s_axil_bready.value = 1
+        dut.s_axil_rready.value = 1
+        sample = await bench.tick()
+        assert sample["awready"] and sample["wready"] and sample["arready"], "write and read not taken together"
+        assert model.write(offset, data) == OKAY
+        dut.s_axil_awvalid.value = 0
+        dut.s_axil_wvalid.value = 0
+        dut.s_axil_arvalid.value = 0
+        sample = await bench.tick()
+        bench.drive_idle_axi()
+        assert sample["bvalid"] and sample["bresp"] == OKAY
+        assert sample["rvalid"] and sample["rresp"] == OKAY and sample["rdata"] == old, \
+            f"read taken with the write of {offset:#05x}: {sample['rdata']:#x}, expected the old {old:#x}"
+        assert {name: sample[name] for name in REGISTER_PORTS} == register_ports(model)
+        await bench.idle(1)
+        await bench.read(offset)
+
+
+@cocotb.test()
+async def ecmp_counters(dut):
+    """Counters 17 and 18 count their own strobes, wrap, and latch HI in the second counter group; the scrub
+    passes of the group and member tables count in counter 12."""
+    bench = await start(dut, 18)
+    rng = bench.rng
+    model = bench.model
+    ecmp = (regs.CNT_ECMP_RESOLVED, regs.CNT_ECMP_EMPTY)
+
+    async def read_counters():
+        for index in range(regs.COUNTERS):
+            await bench.read(regs.COUNTER_BASE + 8 * index)
+            await bench.read(regs.COUNTER_BASE + 8 * index + 4)
+
+    for index in ecmp:
+        pattern = [True] + [rng.random() < 0.5 for _ in range(rng.randint(20, 60))]
+        before = list(model.counters)
+        strobes = iter(pattern)
+        bench.count_source = lambda index=index, strobes=strobes: (1 << index) if next(strobes, False) else 0
+        await bench.idle(len(pattern) + 1)
+        bench.count_source = None
+        await bench.idle(2)
+        expected = [value + (sum(pattern) if counter == index else 0) for counter, value in enumerate(before)]
+        assert model.counters == expected, f"counter {index}: model holds {model.counters}, expected {expected}"
+        await read_counters()
+
+    # passes of the two ECMP scrubbers, alone, together and with the others
+    before = model.counters[regs.CNT_SCRUB_PASSES]
+    group, member = 1 << regs.RAM_GROUP, 1 << regs.RAM_MEMBER
+    passes = iter([group, member, group | member, 0, member, (1 << regs.RAMS) - 1, group])
+    bench.pass_source = lambda: next(passes, 0)
+    await bench.idle(10)
+    bench.pass_source = None
+    await bench.idle(2)
+    assert model.counters[regs.CNT_SCRUB_PASSES] == before + 1 + 1 + 2 + 1 + regs.RAMS + 1
+    await bench.read(regs.COUNTER_BASE + 8 * regs.CNT_SCRUB_PASSES)
+    await bench.read(regs.COUNTER_BASE + 8 * regs.CNT_SCRUB_PASSES + 4)
+
+    # all strobes at once
+    bench.count_source = lambda: rng.getrandbits(regs.COUNTERS) & ~(1 << regs.CNT_CORRECTED
+                                                                    | 1 << regs.CNT_UNCORRECTABLE)
+    bench.pass_source = lambda: rng.getrandbits(regs.RAMS) if rng.random() < 0.2 else 0
+    await bench.idle(100)
+    bench.count_source = None
+    bench.pass_source = None
+    await bench.idle(2)
+    await read_counters()
+
+    # the top of 64 bits wraps to zero
+    for index in ecmp:
+        bench.set_counter(index, (1 << 64) - 3)
+        model.counters[index] = (1 << 64) - 3
+        bench.count_source = lambda index=index: 1 << index
+        await bench.idle(5)
+        bench.count_source = None
+        await bench.idle(2)
+        assert model.counters[index] == 2
+        await bench.read(regs.COUNTER_BASE + 8 * index)
+        await bench.read(regs.COUNTER_BASE + 8 * index + 4)
+
+    # a carry into HI while strobing, read as one value
+    for index in ecmp:
+        start_value = (rng.getrandbits(31) << 32) | (0xFFFFFFFF - rng.randint(8, 40))
+        bench.set_counter(index, start_value)
+        model.counters[index] = start_value
+        bench.count_source = lambda index=index: 1 << index
+        for _ in range(4):
+            low, _ = await bench.read(regs.COUNTER_BASE + 8 * index)
+            await bench.idle(rng.randint(0, 30))
+            high, _ = await bench.read(regs.COUNTER_BASE + 8 * index + 4)
+            assert (high << 32 | low) <= model.counters[index]
+        bench.count_source = None
+        await bench.idle(2)
+
+    # HI holds the high half latched by the last LO read, across the two counter groups
+    values = {}
+    for index in range(regs.COUNTERS):
+        values[index] = rng.getrandbits(64)
+        bench.set_counter(index, values[index])
+        model.counters[index] = values[index]
+    await bench.idle(1)
+    for index in (17, 0, 18, 16, 15, 18, 17, 3):
+        await bench.read(regs.COUNTER_BASE + 8 * index)
+        other = rng.choice((0, 15, 16, 17, 18))
+        high, _ = await bench.read(regs.COUNTER_BASE + 8 * other + 4)
+        assert high == values[index] >> 32, f"HI of counter {other} after LO of counter {index}: {high:#x}"
+
+    # the counter page ends after counter 18
+    for offset in (regs.COUNTER_BASE + 8 * regs.COUNTERS, regs.COUNTER_BASE + 8 * regs.COUNTERS + 4):
+        await bench.read(offset)
+        await bench.write(offset, rng.getrandbits(32), expect=SLVERR)
+    await bench.write(regs.COUNTER_BASE + 8 * regs.CNT_ECMP_EMPTY, 0, expect=OKAY)
+    await bench.read(regs.COUNTER_BASE + 8 * regs.CNT_ECMP_EMPTY)
+
+
+@cocotb.test()
+async def ecmp_error_log(dut):
+    """Errors of the group table (RAM 11) and the member table (RAM 12): entries, order, suppression, overflow,
+    counters, causes and the held uncorrectable addresses."""
+    bench = await start(dut, 19)
+    rng = bench.rng
+    model = bench.model
+    group_ram, member_ram = regs.RAM_GROUP, regs.RAM_MEMBER
+
+    def ecmp_event(ram, kind, addr=None):
+        limit = 1 << (GROUP_BITS if ram == group_ram else SLOT_BITS - 1)
+        return error_event(rng, ram, kind, addr=rng.randrange(limit) if addr is None else addr)
+
+    async def drain(expected_rams=None):
+        await bench.read(regs.ERRLOG_STATUS)
+        rams = []
+        while model.log:
+            rams.append(model.log[0]["ram"])
+            await bench.read(regs.ERRLOG_DATA0)
+            await bench.read(regs.ERRLOG_DATA1)
+            await bench.write(regs.ERRLOG_POP, 1, expect=OKAY)
+        await bench.read(regs.ERRLOG_STATUS)
+        if expected_rams is not None:
+            assert rams == expected_rams, f"log held RAMs {rams}, expected {expected_rams}"
+
+    # every kind from both tables
+    for ram in (group_ram, member_ram):
+        for kind in (regs.KIND_CORRECTED, regs.KIND_UNCORRECTABLE, regs.KIND_FORMAT, regs.KIND_MAP_FAULT):
+            bench.next_events = {"errors": [ecmp_event(ram, kind)]}
+            await bench.idle(2)
+    await drain([group_ram] * 4 + [member_ram] * 4)
+    await bench.read(regs.INT_STATUS)
+    for index in (regs.CNT_CORRECTED, regs.CNT_UNCORRECTABLE):
+        await bench.read(regs.COUNTER_BASE + 8 * index)
+    assert model.counters[regs.CNT_CORRECTED] == 2 and model.counters[regs.CNT_UNCORRECTABLE] == 2
+
+    # one cycle, several RAMs: lowest RAM first
+    for rams in ((member_ram, group_ram), (group_ram, member_ram, 10, 0), (12, 9, 11, 8, 7)):
+        bench.next_events = {"errors": [ecmp_event(ram, regs.KIND_CORRECTED) if ram >= group_ram else
+                                        error_event(rng, ram, regs.KIND_FORMAT) for ram in rams]}
+        await bench.idle(2)
+        await drain(sorted(rams))
+
+    # a corrected address already held in the member table's entries is not entered again; the same
+    # address in the group table is another word
+    word = rng.randrange(1 << (SLOT_BITS - 1))
+    for ram, kind in ((member_ram, regs.KIND_CORRECTED), (member_ram, regs.KIND_CORRECTED),
+                      (group_ram, regs.KIND_CORRECTED), (member_ram, regs.KIND_UNCORRECTABLE),
+                      (member_ram, regs.KIND_CORRECTED), (group_ram, regs.KIND_CORRECTED)):
+        bench.next_events = {"errors": [ecmp_event(ram, kind, addr=word & ((1 << GROUP_BITS) - 1)
+                                                   if ram == group_ram else word)]}
+        await bench.idle(2)
+    await drain([member_ram, group_ram, member_ram])
+
+    # overflow: with the FIFO full, a second event of a staged table is lost
+    for _ in range(regs.LOG_DEPTH):
+        bench.next_events = {"errors": [error_event(rng, rng.randrange(11), regs.KIND_FORMAT)]}
+        await bench.idle(2)
+    await bench.read(regs.ERRLOG_STATUS)
+    assert len(model.log) == regs.LOG_DEPTH and model.overflow == 0
+    await bench.write(regs.INT_STATUS, 0xFF, expect=OKAY)
+    for ram in (group_ram, member_ram, group_ram):
+        bench.next_events = {"errors": [ecmp_event(ram, regs.KIND_FORMAT)]}
+        await bench.idle(1)
+    bench.next_events = {"errors": [ecmp_event(member_ram, regs.KIND_FORMAT)]}
+    await bench.idle(2)
+    await bench.read(regs.ERRLOG_STATUS)
+    assert model.overflow == 2, f"overflow count {model.overflow}"
+    await bench.read(regs.INT_STATUS)
+    assert model.int_status >> regs.INT_LOG_OVERFLOW & 1
+    # the staged entries enter as room is made, group table first
+    await drain()
+    await bench.read(regs.ERRLOG_STATUS)
+
+    # held uncorrectable addresses of RAMs 11 and 12
+    await bench.write(regs.UELOG_PENDING, (1 << regs.RAMS) - 1, expect=OKAY)
+    first = {ram: ecmp_event(ram, regs.KIND_UNCORRECTABLE) for ram in (group_ram, member_ram)}
+    bench.next_events = {"errors": list(first.values())}
+    await bench.idle(2)
+    bench.next_events = {"errors": [ecmp_event(ram, regs.KIND_UNCORRECTABLE) for ram in (group_ram, member_ram)]}
+    await bench.idle(2)
+    await bench.read(regs.UELOG_PENDING)
+    for ram in (group_ram, member_ram):
+        address, _ = await bench.read(regs.UELOG_BASE + 4 * ram)
+        assert address == first[ram]["addr"], f"UELOG_ADDR {ram} holds {address:#x}"
+    assert model.ue_pending[group_ram] and model.ue_pending[member_ram]
+    await bench.read(regs.UELOG_BASE + 4 * regs.RAMS)
+    # bits 11 and 12 sit in byte 1, so a write of byte 0 alone clears neither
+    await bench.write(regs.UELOG_PENDING, 1 << group_ram | 1 << member_ram, 0x1, expect=OKAY)
+    await bench.read(regs.UELOG_PENDING)
+    assert model.ue_pending[group_ram] and model.ue_pending[member_ram]
+    await bench.write(regs.UELOG_PENDING, 1 << member_ram, 0x2, expect=OKAY)
+    await bench.read(regs.UELOG_PENDING)
+    assert model.ue_pending[group_ram] and not model.ue_pending[member_ram]
+    second = ecmp_event(member_ram, regs.KIND_UNCORRECTABLE)
+    bench.next_events = {"errors": [second, ecmp_event(group_ram, regs.KIND_UNCORRECTABLE)]}
+    await bench.idle(2)
+    await bench.read(regs.UELOG_PENDING)
+    for ram in (group_ram, member_ram):
+        await bench.read(regs.UELOG_BASE + 4 * ram)
+    assert model.ue_addr[member_ram] == second["addr"] and model.ue_addr[group_ram] == first[group_ram]["addr"]
+    # once cleared, the group table holds its next uncorrectable address
+    await bench.write(regs.UELOG_PENDING, 1 << group_ram, expect=OKAY)
+    await bench.read(regs.UELOG_PENDING)
+    third = ecmp_event(group_ram, regs.KIND_UNCORRECTABLE)
+    bench.next_events = {"errors": [third]}
+    await bench.idle(2)
+    await bench.read(regs.UELOG_PENDING)
+    await bench.read(regs.UELOG_BASE + 4 * group_ram)
+    assert model.ue_addr[group_ram] == third["addr"]
+    await drain()
+    await bench.read(regs.INT_STATUS)
+    await bench.check_irq()
