@@ -1469,9 +1469,10 @@ access excepted, see below). A due
 access counts as waiting in the bubble rule (see `Write slots`_), so the scrubbers also make progress at 100% offered
 load.
 
-The bounds below hold with a key offered in every cycle and no update waiting. In a memory level they also assume
-that no lookup reports an error at that level meanwhile, because a lookup's error event goes ahead of the
-scrubber's in the level's error report, and the scrubber waits for its own report to go out. Keys with uRPF change
+The bounds below hold with a key offered in every cycle and no update waiting. In a memory level and in the ECMP group table they
+also assume that no lookup reports an error in that RAM meanwhile, because a lookup's error event goes ahead of the
+scrubber's in the RAM's error report, and the scrubber waits for its own report to go out. (A lookup whose group
+number is out of range reads nothing, so a scrub read can take its cycle and meet its format event.) Keys with uRPF change
 them only when ``BUBBLE`` is 1, where a run can be two slots long: read ``BUBBLE`` as 2 then. Here *s* is the stage
 at which lookups read the RAM.
 

@@ -1,0 +1,3 @@
++incdir+rtl/include
+rtl/ecmp/om_ecmp_table_sva.sv
+rtl/ecmp/om_ecmp_sva.sv
