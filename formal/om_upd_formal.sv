@@ -26,10 +26,16 @@ module om_upd_formal (
     input logic         dir_flip_wr_ready,
     input logic         dir_flip_staged,
     input logic         dir_flip_busy,
-    input logic         spt_wr_ready
+    input logic         spt_wr_ready,
+    input logic         ecmp_grp_wr_ready,
+    input logic         ecmp_mbr_wr_ready,
+    input logic         ecmp_posted_landed
 );
 
   `include "om_defs.vh"
+
+  localparam GROUP_BITS = 10;
+  localparam SLOT_BITS = 12;
 
   logic         m_axi_arvalid;
   logic [  3:0] m_axi_arid;
@@ -62,7 +68,7 @@ module om_upd_formal (
   logic         upd_cpl_wr_error_event;
   logic         upd_reset_done_event;
   logic         upd_tok_valid;
-  logic [ 20:0] upd_tok_mask;
+  logic [ 22:0] upd_tok_mask;
   logic         mem_wr_valid;
   logic [  2:0] mem_wr_level;
   logic [  3:0] mem_wr_tile;
@@ -85,6 +91,13 @@ module om_upd_formal (
   logic         spt_wr_table;
   logic [ 12:0] spt_wr_index;
   logic [ 63:0] spt_wr_data;
+  logic         ecmp_grp_wr_valid;
+  logic [ 11:0] ecmp_grp_wr_group;
+  logic [ 63:0] ecmp_grp_wr_data;
+  logic         ecmp_mbr_wr_valid;
+  logic [ 12:0] ecmp_mbr_wr_word;
+  logic [ 63:0] ecmp_mbr_wr_data;
+  logic         ecmp_mbr_wr_commit;
   logic         upd_write_waiting;
   logic         upd_cnt_command;
 
@@ -92,7 +105,9 @@ module om_upd_formal (
       .TILE_BITS  (4),
       .WORD_BITS  (8),
       .RECORD_BITS(14),
-      .BUCKET_BITS(12)
+      .BUCKET_BITS(12),
+      .GROUP_BITS (GROUP_BITS),
+      .SLOT_BITS  (SLOT_BITS)
   ) dut (
       .m_axi_rid         (4'd0),
       .m_axi_bid         (4'd0),
@@ -162,6 +177,22 @@ module om_upd_formal (
     end
   end
 
+  // om_ecmp lands only the posted member words it was given
+  wire        mbr_fire = ecmp_mbr_wr_valid && ecmp_mbr_wr_ready;
+  wire        mbr_posted = mbr_fire && !ecmp_mbr_wr_commit;
+  logic [7:0] member_taken;
+  logic [7:0] member_landed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      member_taken  <= '0;
+      member_landed <= '0;
+    end else begin
+      member_taken  <= member_taken + 8'(mbr_posted);
+      member_landed <= member_landed + 8'(ecmp_posted_landed);
+    end
+  end
+
   // the pipeline: a fence token drains after it was taken, in order
   wire       tok_fire = upd_tok_valid && upd_tok_ready;
   logic [7:0] fences_open;
@@ -182,11 +213,12 @@ module om_upd_formal (
       for (level = 0; level < 8; level = level + 1) begin
         assume (!mem_posted_landed[level] || posted_open[level] != 0);
       end
+      assume (!ecmp_posted_landed || member_landed != member_taken);
     end
   end
 
   // commits handed to the units, and the token bits that apply them, per RAM
-  localparam CLASSES = 20;
+  localparam CLASSES = 21;
   logic [7:0] pushed [0:CLASSES-1];
   logic [7:0] applied[0:CLASSES-1];
   logic [CLASSES-1:0] push_now;
@@ -205,11 +237,13 @@ module om_upd_formal (
     push_now[16] = dir_rec_wr_valid && dir_rec_wr_ready;
     push_now[17] = spt_wr_valid && spt_wr_ready;
     push_now[18] = dir_flip_wr_valid && dir_flip_wr_ready && dir_flip_wr_last;
-    push_now[19] = 1'b0;
+    push_now[19] = ecmp_grp_wr_valid && ecmp_grp_wr_ready;
+    push_now[20] = mbr_fire && ecmp_mbr_wr_commit;
     apply_now[16] = tok_fire && upd_tok_mask[OM_TOK_RECORD_BIT];
     apply_now[17] = tok_fire && (upd_tok_mask[OM_TOK_SPT_BIT] || upd_tok_mask[OM_TOK_VDEF_BIT]);
     apply_now[18] = tok_fire && upd_tok_mask[OM_TOK_FLIP_BIT];
-    apply_now[19] = 1'b0;
+    apply_now[19] = tok_fire && upd_tok_mask[OM_TOK_GROUP_BIT];
+    apply_now[20] = tok_fire && upd_tok_mask[OM_TOK_MEMBER_BIT];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -257,6 +291,26 @@ module om_upd_formal (
     end
   end
 
+  // ECMP commits in ring order, each with the posted member words handed out before it
+  logic [7:0] ecmp_pushed;
+  logic [7:0] ecmp_applied;
+  logic [7:0] ecmp_snap[0:15];
+  wire  [1:0] tok_ecmp_members = 2'(upd_tok_mask[OM_TOK_GROUP_BIT]) + 2'(upd_tok_mask[OM_TOK_MEMBER_BIT]);
+  wire  [7:0] tok_ecmp_last = ecmp_applied + 8'(tok_ecmp_members) - 8'd1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ecmp_pushed  <= '0;
+      ecmp_applied <= '0;
+    end else begin
+      if (push_now[19] || push_now[20]) begin
+        ecmp_snap[ecmp_pushed[3:0]] <= member_taken + 8'(ecmp_mbr_wr_valid && !ecmp_mbr_wr_commit);
+        ecmp_pushed <= ecmp_pushed + 8'd1;
+      end
+      if (tok_fire) ecmp_applied <= ecmp_applied + 8'(tok_ecmp_members);
+    end
+  end
+
   // completions written and fences drained
   logic [7:0] completions;
   logic [7:0] drained;
@@ -271,6 +325,8 @@ module om_upd_formal (
     end
   end
 
+  // The proof is bounded to 24 cycles, enough for a posted member word to land and a group entry
+  // behind it to reach its token.
   always @(posedge clk) begin
     if (started && rst_n) begin
       for (ram = 0; ram < CLASSES; ram = ram + 1) begin
@@ -294,6 +350,26 @@ module om_upd_formal (
 
       // no completion is written before a fence token has drained for it
       if (aw_fire) assert (completions < drained);
+
+      // a group entry and a member word join in ring order, each after the posted words before it
+      assert (!(push_now[19] && push_now[20]));
+      if (tok_fire && tok_ecmp_members != 0) begin
+        assert (ecmp_applied + 8'(tok_ecmp_members) <= ecmp_pushed);
+        assert (member_landed >= ecmp_snap[tok_ecmp_last[3:0]]);
+      end
+
+      // only checked entries and words in range leave for om_ecmp
+      if (ecmp_grp_wr_valid) begin
+        assert (13'(ecmp_grp_wr_group) < (13'd1 << GROUP_BITS));
+        assert (!ecmp_grp_wr_data[OM_GRP_BASE_LSB]);
+        assert (ecmp_grp_wr_data[OM_GRP_SIZE_MSB:OM_GRP_SIZE_LSB] <= 11'(OM_GROUP_SIZE_MAX));
+        assert (16'(ecmp_grp_wr_data[OM_GRP_BASE_MSB:OM_GRP_BASE_LSB]) +
+                16'(ecmp_grp_wr_data[OM_GRP_SIZE_MSB:OM_GRP_SIZE_LSB]) <= (16'd1 << SLOT_BITS));
+      end
+      if (ecmp_mbr_wr_valid) assert (14'(ecmp_mbr_wr_word) < (14'd1 << (SLOT_BITS - 1)));
+
+      // none lost: an idle ring has every posted member word landed
+      if (upd_idle) assert (member_landed == member_taken);
     end
   end
 

@@ -2,7 +2,9 @@ module om_upd #(
     parameter TILE_BITS   = 4,
     parameter WORD_BITS   = 10,
     parameter RECORD_BITS = 14,
-    parameter BUCKET_BITS = 12
+    parameter BUCKET_BITS = 12,
+    parameter GROUP_BITS  = 12,
+    parameter SLOT_BITS   = 14
 ) (
     input  wire         clk,
     input  wire         rst_n,
@@ -60,7 +62,7 @@ module om_upd #(
     output wire         upd_cpl_wr_error_event,
     output wire         upd_reset_done_event,
     output wire         upd_tok_valid,
-    output wire [ 20:0] upd_tok_mask,
+    output wire [ 22:0] upd_tok_mask,
     input  wire         upd_tok_ready,
     input  wire         upd_fence_drained,
     output wire         mem_wr_valid,
@@ -93,6 +95,16 @@ module om_upd #(
     output wire         spt_wr_table,
     output wire [ 12:0] spt_wr_index,
     output wire [ 63:0] spt_wr_data,
+    output wire         ecmp_grp_wr_valid,
+    input  wire         ecmp_grp_wr_ready,
+    output wire [ 11:0] ecmp_grp_wr_group,
+    output wire [ 63:0] ecmp_grp_wr_data,
+    output wire         ecmp_mbr_wr_valid,
+    input  wire         ecmp_mbr_wr_ready,
+    output wire [ 12:0] ecmp_mbr_wr_word,
+    output wire [ 63:0] ecmp_mbr_wr_data,
+    output wire         ecmp_mbr_wr_commit,
+    input  wire         ecmp_posted_landed,
     output wire         upd_write_waiting,
     output wire         upd_cnt_command
 );
@@ -122,6 +134,7 @@ module om_upd #(
   wire [ 19:0] ring_load_index;
   wire         dec_posted_valid;
   wire [  2:0] dec_posted_level;
+  wire         dec_member_posted;
   wire         dec_tok_push;
   wire [  4:0] dec_tok_bit;
   wire         dec_tok_first;
@@ -192,7 +205,9 @@ module om_upd #(
       .TILE_BITS  (TILE_BITS),
       .WORD_BITS  (WORD_BITS),
       .RECORD_BITS(RECORD_BITS),
-      .BUCKET_BITS(BUCKET_BITS)
+      .BUCKET_BITS(BUCKET_BITS),
+      .GROUP_BITS (GROUP_BITS),
+      .SLOT_BITS  (SLOT_BITS)
   ) u_dec (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -232,8 +247,18 @@ module om_upd #(
       .spt_wr_table      (spt_wr_table),
       .spt_wr_index      (spt_wr_index),
       .spt_wr_data       (spt_wr_data),
+      .ecmp_grp_wr_valid (ecmp_grp_wr_valid),
+      .ecmp_grp_wr_ready (ecmp_grp_wr_ready),
+      .ecmp_grp_wr_group (ecmp_grp_wr_group),
+      .ecmp_grp_wr_data  (ecmp_grp_wr_data),
+      .ecmp_mbr_wr_valid (ecmp_mbr_wr_valid),
+      .ecmp_mbr_wr_ready (ecmp_mbr_wr_ready),
+      .ecmp_mbr_wr_word  (ecmp_mbr_wr_word),
+      .ecmp_mbr_wr_data  (ecmp_mbr_wr_data),
+      .ecmp_mbr_wr_commit(ecmp_mbr_wr_commit),
       .dec_posted_valid  (dec_posted_valid),
       .dec_posted_level  (dec_posted_level),
+      .dec_member_posted (dec_member_posted),
       .dec_tok_push      (dec_tok_push),
       .dec_tok_bit       (dec_tok_bit),
       .dec_tok_first     (dec_tok_first),
@@ -262,25 +287,27 @@ module om_upd #(
   );
 
   om_upd_seq u_seq (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .seq_posted_valid (dec_posted_valid),
-      .seq_posted_level (dec_posted_level),
-      .mem_posted_landed(mem_posted_landed),
-      .seq_push         (dec_tok_push),
-      .seq_push_bit     (dec_tok_bit),
-      .seq_push_first   (dec_tok_first),
-      .seq_push_link    (dec_tok_link),
-      .seq_room         (seq_room),
-      .seq_room_two     (seq_room_two),
-      .upd_tok_valid    (upd_tok_valid),
-      .upd_tok_mask     (upd_tok_mask),
-      .upd_tok_ready    (upd_tok_ready),
-      .dir_flip_staged  (dir_flip_staged),
-      .dir_flip_busy    (dir_flip_busy),
-      .seq_idle         (seq_idle),
-      .seq_flip_pending (seq_flip_pending),
-      .seq_posted_idle  (seq_posted_idle)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .seq_posted_valid  (dec_posted_valid),
+      .seq_posted_level  (dec_posted_level),
+      .mem_posted_landed (mem_posted_landed),
+      .seq_member_posted (dec_member_posted),
+      .ecmp_posted_landed(ecmp_posted_landed),
+      .seq_push          (dec_tok_push),
+      .seq_push_bit      (dec_tok_bit),
+      .seq_push_first    (dec_tok_first),
+      .seq_push_link     (dec_tok_link),
+      .seq_room          (seq_room),
+      .seq_room_two      (seq_room_two),
+      .upd_tok_valid     (upd_tok_valid),
+      .upd_tok_mask      (upd_tok_mask),
+      .upd_tok_ready     (upd_tok_ready),
+      .dir_flip_staged   (dir_flip_staged),
+      .dir_flip_busy     (dir_flip_busy),
+      .seq_idle          (seq_idle),
+      .seq_flip_pending  (seq_flip_pending),
+      .seq_posted_idle   (seq_posted_idle)
   );
 
   om_upd_cpl u_cpl (
@@ -364,7 +391,8 @@ module om_upd #(
   );
 
   assign upd_write_waiting = !seq_idle || mem_wr_valid || mem_map_wr_valid ||
-      dir_rec_wr_valid || spt_wr_valid || dir_flip_wr_valid;
+      dir_rec_wr_valid || spt_wr_valid || dir_flip_wr_valid || ecmp_grp_wr_valid ||
+      ecmp_mbr_wr_valid;
   assign upd_cnt_command = dec_cmd_done;
 
 endmodule

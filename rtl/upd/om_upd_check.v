@@ -1,7 +1,9 @@
 module om_upd_check #(
     parameter TILE_BITS   = 4,
     parameter WORD_BITS   = 10,
-    parameter RECORD_BITS = 14
+    parameter RECORD_BITS = 14,
+    parameter GROUP_BITS  = 12,
+    parameter SLOT_BITS   = 14
 ) (
     input  wire [255:0] check_beat,
     output reg  [  7:0] check_code
@@ -15,6 +17,10 @@ module om_upd_check #(
   localparam [4:0] TILE_LIMIT = 5'd1 << TILE_BITS;
   localparam [11:0] WORD_LIMIT = 12'd1 << WORD_BITS;
   localparam [14:0] RECORD_LIMIT = 15'd1 << RECORD_BITS;
+  localparam [12:0] GROUP_LIMIT = 13'd1 << GROUP_BITS;
+  localparam [15:0] SLOT_LIMIT = 16'd1 << SLOT_BITS;
+  localparam [14:0] MEMBER_WORD_LIMIT = 15'd1 << (SLOT_BITS - 1);
+  localparam GROUP_ENTRY_BITS = OM_GRPW_DATA_MSB - OM_GRPW_DATA_LSB + 1;
 
   wire    [                 7:0] opcode = check_beat[OM_OPCODE_MSB:OM_OPCODE_LSB];
 
@@ -122,6 +128,30 @@ module om_upd_check #(
   wire fence_reserved = check_beat[OM_FENCE_RSVD0_MSB:OM_FENCE_RSVD0_LSB] != 0 ||
       check_beat[BEAT_MSB:OM_FENCE_RSVD1_LSB] != 0;
 
+  // group entry
+  wire [11:0] group_number = check_beat[OM_GRPW_GROUP_MSB:OM_GRPW_GROUP_LSB];
+  wire [GROUP_ENTRY_BITS-1:0] group_entry = check_beat[OM_GRPW_DATA_MSB:OM_GRPW_DATA_LSB];
+  wire [13:0] group_base = group_entry[OM_GRP_BASE_MSB:OM_GRP_BASE_LSB];
+  wire [10:0] group_size = group_entry[OM_GRP_SIZE_MSB:OM_GRP_SIZE_LSB];
+  wire [15:0] group_end = {2'b0, group_base} + {5'b0, group_size};
+  wire group_reserved = check_beat[OM_GRPW_RSVD0_MSB:OM_GRPW_RSVD0_LSB] != 0 ||
+      check_beat[BEAT_MSB:OM_GRPW_RSVD1_LSB] != 0 ||
+      group_entry[OM_GRP_SIZE_LSB-1:OM_GRP_BASE_MSB+1] != 0 ||
+      group_entry[GROUP_ENTRY_BITS-1:OM_GRP_SIZE_MSB+1] != 0;
+  wire group_bad = {1'b0, group_number} >= GROUP_LIMIT || group_size > OM_GROUP_SIZE_MAX ||
+      group_base[0] || group_end > SLOT_LIMIT;
+
+  // member words
+  wire member_commit = check_beat[OM_MBRW_COMMIT_BIT];
+  wire [12:0] member_first = check_beat[OM_MBRW_WORD_MSB:OM_MBRW_WORD_LSB];
+  wire [8:0] member_count_m1 = check_beat[OM_MBRW_CNTM1_MSB:OM_MBRW_CNTM1_LSB];
+  wire [14:0] member_end = {2'b0, member_first} + {6'b0, member_count_m1} + 15'd1;
+  wire member_reserved = check_beat[OM_MBRW_RSVD0_MSB:OM_MBRW_RSVD0_LSB] != 0 ||
+      check_beat[OM_MBRW_RSVD1_MSB:OM_MBRW_RSVD1_LSB] != 0 ||
+      check_beat[BEAT_MSB:OM_MBRW_RSVD2_LSB] != 0;
+  wire member_count_bad = member_commit && member_count_m1 != 9'd0;
+  wire member_bad = {2'b0, member_first} >= MEMBER_WORD_LIMIT || member_end > MEMBER_WORD_LIMIT;
+
   // first failing check wins
   always @(*) begin
     check_code = OM_ERR_NONE;
@@ -154,6 +184,15 @@ module om_upd_check #(
       end
       OM_OP_FENCE: begin
         if (fence_reserved) check_code = OM_ERR_RESERVED;
+      end
+      OM_OP_GROUP: begin
+        if (group_reserved) check_code = OM_ERR_RESERVED;
+        else if (group_bad) check_code = OM_ERR_GROUP;
+      end
+      OM_OP_MEMBER: begin
+        if (member_reserved) check_code = OM_ERR_RESERVED;
+        else if (member_count_bad) check_code = OM_ERR_COUNT;
+        else if (member_bad) check_code = OM_ERR_MEMBER;
       end
       default: check_code = OM_ERR_OPCODE;
     endcase

@@ -2,7 +2,9 @@ module om_upd_dec #(
     parameter TILE_BITS   = 4,
     parameter WORD_BITS   = 10,
     parameter RECORD_BITS = 14,
-    parameter BUCKET_BITS = 12
+    parameter BUCKET_BITS = 12,
+    parameter GROUP_BITS  = 12,
+    parameter SLOT_BITS   = 14
 ) (
     input  wire         clk,
     input  wire         rst_n,
@@ -42,8 +44,18 @@ module om_upd_dec #(
     output wire         spt_wr_table,
     output wire [ 12:0] spt_wr_index,
     output wire [ 63:0] spt_wr_data,
+    output wire         ecmp_grp_wr_valid,
+    input  wire         ecmp_grp_wr_ready,
+    output wire [ 11:0] ecmp_grp_wr_group,
+    output wire [ 63:0] ecmp_grp_wr_data,
+    output wire         ecmp_mbr_wr_valid,
+    input  wire         ecmp_mbr_wr_ready,
+    output wire [ 12:0] ecmp_mbr_wr_word,
+    output wire [ 63:0] ecmp_mbr_wr_data,
+    output wire         ecmp_mbr_wr_commit,
     output wire         dec_posted_valid,
     output wire [  2:0] dec_posted_level,
+    output wire         dec_member_posted,
     output wire         dec_tok_push,
     output reg  [  4:0] dec_tok_bit,
     output wire         dec_tok_first,
@@ -86,6 +98,7 @@ module om_upd_dec #(
   localparam [3:0] ST_FLIP_PUSH = 4'd9;
   localparam [3:0] ST_ERR_PUSH = 4'd10;
   localparam [3:0] ST_ERR_WAIT = 4'd11;
+  localparam [3:0] ST_MEMBER = 4'd12;
 
   localparam TGT_BITS = OM_NODE_TGT_BITS;
   localparam REST_BITS = (OM_NODE_TGT_MAX - 1) * TGT_BITS;
@@ -97,6 +110,9 @@ module om_upd_dec #(
   localparam [12:0] BUCKET_LIMIT = 13'd1 << BUCKET_BITS;
   localparam STAGE_BITS = 2;
   localparam STAGE_ADDR_BITS = 3 + 4 + 10;
+  localparam MEMBER_WORD_BITS = 64;
+  localparam MEMBER_INDEX_BITS = OM_MEMBER_WORD_INDEX_BITS;
+  localparam GROUP_ENTRY_BITS = OM_GRPW_DATA_MSB - OM_GRPW_DATA_LSB + 1;
 
   reg [3:0] state_q;
   reg [19:0] ring_mask_q;
@@ -141,6 +157,12 @@ module om_upd_dec #(
   reg flip_reserved_q;
   reg flip_bucket_bad_q;
 
+  // member words of the command, four to a payload beat
+  reg [MEMBER_INDEX_BITS-1:0] member_next_q;
+  reg [9:0] member_left_m1_q;
+  reg [1:0] member_lane_q;
+  reg member_commit_q;
+
   // unit channels
   reg mem_valid_q;
   reg [2:0] mem_level_q;
@@ -164,11 +186,20 @@ module om_upd_dec #(
   reg flip_valid_q;
   reg [OM_FLIP_ENTRY_BITS-1:0] flip_entry_q;
   reg flip_last_q;
+  reg grp_valid_q;
+  reg [OM_GROUP_NUM_BITS-1:0] grp_group_q;
+  reg [GROUP_ENTRY_BITS-1:0] grp_data_q;
+  reg mbr_valid_q;
+  reg [MEMBER_INDEX_BITS-1:0] mbr_word_q;
+  reg [MEMBER_WORD_BITS-1:0] mbr_data_q;
+  reg mbr_commit_q;
 
   om_upd_check #(
       .TILE_BITS  (TILE_BITS),
       .WORD_BITS  (WORD_BITS),
-      .RECORD_BITS(RECORD_BITS)
+      .RECORD_BITS(RECORD_BITS),
+      .GROUP_BITS (GROUP_BITS),
+      .SLOT_BITS  (SLOT_BITS)
   ) u_check (
       .check_beat(hdr_q),
       .check_code(check_code)
@@ -180,9 +211,12 @@ module om_upd_dec #(
   wire rec_fire = rec_valid_q && dir_rec_wr_ready;
   wire spt_fire = spt_valid_q && spt_wr_ready;
   wire flip_fire = flip_valid_q && dir_flip_wr_ready;
+  wire grp_fire = grp_valid_q && ecmp_grp_wr_ready;
+  wire mbr_commit_fire = mbr_valid_q && mbr_commit_q && ecmp_mbr_wr_ready;
   wire mem_free = !mem_valid_q || mem_wr_ready;
   wire flip_free = !flip_valid_q || dir_flip_wr_ready;
-  wire one_fire = map_fire || rec_fire || spt_fire;
+  wire mbr_free = !mbr_valid_q || ecmp_mbr_wr_ready;
+  wire one_fire = map_fire || rec_fire || spt_fire || grp_fire || mbr_commit_fire;
 
   wire beat_failed = dec_beat_resp[1];
   wire [7:0] beat_fail_code = dec_beat_resp == AXI_RESP_DECERR ? OM_ERR_DECERR : OM_ERR_SLVERR;
@@ -205,6 +239,17 @@ module om_upd_dec #(
       (mem_holds_commit ? seq_room_two : seq_room);
   wire release_done = state_q == ST_RELEASE && release_q == stage_count_q &&
       (!mem_valid_q || mem_wr_ready);
+
+  // Member words leave one per cycle straight from the head beat, which is popped with its last
+  // word. A committed word is the only word of its command, so its beat is the command's last
+  // and the word leaves without being held.
+  wire member_beat = state_q == ST_MEMBER && !dec_stop && dec_beat_valid && !beat_failed;
+  wire member_load = member_beat && mbr_free && (!member_commit_q || seq_room);
+  wire member_last_word = member_left_m1_q == 10'd0;
+  wire member_beat_end = member_lane_q == 2'd3 || member_last_word;
+  wire member_pop = member_load && member_beat_end;
+  wire [MEMBER_WORD_BITS-1:0] member_lane_word =
+      dec_beat_data[member_lane_q*MEMBER_WORD_BITS+:MEMBER_WORD_BITS];
 
   // flip payload checks of the beat at the head
   reg flip_beat_reserved;
@@ -233,9 +278,10 @@ module om_upd_dec #(
       (state_q == ST_HEAD || state_q == ST_ACT || state_q == ST_ERR_PUSH || state_q == ST_ERR_WAIT);
 
   // posted writes and commits for the sequencer
-  assign dec_beat_pop = head_pop || node_pop || flip_pop;
+  assign dec_beat_pop = head_pop || node_pop || flip_pop || member_pop;
   assign dec_posted_valid = node_pop && !cur_commit_q;
   assign dec_posted_level = cur_level_q;
+  assign dec_member_posted = member_load && !member_commit_q;
 
   wire act_ok = state_q == ST_ACT && !dec_stop && !cpl_hold && !hdr_failed_q &&
       check_code_q == OM_ERR_NONE;
@@ -255,6 +301,10 @@ module om_upd_dec #(
       dec_tok_bit = spt_table_q == OM_ENTW_TABLE_VDEF ? OM_TOK_VDEF_BIT[4:0] : OM_TOK_SPT_BIT[4:0];
     end else if (flip_valid_q) begin
       dec_tok_bit = OM_TOK_FLIP_BIT[4:0];
+    end else if (grp_valid_q) begin
+      dec_tok_bit = OM_TOK_GROUP_BIT[4:0];
+    end else if (mbr_valid_q && mbr_commit_q) begin
+      dec_tok_bit = OM_TOK_MEMBER_BIT[4:0];
     end
   end
 
@@ -299,6 +349,10 @@ module om_upd_dec #(
       flip_fetch_code_q <= OM_ERR_NONE;
       flip_reserved_q   <= 1'b0;
       flip_bucket_bad_q <= 1'b0;
+      member_next_q     <= {MEMBER_INDEX_BITS{1'b0}};
+      member_left_m1_q  <= 10'd0;
+      member_lane_q     <= 2'd0;
+      member_commit_q   <= 1'b0;
       dec_cmd_done      <= 1'b0;
       dec_error_detect  <= 1'b0;
       dec_halt          <= 1'b0;
@@ -370,6 +424,13 @@ module om_upd_dec #(
                   flip_bucket_bad_q <= 1'b0;
                   state_q           <= ST_FLIP_LOAD;
                 end
+                OM_OP_MEMBER: begin
+                  member_next_q    <= hdr_q[OM_MBRW_WORD_MSB:OM_MBRW_WORD_LSB];
+                  member_left_m1_q <= {1'b0, hdr_q[OM_MBRW_CNTM1_MSB:OM_MBRW_CNTM1_LSB]};
+                  member_lane_q    <= 2'd0;
+                  member_commit_q  <= hdr_q[OM_MBRW_COMMIT_BIT];
+                  state_q          <= ST_MEMBER;
+                end
                 OM_OP_FENCE: begin
                   if (fence_push) begin
                     cons_q       <= index_q;
@@ -413,6 +474,30 @@ module om_upd_dec #(
                   cur_commit_q  <= next_target[OM_TGT_COMMIT_BIT];
                   tgt_left_q    <= tgt_left_q - 4'd1;
                   tgt_rest_q    <= tgt_rest_q >> TGT_BITS;
+                end
+              end
+            end
+          end
+
+          ST_MEMBER: begin
+            if (dec_stop) begin
+              state_q <= ST_HEAD;
+            end else if (dec_beat_valid && beat_failed) begin
+              err_code_q       <= beat_fail_code;
+              err_opcode_q     <= OM_OP_MEMBER;
+              dec_error_detect <= 1'b1;
+              state_q          <= ST_ERR_PUSH;
+            end else if (member_load) begin
+              member_next_q    <= member_next_q + 1'b1;
+              member_left_m1_q <= member_left_m1_q - 10'd1;
+              member_lane_q    <= member_beat_end ? 2'd0 : member_lane_q + 2'd1;
+              if (member_last_word) begin
+                if (member_commit_q) begin
+                  state_q <= ST_ONE_WAIT;
+                end else begin
+                  cons_q       <= index_next;
+                  dec_cmd_done <= 1'b1;
+                  state_q      <= ST_HEAD;
                 end
               end
             end
@@ -543,6 +628,13 @@ module om_upd_dec #(
       flip_valid_q <= 1'b0;
       flip_entry_q <= {OM_FLIP_ENTRY_BITS{1'b0}};
       flip_last_q  <= 1'b0;
+      grp_valid_q  <= 1'b0;
+      grp_group_q  <= {OM_GROUP_NUM_BITS{1'b0}};
+      grp_data_q   <= {GROUP_ENTRY_BITS{1'b0}};
+      mbr_valid_q  <= 1'b0;
+      mbr_word_q   <= {MEMBER_INDEX_BITS{1'b0}};
+      mbr_data_q   <= {MEMBER_WORD_BITS{1'b0}};
+      mbr_commit_q <= 1'b0;
     end else begin
       if (node_pop && !cur_commit_q) begin
         mem_valid_q  <= 1'b1;
@@ -582,10 +674,25 @@ module om_upd_dec #(
           spt_index_q <= hdr_q[OM_ENTW_INDEX_LSB+:OM_VDEF_INDEX_BITS];
           spt_data_q  <= hdr_q[OM_ENTW_DATA_MSB:OM_ENTW_DATA_LSB];
         end
+        if (hdr_opcode == OM_OP_GROUP) begin
+          grp_valid_q <= 1'b1;
+          grp_group_q <= hdr_q[OM_GRPW_GROUP_MSB:OM_GRPW_GROUP_LSB];
+          grp_data_q  <= hdr_q[OM_GRPW_DATA_MSB:OM_GRPW_DATA_LSB];
+        end
       end
       if (map_fire) map_valid_q <= 1'b0;
       if (rec_fire) rec_valid_q <= 1'b0;
       if (spt_fire) spt_valid_q <= 1'b0;
+      if (grp_fire) grp_valid_q <= 1'b0;
+
+      if (member_load) begin
+        mbr_valid_q  <= 1'b1;
+        mbr_word_q   <= member_next_q;
+        mbr_data_q   <= member_lane_word;
+        mbr_commit_q <= member_commit_q;
+      end else if (ecmp_mbr_wr_ready) begin
+        mbr_valid_q <= 1'b0;
+      end
 
       if (flip_load_entry) begin
         flip_valid_q <= 1'b1;
@@ -619,9 +726,16 @@ module om_upd_dec #(
   assign dir_flip_wr_d0 = flip_entry_q[OM_FLIPE_D0_MSB:OM_FLIPE_D0_LSB];
   assign dir_flip_wr_d1 = flip_entry_q[OM_FLIPE_D1_MSB:OM_FLIPE_D1_LSB];
   assign dir_flip_wr_last = flip_last_q;
+  assign ecmp_grp_wr_valid = grp_valid_q;
+  assign ecmp_grp_wr_group = grp_group_q;
+  assign ecmp_grp_wr_data = grp_data_q;
+  assign ecmp_mbr_wr_valid = mbr_valid_q;
+  assign ecmp_mbr_wr_word = mbr_word_q;
+  assign ecmp_mbr_wr_data = mbr_data_q;
+  assign ecmp_mbr_wr_commit = mbr_commit_q;
 
   assign dec_cmd_cons = cons_q;
   assign dec_idle = state_q == ST_HEAD && !mem_valid_q && !map_valid_q && !rec_valid_q &&
-      !spt_valid_q && !flip_valid_q;
+      !spt_valid_q && !flip_valid_q && !grp_valid_q && !mbr_valid_q;
 
 endmodule

@@ -4,6 +4,8 @@ module om_upd_seq (
     input  wire        seq_posted_valid,
     input  wire [ 2:0] seq_posted_level,
     input  wire [ 7:0] mem_posted_landed,
+    input  wire        seq_member_posted,
+    input  wire        ecmp_posted_landed,
     input  wire        seq_push,
     input  wire [ 4:0] seq_push_bit,
     input  wire        seq_push_first,
@@ -11,7 +13,7 @@ module om_upd_seq (
     output wire        seq_room,
     output wire        seq_room_two,
     output wire        upd_tok_valid,
-    output wire [20:0] upd_tok_mask,
+    output wire [22:0] upd_tok_mask,
     input  wire        upd_tok_ready,
     input  wire        dir_flip_staged,
     input  wire        dir_flip_busy,
@@ -23,7 +25,9 @@ module om_upd_seq (
   `include "om_defs.vh"
 
   localparam COUNT_BITS = 12;
-  localparam SNAP_BITS = OM_LEVELS * COUNT_BITS;
+  localparam COUNTERS = OM_LEVELS + 1;
+  localparam MEMBER_COUNTER = OM_LEVELS;
+  localparam SNAP_BITS = COUNTERS * COUNT_BITS;
   localparam QUEUE_BITS = 3;
   localparam QUEUE_DEPTH = 1 << QUEUE_BITS;
   localparam BIT_BITS = 5;
@@ -34,7 +38,7 @@ module om_upd_seq (
   // entry per token, so a group holds at most one of either.
   localparam [MASK_BITS-1:0] SHARED_MASK = (1 << OM_TOK_SPT_BIT) | (1 << OM_TOK_VDEF_BIT);
 
-  // posted writes per level, counted when sequenced and when landed
+  // posted writes per level and to the member table, counted when sequenced and when landed
   reg     [ SNAP_BITS-1:0] issued_q;
   reg     [ SNAP_BITS-1:0] landed_q;
 
@@ -69,6 +73,12 @@ module om_upd_seq (
         if (mem_posted_landed[level])
           landed_q[level*COUNT_BITS+:COUNT_BITS] <= landed_q[level*COUNT_BITS+:COUNT_BITS] + 1'b1;
       end
+      if (seq_member_posted)
+        issued_q[MEMBER_COUNTER*COUNT_BITS+:COUNT_BITS] <=
+            issued_q[MEMBER_COUNTER*COUNT_BITS+:COUNT_BITS] + 1'b1;
+      if (ecmp_posted_landed)
+        landed_q[MEMBER_COUNTER*COUNT_BITS+:COUNT_BITS] <=
+            landed_q[MEMBER_COUNTER*COUNT_BITS+:COUNT_BITS] + 1'b1;
     end
   end
 
@@ -77,7 +87,7 @@ module om_upd_seq (
   reg                  head_landed;
   always @(*) begin
     head_landed = 1'b1;
-    for (level = 0; level < OM_LEVELS; level = level + 1) begin
+    for (level = 0; level < COUNTERS; level = level + 1) begin
       head_gap = landed_q[level*COUNT_BITS+:COUNT_BITS] - head_snap_q[level*COUNT_BITS+:COUNT_BITS];
       if (head_gap[COUNT_BITS-1]) head_landed = 1'b0;
     end

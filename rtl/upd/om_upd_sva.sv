@@ -1,4 +1,7 @@
-module om_upd_sva (
+module om_upd_sva #(
+    parameter GROUP_BITS = 12,
+    parameter SLOT_BITS  = 14
+) (
     input logic         clk,
     input logic         rst_n,
     input logic         m_axi_arvalid,
@@ -30,7 +33,7 @@ module om_upd_sva (
     input logic [  1:0] m_axi_bresp,
     input logic         upd_init_done,
     input logic         upd_tok_valid,
-    input logic [ 20:0] upd_tok_mask,
+    input logic [ 22:0] upd_tok_mask,
     input logic         upd_tok_ready,
     input logic         upd_fence_drained,
     input logic         mem_wr_valid,
@@ -63,6 +66,18 @@ module om_upd_sva (
     input logic         spt_wr_table,
     input logic [ 12:0] spt_wr_index,
     input logic [ 63:0] spt_wr_data,
+    input logic         ecmp_grp_wr_valid,
+    input logic         ecmp_grp_wr_ready,
+    input logic [ 11:0] ecmp_grp_wr_group,
+    input logic [ 63:0] ecmp_grp_wr_data,
+    input logic         ecmp_mbr_wr_valid,
+    input logic         ecmp_mbr_wr_ready,
+    input logic [ 12:0] ecmp_mbr_wr_word,
+    input logic [ 63:0] ecmp_mbr_wr_data,
+    input logic         ecmp_mbr_wr_commit,
+    input logic         ecmp_posted_landed,
+    input logic         upd_write_waiting,
+    input logic         upd_cnt_command,
     input logic         fetch_push,
     input logic         fetch_ram_read,
     input logic         fetch_pop,
@@ -80,7 +95,11 @@ module om_upd_sva (
     input logic [  7:0] cpl_opcode,
     input logic         cpl_pop,
     input logic         dec_release,
-    input logic         dec_head_pop
+    input logic         dec_head_pop,
+    input logic [255:0] dec_beat_data,
+    input logic         dec_member_load,
+    input logic         dec_member_pop,
+    input logic         dec_member_last
 );
 
   `include "om_defs.vh"
@@ -91,12 +110,12 @@ module om_upd_sva (
 
   `include "om_sva_reset.vh"
 
+  // the checks sample the same reset that clears the flops
+  /* verilator lint_off SYNCASYNCNET */
   `OM_SVA_RESET_SEEN(clk, rst_n)
 
   default clocking @(posedge clk);
   endclocking
-  // the checks are disabled by the same reset that clears the flops
-  /* verilator lint_off SYNCASYNCNET */
   default disable iff (!rst_n || !reset_seen);
   /* verilator lint_on SYNCASYNCNET */
 
@@ -155,6 +174,23 @@ module om_upd_sva (
   assert property (spt_wr_valid && !spt_wr_ready |=> spt_wr_valid && $stable(
       {spt_wr_table, spt_wr_index, spt_wr_data}
   ));
+  a_grp_stable :
+  assert property (ecmp_grp_wr_valid && !ecmp_grp_wr_ready |=> ecmp_grp_wr_valid && $stable(
+      {ecmp_grp_wr_group, ecmp_grp_wr_data}
+  ));
+  a_mbr_stable :
+  assert property (ecmp_mbr_wr_valid && !ecmp_mbr_wr_ready |=> ecmp_mbr_wr_valid && $stable(
+      {ecmp_mbr_wr_word, ecmp_mbr_wr_data, ecmp_mbr_wr_commit}
+  ));
+  // a member word taken leaves the channel unless the next word was loaded behind it
+  a_mbr_once :
+  assert property (ecmp_mbr_wr_valid && ecmp_mbr_wr_ready |=> !ecmp_mbr_wr_valid || $past(
+      dec_member_load
+  ));
+  a_write_waiting :
+  assert property (upd_tok_valid || mem_wr_valid || mem_map_wr_valid || dir_rec_wr_valid ||
+      dir_flip_wr_valid || spt_wr_valid || ecmp_grp_wr_valid || ecmp_mbr_wr_valid |->
+      upd_write_waiting);
   // a group on offer only grows until intake takes it
   a_tok_grows :
   assert property (upd_tok_valid && !upd_tok_ready |=> upd_tok_valid && (($past(
@@ -224,11 +260,15 @@ module om_upd_sva (
   // every member of a group, in ring order, after the posted writes before it landed
   localparam MASK_BITS = OM_TOK_MASK_BITS;
 
-  logic [31:0] posted_taken                                       [0:OM_LEVELS-1];
-  logic [31:0] posted_landed                                      [0:OM_LEVELS-1];
-  logic [ 4:0] shadow_bit                                         [   0:SHADOW-1];
-  logic [31:0] shadow_snap                                        [   0:SHADOW-1] [0:OM_LEVELS-1];
-  logic [31:0] shadow_command                                     [   0:SHADOW-1];
+  // posted writes per level, and to the member table as one more counter
+  localparam COUNTERS = OM_LEVELS + 1;
+  localparam MEMBER_COUNTER = OM_LEVELS;
+
+  logic [31:0] posted_taken                                       [0:COUNTERS-1];
+  logic [31:0] posted_landed                                      [0:COUNTERS-1];
+  logic [ 4:0] shadow_bit                                         [  0:SHADOW-1];
+  logic [31:0] shadow_snap                                        [  0:SHADOW-1] [0:COUNTERS-1];
+  logic [31:0] shadow_command                                     [  0:SHADOW-1];
   logic [ 6:0] shadow_wr;
   logic [ 6:0] shadow_rd;
   logic        flip_open;
@@ -238,6 +278,8 @@ module om_upd_sva (
   wire         aw_fire = m_axi_awvalid && m_axi_awready;
   wire         w_fire = m_axi_wvalid && m_axi_wready;
   wire         flip_fire = dir_flip_wr_valid && dir_flip_wr_ready;
+  wire         grp_fire = ecmp_grp_wr_valid && ecmp_grp_wr_ready;
+  wire         mbr_fire = ecmp_mbr_wr_valid && ecmp_mbr_wr_ready;
 
   logic        commit_fire;
   logic [ 4:0] commit_bit;
@@ -271,6 +313,16 @@ module om_upd_sva (
       commit_bit     = 5'(OM_TOK_FLIP_BIT);
       commit_sources = commit_sources + 3'd1;
     end
+    if (grp_fire) begin
+      commit_fire    = 1'b1;
+      commit_bit     = 5'(OM_TOK_GROUP_BIT);
+      commit_sources = commit_sources + 3'd1;
+    end
+    if (mbr_fire && ecmp_mbr_wr_commit) begin
+      commit_fire    = 1'b1;
+      commit_bit     = 5'(OM_TOK_MEMBER_BIT);
+      commit_sources = commit_sources + 3'd1;
+    end
     if (cpl_push) begin
       commit_fire    = 1'b1;
       commit_bit     = 5'(OM_TOK_FENCE_BIT);
@@ -292,7 +344,7 @@ module om_upd_sva (
     for (int k = 0; k < MASK_BITS; k++) begin
       if (k < tok_members) begin
         tok_expected = tok_expected | (MASK_BITS'(1) << shadow_bit[6'(shadow_rd+7'(k))]);
-        for (int level = 0; level < OM_LEVELS; level++) begin
+        for (int level = 0; level < COUNTERS; level++) begin
           if (posted_landed[level] < shadow_snap[6'(shadow_rd+7'(k))][level]) tok_landed = 1'b0;
         end
         if (shadow_bit[6'(shadow_rd+7'(k))] == 5'(OM_TOK_FENCE_BIT) && k + 1 != 32'(tok_members))
@@ -323,7 +375,7 @@ module om_upd_sva (
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int level = 0; level < OM_LEVELS; level++) begin
+      for (int level = 0; level < COUNTERS; level++) begin
         posted_taken[level]  <= '0;
         posted_landed[level] <= '0;
       end
@@ -336,6 +388,9 @@ module om_upd_sva (
           posted_taken[level] <= posted_taken[level] + 1;
         if (mem_posted_landed[level]) posted_landed[level] <= posted_landed[level] + 1;
       end
+      if (mbr_fire && !ecmp_mbr_wr_commit)
+        posted_taken[MEMBER_COUNTER] <= posted_taken[MEMBER_COUNTER] + 1;
+      if (ecmp_posted_landed) posted_landed[MEMBER_COUNTER] <= posted_landed[MEMBER_COUNTER] + 1;
       if (commit_fire) begin
         shadow_bit[shadow_wr[5:0]] <= commit_bit;
         shadow_command[shadow_wr[5:0]] <= command_number;
@@ -343,6 +398,8 @@ module om_upd_sva (
           shadow_snap[shadow_wr[5:0]][level] <= posted_taken[level] +
               ((mem_wr_valid && !mem_wr_commit && mem_wr_level == 3'(level)) ? 1 : 0);
         end
+        shadow_snap[shadow_wr[5:0]][MEMBER_COUNTER] <= posted_taken[MEMBER_COUNTER] +
+            ((ecmp_mbr_wr_valid && !ecmp_mbr_wr_commit) ? 1 : 0);
         shadow_wr <= shadow_wr + 7'd1;
       end
       if (tok_fire) shadow_rd <= shadow_rd + 7'(tok_members);
@@ -382,6 +439,67 @@ module om_upd_sva (
   ) |-> $past(
       dec_release
   ));
+
+  // ECMP writes against the header of their command: every word of a member write once, in
+  // order, a committed word only with the command's last beat, and only entries that passed
+  // the checks
+  localparam [12:0] GROUP_LIMIT = 13'd1 << GROUP_BITS;
+  localparam [15:0] SLOT_LIMIT = 16'd1 << SLOT_BITS;
+  localparam [14:0] WORD_LIMIT = 15'd1 << (SLOT_BITS - 1);
+
+  logic [255:0] header;
+  logic [10:0] member_loads;
+  logic member_new;
+  wire [7:0] header_opcode = header[OM_OPCODE_MSB:OM_OPCODE_LSB];
+  wire [12:0] header_first = header[OM_MBRW_WORD_MSB:OM_MBRW_WORD_LSB];
+  wire [10:0] header_count = 11'(header[OM_MBRW_CNTM1_MSB:OM_MBRW_CNTM1_LSB]) + 11'd1;
+  wire header_commit = header[OM_MBRW_COMMIT_BIT];
+  wire  [ 15:0] group_end = 16'(ecmp_grp_wr_data[OM_GRP_BASE_MSB:OM_GRP_BASE_LSB]) +
+      16'(ecmp_grp_wr_data[OM_GRP_SIZE_MSB:OM_GRP_SIZE_LSB]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      header       <= '0;
+      member_loads <= '0;
+      member_new   <= 1'b0;
+    end else begin
+      member_new <= dec_member_load;
+      if (dec_head_pop) begin
+        header       <= dec_beat_data;
+        member_loads <= '0;
+      end else if (dec_member_load) begin
+        member_loads <= member_loads + 11'd1;
+      end
+    end
+  end
+
+  a_member_load_kind :
+  assert property (dec_member_load |-> header_opcode == OM_OP_MEMBER &&
+      member_loads < header_count);
+  a_member_word :
+  assert property (member_new |-> ecmp_mbr_wr_valid &&
+      ecmp_mbr_wr_commit == header_commit &&
+      14'(ecmp_mbr_wr_word) == 14'(header_first) + 14'(member_loads) - 14'd1);
+  a_member_range :
+  assert property (ecmp_mbr_wr_valid |-> 15'(ecmp_mbr_wr_word) < WORD_LIMIT);
+  a_member_done :
+  assert property (upd_cnt_command && header_opcode == OM_OP_MEMBER |->
+      member_loads == header_count);
+  a_member_commit_whole :
+  assert property (member_new && ecmp_mbr_wr_commit |-> $past(
+      dec_member_pop && dec_member_last
+  ) && header_count == 11'd1);
+  a_group_entry :
+  assert property (ecmp_grp_wr_valid |-> 13'(ecmp_grp_wr_group) < GROUP_LIMIT &&
+      !ecmp_grp_wr_data[OM_GRP_BASE_LSB] &&
+      ecmp_grp_wr_data[OM_GRP_SIZE_MSB:OM_GRP_SIZE_LSB] <= 11'(OM_GROUP_SIZE_MAX) &&
+      group_end <= SLOT_LIMIT);
+  a_group_header :
+  assert property (ecmp_grp_wr_valid && !$past(
+      ecmp_grp_wr_valid
+  ) |-> header_opcode == OM_OP_GROUP &&
+      ecmp_grp_wr_group == header[OM_GRPW_GROUP_MSB:OM_GRPW_GROUP_LSB] &&
+      ecmp_grp_wr_data == header[OM_GRPW_DATA_MSB:OM_GRPW_DATA_LSB]);
 
   // pending completions: each waits for its own drain and they are written in ring order
   logic [63:0] pend_cookie[0:7];
@@ -440,7 +558,10 @@ module om_upd_sva (
 
 endmodule
 
-bind om_upd om_upd_sva u_om_upd_sva (
+bind om_upd om_upd_sva #(
+    .GROUP_BITS(GROUP_BITS),
+    .SLOT_BITS (SLOT_BITS)
+) u_om_upd_sva (
     .fetch_push     (u_fetch.push),
     .fetch_ram_read (u_fetch.ram_read),
     .fetch_pop      (u_fetch.pop),
@@ -459,5 +580,9 @@ bind om_upd om_upd_sva u_om_upd_sva (
     .cpl_pop        (u_cpl.pop),
     .dec_release    (u_dec.release_load),
     .dec_head_pop   (u_dec.head_pop),
+    .dec_beat_data  (u_dec.dec_beat_data),
+    .dec_member_load(u_dec.member_load),
+    .dec_member_pop (u_dec.member_pop),
+    .dec_member_last(u_dec.member_last_word),
     .*
 );

@@ -1,4 +1,4 @@
-"""Unit tests of om_upd: command ring fetch, checks, commit tokens, fences and completions."""
+"""Unit tests of om_upd: command ring fetch, checks, commit tokens, fences, completions and ECMP writes."""
 
 import os
 import random
@@ -21,8 +21,36 @@ def random_beat(rng):
     return rng.getrandbits(256)
 
 
-def random_command(rng, geometry, weights=(6, 2, 2, 1, 1, 1)):
-    kind = rng.choices(("node", "record", "entry", "reassign", "flip", "fence"), weights)[0]
+def random_group(rng, geometry):
+    size = rng.choice((0, 1, 2, 3, rng.randint(1, model.GROUP_SIZE_MAX), model.GROUP_SIZE_MAX))
+    size = min(size, geometry.slots)
+    base = 2 * rng.randrange((geometry.slots - size) // 2 + 1)
+    return model.group_command(rng.randrange(geometry.groups), base, size)
+
+
+def random_member(rng, geometry, commit=None):
+    """A member write of up to 32 beats, which fits the smallest command ring of the tests twice."""
+    commit = rng.random() < 0.3 if commit is None else commit
+    count = 1 if commit else rng.choice((1, 2, 3, 4, 5, rng.randint(1, 40), rng.randint(1, 124)))
+    count = min(count, geometry.member_words)
+    first = rng.randrange(geometry.member_words - count + 1)
+    words = [model.member_word(rng.getrandbits(20), rng.getrandbits(20), rng.getrandbits(24))
+             for _ in range(count)]
+    return model.member_command(first, words, 1 if commit else 0)
+
+
+# A halted ring of 64 beats must hold every command posted behind the halt, so some tests leave out the
+# member writes, which can be 32 beats long.
+WITHOUT_ECMP = (6, 2, 2, 1, 1, 1)
+
+
+def random_command(rng, geometry, weights=(6, 2, 2, 1, 1, 1, 2, 2)):
+    weights = tuple(weights) + (0,) * (8 - len(weights))
+    kind = rng.choices(("node", "record", "entry", "reassign", "flip", "fence", "group", "member"), weights)[0]
+    if kind == "group":
+        return random_group(rng, geometry)
+    if kind == "member":
+        return random_member(rng, geometry)
     if kind == "node":
         targets = []
         commit_levels = set()
@@ -162,7 +190,7 @@ def malformed_cases(geometry):
     target_base = model.TARGET_BASE
     cases = [
         ("opcode 0", [0], model.ERR_OPCODE, 0x00),
-        ("opcode 7", [0x07], model.ERR_OPCODE, 0x07),
+        ("opcode 9", [0x09], model.ERR_OPCODE, 0x09),
         ("opcode ff with reserved bits", [0xFF | (1 << 200)], model.ERR_OPCODE, 0xFF),
         ("node header reserved", [node([node_ok]) | (1 << 12), 5], model.ERR_RESERVED, 1),
         ("node unused target", [node([node_ok, node_ok]) | (1 << (target_base + 29 * 5 + 8)), 1, 2],
@@ -219,6 +247,7 @@ def malformed_cases(geometry):
         ("fence reserved 8", [model.fence_command(5)[0] | (1 << 8)], model.ERR_RESERVED, 6),
         ("fence reserved 128", [model.fence_command(5)[0] | (1 << 128)], model.ERR_RESERVED, 6),
     ]
+    cases += ecmp_malformed_cases(geometry)
     good = [
         ("node word at the tile end", [node([(0, 0, geometry.words - 7, 7, 0)])] + [0] * 7),
         ("spt length 24", model.entry_command(0, 255, model.spt_entry(1, 0, 0, 24, 0, 0))),
@@ -230,6 +259,7 @@ def malformed_cases(geometry):
         ("node of 8 targets", model.node_command([(7, geometry.tiles - 1, k, 1, 0) for k in range(8)],
                                                  list(range(8)))),
     ]
+    good += ecmp_good_cases(geometry)
     if geometry.tiles < 16:
         cases += [
             ("node tile", [node([(1, geometry.tiles, 0, 1, 0)]), 1], model.ERR_TILE, 1),
@@ -253,6 +283,89 @@ def malformed_cases(geometry):
              [model.flip_command(bad + [(0, 1, 1)] * 7)[2] | (1 << 255)], model.ERR_RESERVED, 5),
         ]
     return cases, good
+
+
+def member_words(count, seed=0):
+    return [model.member_word((seed + 3 * k) & 0xFFFFF, (seed + 3 * k + 1) & 0xFFFFF, k) for k in range(count)]
+
+
+def ecmp_malformed_cases(geometry):
+    """(name, beats, code, opcode) of group and member writes that must halt the ring."""
+    group = model.group_command
+    member = model.member_command
+    slots = geometry.slots
+    words = geometry.member_words
+    one = member(0, member_words(1))
+    two_commit = member(0, member_words(2), 1)
+
+    def with_bits(beats, *bits):
+        header = beats[0]
+        for bit in bits:
+            header |= 1 << bit
+        return [header] + beats[1:]
+
+    cases = [
+        ("group header reserved 20", with_bits(group(1, 0, 2), 20), model.ERR_RESERVED, 7),
+        ("group header reserved 63", with_bits(group(1, 0, 2), 63), model.ERR_RESERVED, 7),
+        ("group reserved 128", with_bits(group(1, 0, 2), 128), model.ERR_RESERVED, 7),
+        ("group reserved 255", with_bits(group(1, 0, 2), 255), model.ERR_RESERVED, 7),
+        ("group entry reserved 14", with_bits(group(1, 0, 2), 64 + 14), model.ERR_RESERVED, 7),
+        ("group entry reserved 15", with_bits(group(1, 0, 2), 64 + 15), model.ERR_RESERVED, 7),
+        ("group entry reserved 27", with_bits(group(1, 0, 2), 64 + 27), model.ERR_RESERVED, 7),
+        ("group entry reserved 63", with_bits(group(1, 0, 2), 64 + 63), model.ERR_RESERVED, 7),
+        ("group reserved and size", with_bits(group(1, 1, 2047), 64 + 30), model.ERR_RESERVED, 7),
+        ("group size 1025", group(2, 0, 1025), model.ERR_GROUP, 7),
+        ("group size 2047", group(2, 0, 2047), model.ERR_GROUP, 7),
+        ("group odd base", group(3, 1, 2), model.ERR_GROUP, 7),
+        ("group odd base of size 0", group(3, slots - 1, 0), model.ERR_GROUP, 7),
+        ("group past the member table", group(4, slots - 2, 4), model.ERR_GROUP, 7),
+        ("group base at 16382", group(4, (1 << 14) - 2, 4), model.ERR_GROUP, 7),
+        ("member header reserved 9", with_bits(one, 9), model.ERR_RESERVED, 8),
+        ("member header reserved 15", with_bits(one, 15), model.ERR_RESERVED, 8),
+        ("member header reserved 29", with_bits(one, 29), model.ERR_RESERVED, 8),
+        ("member header reserved 31", with_bits(one, 31), model.ERR_RESERVED, 8),
+        ("member header reserved 41", with_bits(one, 41), model.ERR_RESERVED, 8),
+        ("member header reserved 255", with_bits(one, 255), model.ERR_RESERVED, 8),
+        ("member reserved and commit of two", with_bits(two_commit, 30), model.ERR_RESERVED, 8),
+        ("member commit of two", two_commit, model.ERR_COUNT, 8),
+        ("member commit of 512, header and a beat", member(0, member_words(512), 1)[:2], model.ERR_COUNT, 8),
+        ("member commit of two past the end", member(words - 1, member_words(2), 1), model.ERR_COUNT, 8),
+        ("member run past the end", member(words - 3, member_words(4)), model.ERR_MEMBER, 8),
+        ("member of 512 past the end, header and a beat", member(words - 511, member_words(512))[:2],
+         model.ERR_MEMBER, 8),
+    ]
+    if slots < (1 << 14):
+        cases += [
+            ("member word 8191", member(8191, member_words(1), 1), model.ERR_MEMBER, 8),
+            ("group base past the member table", group(4, slots + 2, 0), model.ERR_GROUP, 7),
+            ("member first past the end", member(words, member_words(1)), model.ERR_MEMBER, 8),
+            ("member committed first past the end", member(words, member_words(1), 1), model.ERR_MEMBER, 8),
+        ]
+    if geometry.groups < (1 << 12):
+        cases += [
+            ("group number", group(geometry.groups, 0, 2), model.ERR_GROUP, 7),
+            ("group number 4095 and reserved", with_bits(group(4095, 0, 2), 21), model.ERR_RESERVED, 7),
+        ]
+    return cases
+
+
+def ecmp_good_cases(geometry):
+    """Group and member writes at the limits of the geometry, which must execute."""
+    group = model.group_command
+    member = model.member_command
+    slots = geometry.slots
+    words = geometry.member_words
+    five = member(7, member_words(5, 9))
+    # the lanes after the fifth word of the last beat are ignored
+    five[-1] |= 0xABCD << 64 | 1 << 255
+    return [
+        ("group at the table ends", group(geometry.groups - 1, slots - 1024, 1024)),
+        ("group of size 0 past the last slot", group(0, slots, 0)),
+        ("group of odd size", group(5, 2, 3)),
+        ("member last word committed", member(words - 1, member_words(1, 5), 1)),
+        ("member run to the end", member(words - 124, member_words(124, 11))),
+        ("member of five", five),
+    ]
 
 
 @cocotb.test()
@@ -304,6 +417,8 @@ async def test_fetch_errors(dut):
     sw = Software(env)
     node = model.node_command([(3, 4, 10, 1, 1), (5, 6, 20, 4, 0)], [11, 12, 13, 14, 15])
     flip = model.flip_command([(k, k + 1, k + 2) for k in range(10)])
+    member = model.member_command(100, member_words(10, 3))
+    member_commit = model.member_command(17, member_words(1, 4), 1)
     cases = [
         ("record header", model.record_command(9, 1 << 100), {0: model.RESP_SLVERR}, model.ERR_SLVERR, 0),
         ("node payload", node, {3: model.RESP_DECERR}, model.ERR_DECERR, model.OP_NODE),
@@ -312,6 +427,11 @@ async def test_fetch_errors(dut):
         ("flip error after reserved", flip[:1] + [flip[1] | (1 << 250)] + flip[2:],
          {2: model.RESP_DECERR}, model.ERR_DECERR, model.OP_FLIP),
         ("fence header", model.fence_command(77), {0: model.RESP_DECERR}, model.ERR_DECERR, 0),
+        ("member payload", member, {2: model.RESP_SLVERR}, model.ERR_SLVERR, model.OP_MEMBER),
+        ("member last payload", member, {3: model.RESP_DECERR}, model.ERR_DECERR, model.OP_MEMBER),
+        ("member commit payload", member_commit, {1: model.RESP_DECERR}, model.ERR_DECERR, model.OP_MEMBER),
+        ("member header", member, {0: model.RESP_SLVERR}, model.ERR_SLVERR, 0),
+        ("group header", model.group_command(3, 4, 6), {0: model.RESP_DECERR}, model.ERR_DECERR, 0),
     ]
     repairs = {"flip error after reserved": flip}
     for name, beats, resps, code, opcode in cases:
@@ -843,13 +963,13 @@ async def test_consumer_rewrite(dut):
     rng = random.Random(SEED + 8)
     sw = Software(env)
     for number in range(5):
-        await sw.post(random_command(rng, GEOMETRY))
+        await sw.post(random_command(rng, GEOMETRY, WITHOUT_ECMP))
     first = await sw.post([0x42])
     skipped = []
     for number in range(3):
         skipped.append(await sw.post(model.record_command(number, 0xDEAD << 64)))
     for number in range(5):
-        await sw.post(random_command(rng, GEOMETRY))
+        await sw.post(random_command(rng, GEOMETRY, WITHOUT_ECMP))
     await expect_halt(env, model.ERR_OPCODE, 0x42, sw.index_of(first))
     await write_cons(env, sw.index_of(skipped[-1] + 1))
     await env.cycles(20)
@@ -863,7 +983,7 @@ async def test_consumer_rewrite(dut):
     reads = env.counts["ar"]
     positions = []
     for number in range(4):
-        positions.append(await sw.post(random_command(rng, GEOMETRY), feed=False))
+        positions.append(await sw.post(random_command(rng, GEOMETRY, WITHOUT_ECMP), feed=False))
     await env.cycles(600)
     check(env.counts["ar"] == reads and env.cmd_cons == sw.index_of(positions[0]),
           "commands were fetched with RING_EN low")
@@ -892,6 +1012,7 @@ async def test_reset_in_traffic(dut):
     env.cmd_prod = 0
     for name in ("m_axi_arvalid", "m_axi_awvalid", "m_axi_wvalid", "upd_tok_valid", "mem_wr_valid",
                  "mem_map_wr_valid", "dir_rec_wr_valid", "dir_flip_wr_valid", "spt_wr_valid",
+                 "ecmp_grp_wr_valid", "ecmp_mbr_wr_valid",
                  "m_axi_rready", "m_axi_bready", "upd_halted", "upd_cmd_cons", "upd_cpl_prod"):
         check(int(getattr(dut, name).value) == 0, f"{name} is not 0 in reset")
     check(int(dut.upd_reset_done.value) == 1, "RING_RESET_DONE is not 1 in reset")
@@ -943,7 +1064,7 @@ async def test_ring_reset_storm(dut):
         env.auto_consume = rng.random() < 0.6
         if rng.random() < 0.4:
             env.tok_hold = env.cycle + rng.randint(100, 1500)
-        weights = rng.choice(((6, 2, 2, 1, 1, 1), (1, 1, 1, 1, 4, 3), (1, 1, 1, 0, 0, 6)))
+        weights = rng.choice(((6, 2, 2, 1, 1, 1, 2, 2), (1, 1, 1, 1, 4, 3), (1, 1, 1, 0, 0, 6)))
         while True:
             command = random_command(rng, GEOMETRY, weights)
             if len(command) > sw.space():
@@ -966,4 +1087,143 @@ async def test_ring_reset_storm(dut):
     await sw.post(model.fence_command(0x7777))
     await env.settle()
     check(env.counts["reset_event"] == 30, "a ring reset without its event")
+    check_counters(env)
+
+
+def command_log(env, sw, position, channels):
+    """Log entries (channel, seq, cycle) of the command at position, on the given channels."""
+    mine = {event.seq for event in sw.model.events if event.position == position}
+    return [entry for entry in env.log if entry[1] in mine and entry[0] in channels]
+
+
+@cocotb.test()
+async def test_member_cut(dut):
+    """A ring reset or a CMD_CONS write cuts a posted member write while its payload is fetched: the words written
+    stay, and the commits behind it never go into force."""
+    env = await start_env(dut, 18, cmd_size=9, cpl_size=3)
+    rng = random.Random(SEED + 18)
+    sw = Software(env)
+    count = min(model.MEMBER_WORDS_MAX, GEOMETRY.member_words)
+    cuts = {"ring reset": 0, "CMD_CONS write": 0}
+    for attempt in range(8):
+        how = "ring reset" if attempt % 2 == 0 else "CMD_CONS write"
+        env.knobs.read_latency = (1, 60)
+        await sw.post(model.fence_command(0x1800 + attempt))
+        await env.settle()
+        env.knobs.read_latency = (100, 400)
+        block = await sw.post(model.member_command(0, member_words(count, attempt)))
+        behind = [await sw.post(model.member_command(5, member_words(1, attempt), 1)),
+                  await sw.post(model.group_command(9, 0, count)),
+                  await sw.post(model.node_command([(2, 1, 7, 1, 1)], [attempt]))]
+        block_seqs = sorted(event.seq for event in sw.model.events if event.position == block)
+        behind_seqs = {event.seq for event in sw.model.events if event.position in behind}
+
+        def written():
+            return [seq for channel, seq, _ in env.log if channel == "mbr" and seq in block_seqs]
+
+        stop_after = rng.randint(1, count - 40)
+        await env.wait_for(lambda: len(written()) >= stop_after, 40000, f"{stop_after} member words")
+        env.ring_en = 0
+        if how == "ring reset":
+            await ring_reset(env)
+            follow_reset(env)
+        else:
+            await write_cons(env, sw.prod)
+            env.cut_at_stop(how)
+        await env.wait_for(lambda: env.units_empty() and env.expect_empty(), 5000, "the words written to land")
+        words = written()
+        check(words == block_seqs[:len(words)], f"{how}: the words written are not the first of the command")
+        late = [(channel, seq) for channel, seq, _ in env.log if seq in behind_seqs]
+        check(not late, f"{how}: commands behind the cut member write were done: {late[:4]}")
+        dut._log.info("attempt %d: %s after %d member words, %d of %d written", attempt, how, stop_after,
+                      len(words), count)
+        if len(words) < count:
+            cuts[how] += 1
+        env.ring_en = 1
+        if how == "ring reset":
+            sw = Software(env)
+        else:
+            sw.model.position = len(sw.stream)
+        await sw.post(model.fence_command(0x1A00 + attempt))
+        await env.settle()
+    check(all(cuts.values()), f"not every kind of stop cut the member write: {cuts}")
+    check_counters(env)
+
+
+@cocotb.test()
+async def test_member_order(dut):
+    """Posted member words land before the token of any later commit; group and member commits take their own
+    token bits under the group-closing rules."""
+    env = await start_env(dut, 19, cmd_size=8, cpl_size=3)
+    rng = random.Random(SEED + 19)
+    sw = Software(env)
+    env.knobs.read_latency = (1, 20)
+    env.knobs.land_slow = 0.0
+    env.knobs.member_land_slow = 0.0
+    await sw.post(model.fence_command(0x1))
+    await env.settle()
+
+    # the longest member write, to the last word
+    count = min(model.MEMBER_WORDS_MAX, GEOMETRY.member_words)
+    await sw.post(model.member_command(GEOMETRY.member_words - count, member_words(count, 5)))
+    await sw.post(model.group_command(GEOMETRY.groups - 1, GEOMETRY.slots - 2 * count, 2 * count))
+    await env.settle()
+
+    # one commit per table in a group
+    first_group = len(env.groups)
+    env.tok_until = 0
+    await sw.post(model.group_command(5, 0, 8))
+    await sw.post(model.member_command(3, member_words(1, 1), 1))
+    await sw.post(model.group_command(6, 8, 4))
+    await sw.post(model.member_command(9, member_words(1, 2), 1))
+    await sw.post(model.record_command(3, 1 << 66))
+    await sw.post(model.member_command(10, member_words(1, 3), 1))
+    await env.wait_for(lambda: env.cmd_cons == sw.prod, 5000, "the commands")
+    for _ in range(3):
+        await take_one(env, 200)
+    env.tok_until = None
+    await env.settle()
+    seen = [group_kinds(env, sw, group) for group in env.groups[first_group:]]
+    dut._log.info("groups: %s", seen)
+    check(seen == [["grp", "mbr"], ["grp", "mbr", "rec"], ["mbr"]],
+          f"groups {seen}, expected a close at the second group entry and at the third member word")
+
+    # posted member words that have not landed hold every later commit, of any table
+    first_group = len(env.groups)
+    env.knobs.member_land_delay = (250, 250)
+    env.tok_until = 0
+    await sw.post(model.node_command([(1, 2, 3, 1, 1)], [random_beat(rng)]))
+    block = await sw.post(model.member_command(40, member_words(9, 7)))
+    await sw.post(model.group_command(7, 80, 18))
+    await sw.post(model.node_command([(2, 2, 3, 1, 1)], [random_beat(rng)]))
+    await sw.post(model.fence_command(0x2))
+    await sw.post(model.record_command(4, 1 << 67))
+    await env.wait_for(lambda: env.cmd_cons == sw.prod, 5000, "the commands")
+    for _ in range(3):
+        await take_one(env, 400)
+    env.tok_until = None
+    env.knobs.member_land_delay = (1, 12)
+    await env.settle()
+    seen = [group_kinds(env, sw, group) for group in env.groups[first_group:]]
+    dut._log.info("groups: %s", seen)
+    check(seen == [["mem1"], ["grp", "mem2", "fence"], ["rec"]],
+          f"groups {seen}, expected a close at the group entry behind unlanded member words")
+    words = {event.seq for event in sw.model.events if event.position == block}
+    landed = max(cycle for seq, cycle in env.member_landings if seq in words)
+    entry = [cycle for channel, seq, cycle in env.log if channel == "tok" and seq == max(words) + 1]
+    check(entry and entry[0] > landed, f"the group entry's token at {entry} before the last word landed at {landed}")
+
+    # a stream of member blocks and commits with slow and reordered landings across the tables
+    env.knobs.tok_ready = 0.5
+    env.knobs.member_land_slow = 0.2
+    env.knobs.mbr_ready = 0.4
+    groups = len(env.groups)
+    for number in range(60):
+        await sw.post(random_command(rng, GEOMETRY, weights=(2, 1, 0, 0, 0, 1, 3, 6)))
+    await sw.post(model.fence_command(0x3))
+    await env.settle()
+    check(env.counts["member_landed"] == env.counts["member_posted"],
+          f"{env.counts['member_landed']} member words landed of {env.counts['member_posted']}")
+    check(len(env.groups) > groups + 10, "too few tokens in the member stream")
+    check(not env.halted, "halted on good commands")
     check_counters(env)

@@ -4,8 +4,8 @@ One coroutine steps every cycle at the falling clock edge: it reads the unit's
 outputs (all registered), decides every input for the cycle, and books the
 handshakes that complete at the next rising edge. Around the unit it plays host
 memory (AXI4 slave with random latency and error injection), om_mem, om_dir,
-om_spt and intake, and it checks every write, token and completion against the
-reference model.
+om_spt, om_ecmp and intake, and it checks every write, token and completion
+against the reference model.
 """
 
 import random
@@ -18,7 +18,9 @@ from cocotb.triggers import FallingEdge
 import upd_model as model
 
 BEAT_BYTES = 32
-FENCE_DRAIN_DELAY = 44
+FENCE_DRAIN_DELAY = 53
+ECMP_COMMIT_QUEUE = 4
+ECMP_POSTED_FIFO = 8
 
 
 class CheckError(AssertionError):
@@ -46,6 +48,11 @@ class Knobs:
         self.land_slow_delay = (100, 300)
         self.stage_delay = (0, 20)
         self.copy_delay = (0, 30)
+        self.grp_ready = 0.6
+        self.mbr_ready = 0.7
+        self.member_land_delay = (1, 12)
+        self.member_land_slow = 0.03
+        self.member_land_slow_delay = (100, 300)
 
 
 class HostMemory:
@@ -107,6 +114,9 @@ class UpdEnv:
         self.rec_queue = deque()
         self.spt_queue = deque()
         self.flip_queue = deque()
+        self.grp_commits = deque()
+        self.mbr_commits = deque()
+        self.mbr_posted = deque()
         self.flip_entries = []
         self.flip_busy = False
         self.flip_busy_until = None
@@ -120,7 +130,8 @@ class UpdEnv:
         self.tok_until = None
 
         # expectations
-        self.expect = {name: deque() for name in ("mem", "map", "rec", "spt", "flip", "tok", "cpl")}
+        self.expect = {name: deque() for name in ("mem", "map", "rec", "spt", "flip", "grp", "mbr", "tok",
+                                                  "cpl")}
         self.unlanded = set()
         self.max_seen = -1
         self.seq_base = 0
@@ -131,8 +142,10 @@ class UpdEnv:
         self.trace = []
         self.log = []
         self.counts = dict(command=0, cpl_event=0, halt_event=0, cpl_error=0, reset_event=0,
-                           b_okay=0, b_error=0, tokens=0, members=0, posted=0, ar=0)
+                           b_okay=0, b_error=0, tokens=0, members=0, posted=0, ar=0,
+                           member_posted=0, member_landed=0)
         self.groups = []
+        self.member_landings = []
         self.reads_before_init = 0
         self.halted = 0
         self.halt_code = 0
@@ -194,7 +207,8 @@ class UpdEnv:
                      "m_axi_rlast", "m_axi_awready", "m_axi_wready", "m_axi_bvalid",
                      "upd_tok_ready", "upd_fence_drained", "mem_wr_ready", "mem_map_wr_ready",
                      "dir_rec_wr_ready", "dir_flip_wr_ready", "dir_flip_staged",
-                     "dir_flip_busy", "spt_wr_ready"):
+                     "dir_flip_busy", "spt_wr_ready", "ecmp_grp_wr_ready", "ecmp_mbr_wr_ready",
+                     "ecmp_posted_landed"):
             getattr(dut, name).value = 0
         for name in ("upd_cmd_base", "upd_cmd_size", "upd_cmd_prod", "upd_cmd_cons_wdata",
                      "upd_cpl_base", "upd_cpl_size", "upd_cpl_cons", "m_axi_rid", "m_axi_rdata",
@@ -205,9 +219,9 @@ class UpdEnv:
     def add_events(self, events):
         for event in events:
             event.seq += self.seq_base
-            if event.kind in ("mem", "map", "rec", "spt", "flip"):
+            if event.kind in ("mem", "map", "rec", "spt", "flip", "grp", "mbr"):
                 self.expect[event.kind].append(event)
-            if event.kind == "mem" and not event.commit:
+            if model.is_posted(event):
                 self.unlanded.add(event.seq)
             token = model.token_of(event)
             if token is not None:
@@ -241,22 +255,26 @@ class UpdEnv:
                 event = item[1] if isinstance(item, tuple) else item
                 if event.seq <= seq:
                     kept.append(item)
-                elif event.kind == "mem" and not event.commit:
+                elif model.is_posted(event):
                     self.unlanded.discard(event.seq)
             self.expect[name] = kept
 
-    def cut_at_reset(self):
-        """After a ring reset: what was done must be a prefix of the expected events."""
+    def cut_at_stop(self, reason):
+        """After a stop that cuts commands: what was done must be a prefix of the expected events."""
         done = self.max_seen
-        self.note(f"ring reset done after event {done}")
+        self.note(f"{reason} after event {done}")
         for name, queue in self.expect.items():
             for item in queue:
                 event = item[1] if isinstance(item, tuple) else item
                 if event.seq <= done and name != "cpl":
                     raise CheckError(f"{name} {event} before the last done event {done} was skipped")
         if self.flip_entries:
-            raise CheckError("a flip was cut in half by the ring reset")
+            raise CheckError(f"a flip was cut in half by the {reason}")
         self.cut_after(done, strict=False)
+
+    def cut_at_reset(self):
+        """After a ring reset: what was done is a prefix, and the pending completions are gone."""
+        self.cut_at_stop("ring reset")
         self.expect["cpl"].clear()
 
     # ---------------------------------------------------------------- the loop
@@ -303,7 +321,8 @@ class UpdEnv:
             "upd_halted", "upd_halt_code", "upd_halt_opcode", "upd_cmd_cons", "upd_cpl_prod",
             "upd_reset_done", "upd_idle", "upd_cpl_event", "upd_halt_event",
             "upd_cpl_wr_error_event", "upd_reset_done_event", "upd_write_waiting",
-            "upd_cnt_command")}
+            "upd_cnt_command", "ecmp_grp_wr_valid", "ecmp_grp_wr_group", "ecmp_mbr_wr_valid",
+            "ecmp_mbr_wr_word", "ecmp_mbr_wr_commit")}
         self.halted = out["upd_halted"]
         self.halt_code = out["upd_halt_code"]
         self.halt_opcode = out["upd_halt_opcode"]
@@ -318,7 +337,8 @@ class UpdEnv:
             self.counts["cpl_error"] += out["upd_cpl_wr_error_event"]
             self.counts["reset_event"] += out["upd_reset_done_event"]
         waiting = (out["upd_tok_valid"] or out["mem_wr_valid"] or out["mem_map_wr_valid"] or
-                   out["dir_rec_wr_valid"] or out["dir_flip_wr_valid"] or out["spt_wr_valid"])
+                   out["dir_rec_wr_valid"] or out["dir_flip_wr_valid"] or out["spt_wr_valid"] or
+                   out["ecmp_grp_wr_valid"] or out["ecmp_mbr_wr_valid"])
         if waiting and not out["upd_write_waiting"]:
             raise CheckError(f"cycle {now}: a write or token is pending but upd_write_waiting is low")
 
@@ -557,6 +577,46 @@ class UpdEnv:
             elif len(self.flip_entries) > model.FLIP_MAX:
                 raise CheckError("flip without a last entry")
 
+        self._ecmp(out, now)
+
+    def _ecmp(self, out, now):
+        """om_ecmp's side: two commit queues of four, and a FIFO of posted member words."""
+        dut = self.dut
+        knobs = self.knobs
+        grp_ready = 1 if (self._rand(knobs.grp_ready) and
+                          len(self.grp_commits) < ECMP_COMMIT_QUEUE) else 0
+        dut.ecmp_grp_wr_ready.value = grp_ready
+        if out["ecmp_grp_wr_valid"] and grp_ready:
+            self.grp_commits.append(self._take("grp", dict(
+                group=out["ecmp_grp_wr_group"], data=int(dut.ecmp_grp_wr_data.value))))
+
+        # the channel carries both kinds, and either may find its queue full
+        room = (len(self.mbr_commits) < ECMP_COMMIT_QUEUE if out["ecmp_mbr_wr_commit"] else
+                len(self.mbr_posted) < ECMP_POSTED_FIFO)
+        mbr_ready = 1 if (self._rand(knobs.mbr_ready) and room) else 0
+        dut.ecmp_mbr_wr_ready.value = mbr_ready
+        if out["ecmp_mbr_wr_valid"] and mbr_ready:
+            event = self._take("mbr", dict(word=out["ecmp_mbr_wr_word"], commit=out["ecmp_mbr_wr_commit"],
+                                           data=int(dut.ecmp_mbr_wr_data.value)))
+            if event.commit:
+                self.mbr_commits.append(event)
+            else:
+                delay = (self.rng.randint(*knobs.member_land_slow_delay) if self._rand(knobs.member_land_slow)
+                         else self.rng.randint(*knobs.member_land_delay))
+                land = now + delay
+                if self.mbr_posted:
+                    land = max(land, self.mbr_posted[-1][0] + 1)
+                self.mbr_posted.append((land, event.seq))
+                self.counts["member_posted"] += 1
+        landed = 0
+        if self.mbr_posted and self.mbr_posted[0][0] <= now:
+            landed = 1
+            seq = self.mbr_posted.popleft()[1]
+            self.unlanded.discard(seq)
+            self.member_landings.append((seq, now))
+            self.counts["member_landed"] += 1
+        dut.ecmp_posted_landed.value = landed
+
     def _take(self, channel, seen):
         queue = self.expect[channel]
         if not queue:
@@ -610,6 +670,10 @@ class UpdEnv:
             queue = self.flip_queue
             if not self.flip_staged:
                 raise CheckError(f"cycle {now}: FLIP token before the flip was staged")
+        elif bit == model.TOK_GROUP:
+            queue = self.grp_commits
+        elif bit == model.TOK_MEMBER:
+            queue = self.mbr_commits
         else:
             queue = None
             if not last:
@@ -637,7 +701,8 @@ class UpdEnv:
         self.b_beat = None
         for queue in self.posted + self.node_commits:
             queue.clear()
-        for queue in (self.map_queue, self.rec_queue, self.spt_queue, self.flip_queue, self.drains):
+        for queue in (self.map_queue, self.rec_queue, self.spt_queue, self.flip_queue, self.drains,
+                      self.grp_commits, self.mbr_commits, self.mbr_posted):
             queue.clear()
         self.flip_entries = []
         self.flip_busy = False
@@ -659,6 +724,7 @@ class UpdEnv:
     def units_empty(self):
         return (not any(self.posted) and not any(self.node_commits) and not self.map_queue
                 and not self.rec_queue and not self.spt_queue and not self.flip_queue
+                and not self.grp_commits and not self.mbr_commits and not self.mbr_posted
                 and not self.flip_entries and not self.drains and not self.write_responses
                 and self.b_beat is None)
 

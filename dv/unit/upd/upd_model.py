@@ -11,6 +11,8 @@ OP_ENTRY = 0x03
 OP_REASSIGN = 0x04
 OP_FLIP = 0x05
 OP_FENCE = 0x06
+OP_GROUP = 0x07
+OP_MEMBER = 0x08
 
 ERR_NONE = 0
 ERR_OPCODE = 1
@@ -25,6 +27,8 @@ ERR_ENGINE = 9
 ERR_BUCKET = 10
 ERR_SLVERR = 11
 ERR_DECERR = 12
+ERR_GROUP = 13
+ERR_MEMBER = 14
 
 RESP_OKAY = 0
 RESP_SLVERR = 2
@@ -38,7 +42,9 @@ TOK_SPT = 17
 TOK_VDEF = 18
 TOK_FLIP = 19
 TOK_FENCE = 20
-TOK_MASK_BITS = 21
+TOK_GROUP = 21
+TOK_MEMBER = 22
+TOK_MASK_BITS = 23
 
 
 def token_members(mask):
@@ -62,6 +68,9 @@ FLIP_ENTRY_BITS = 40
 SPT_ENTRIES = 256
 VDEF_ENTRIES = 8192
 SPT_LEN_MAX = 24
+GROUP_SIZE_MAX = 1024
+MEMBER_PER_BEAT = 4
+MEMBER_WORDS_MAX = 512
 
 
 def field(value, lsb, width):
@@ -69,15 +78,18 @@ def field(value, lsb, width):
 
 
 class Geometry:
-    def __init__(self, tile_bits, word_bits, record_bits, bucket_bits):
+    def __init__(self, tile_bits, word_bits, record_bits, bucket_bits, group_bits, slot_bits):
         self.tiles = 1 << tile_bits
         self.words = 1 << word_bits
         self.records = 1 << record_bits
         self.buckets = 1 << bucket_bits
+        self.groups = 1 << group_bits
+        self.slots = 1 << slot_bits
+        self.member_words = self.slots // 2
 
 
-SIM_GEOMETRY = Geometry(4, 8, 14, 12)
-PNR_GEOMETRY = Geometry(1, 8, 10, 8)
+SIM_GEOMETRY = Geometry(4, 8, 14, 12, 10, 12)
+PNR_GEOMETRY = Geometry(1, 8, 10, 8, 8, 10)
 
 
 class Target:
@@ -97,6 +109,10 @@ def node_targets(header):
 
 def flip_payload_beats(count):
     return (count + FLIP_PER_BEAT - 1) // FLIP_PER_BEAT
+
+
+def member_payload_beats(count):
+    return (count + MEMBER_PER_BEAT - 1) // MEMBER_PER_BEAT
 
 
 def fetch_code(resp):
@@ -166,6 +182,26 @@ def check_header(header, geometry):
         if field(header, 8, 56) or (header >> 128):
             return ERR_RESERVED
         return ERR_NONE
+    if opcode == OP_GROUP:
+        entry = field(header, 64, 64)
+        if field(header, 20, 44) or (header >> 128) or field(entry, 14, 2) or (entry >> 27):
+            return ERR_RESERVED
+        base = field(entry, 0, 14)
+        size = field(entry, 16, 11)
+        if (field(header, 8, 12) >= geometry.groups or size > GROUP_SIZE_MAX or base % 2 or
+                base + size > geometry.slots):
+            return ERR_GROUP
+        return ERR_NONE
+    if opcode == OP_MEMBER:
+        if field(header, 9, 7) or field(header, 29, 3) or (header >> 41):
+            return ERR_RESERVED
+        count = field(header, 32, 9) + 1
+        if field(header, 8, 1) and count != 1:
+            return ERR_COUNT
+        first = field(header, 16, 13)
+        if first >= geometry.member_words or first + count > geometry.member_words:
+            return ERR_MEMBER
+        return ERR_NONE
     return ERR_OPCODE
 
 
@@ -177,6 +213,8 @@ def command_beats(header):
         return 1 + sum(t.count for t in node_targets(header)[:count])
     if opcode == OP_FLIP:
         return 1 + flip_payload_beats(field(header, 8, 6))
+    if opcode == OP_MEMBER:
+        return 1 + member_payload_beats(field(header, 32, 9) + 1)
     return 1
 
 
@@ -293,6 +331,20 @@ class RingModel:
             self._emit(Event("flip", entries=entries[:field(header, 8, 6)]))
         elif opcode == OP_FENCE:
             self._emit(Event("fence", cookie=field(header, 64, 64), index=index))
+        elif opcode == OP_GROUP:
+            self._emit(Event("grp", group=field(header, 8, 12), data=field(header, 64, 64)))
+        elif opcode == OP_MEMBER:
+            # posted words stream as their beats arrive; the one committed word needs its beat
+            first = field(header, 16, 13)
+            count = field(header, 32, 9) + 1
+            commit = field(header, 8, 1)
+            for word in range(count):
+                data, beat_resp = payload[word // MEMBER_PER_BEAT]
+                if beat_resp != RESP_OKAY:
+                    self._halt(fetch_code(beat_resp), index, OP_MEMBER)
+                    return False
+                self._emit(Event("mbr", word=first + word, commit=commit,
+                                 data=field(data, 64 * (word % MEMBER_PER_BEAT), 64)))
         self.command_positions.append(start)
         self.position = start + length
         self.commands += 1
@@ -348,7 +400,16 @@ def token_of(event):
         return TOK_VDEF if event.table else TOK_SPT
     if event.kind == "flip":
         return TOK_FLIP
+    if event.kind == "grp":
+        return TOK_GROUP
+    if event.kind == "mbr":
+        return TOK_MEMBER if event.commit else None
     return TOK_FENCE
+
+
+def is_posted(event):
+    """A write that lands in a free word without a token."""
+    return event.kind in ("mem", "mbr") and not event.commit
 
 
 def completion_of(event):
@@ -401,6 +462,29 @@ def flip_command(entries):
 
 def fence_command(cookie):
     return [OP_FENCE | (cookie << 64)]
+
+
+def group_entry(base, size):
+    return base | (size << 16)
+
+
+def group_command(group, base, size):
+    return [OP_GROUP | (group << 8) | (group_entry(base, size) << 64)]
+
+
+def member_word(slot0, slot1, extra=0):
+    return slot0 | (slot1 << 20) | (extra << 40)
+
+
+def member_command(first, words, commit=0):
+    """words: one 64-bit member word each, four to a payload beat."""
+    beats = [OP_MEMBER | (commit << 8) | (first << 16) | ((len(words) - 1) << 32)]
+    for start in range(0, len(words), MEMBER_PER_BEAT):
+        beat = 0
+        for lane, word in enumerate(words[start:start + MEMBER_PER_BEAT]):
+            beat |= word << (64 * lane)
+        beats.append(beat)
+    return beats
 
 
 def spt_entry(valid, vrf, family, length, prefix, result):
