@@ -3,7 +3,8 @@ Omegna-LPM architecture
 
 Omegna-LPM is a fixed-latency pipeline. A key enters at the intake, finds its address-block bin through a perfect
 hash in the directory, and is then looked up by four group engines in lockstep, each walking one hybrid trie-tree
-over eight memory levels. The resolution stage picks the longest answer. A short-prefix table and a VRF default
+over eight memory levels. The resolution stage picks the longest answer, and an answer that names a weighted ECMP
+group is resolved to one of the group's members from the key's flow hash. A short-prefix table and a VRF default
 table run beside the directory. Updates arrive as commands from host memory and are written either into memory
 cycles that lookups leave idle (posted writes) or by tokens that travel down the pipeline (commits). The method is
 the two-level scheme of "SHIP: A Scalable High-performance IPv6 Lookup Algorithm that Exploits Prefix
@@ -12,12 +13,12 @@ Characteristics" (Sections IV and V), with the formats of the interface specific
 .. code-block:: text
 
     keys --> om_kin --> om_dir ------> om_eng 0..3 (8 levels) --> om_res --> results
-               |   ^       |   roots      |  requests ^ data        ^
-               |   |       +-> om_spt ----|-----------|-------------+
-               |   |                      v           |
-               |   |                   om_mem (8 levels x tiles, ECC)
-               |   | tokens               ^ posted and commit writes
-               |   +-------- om_upd ------+--> om_dir, om_spt
+               |   ^       |   roots      |  requests ^ data        ^  ^
+               |   |       +-> om_spt ----|-----------|-------------+  | group, member
+               |   |                      v           |                v
+               |   |                   om_mem (8 levels x tiles, ECC)  om_ecmp
+               |   | tokens               ^ posted and commit writes   ^
+               |   +-------- om_upd ------+--> om_dir, om_spt ---------+
                |                ^ AXI4 master (command and completion rings)
                +------------ om_csr <-- AXI4-Lite; interrupt
 
@@ -49,14 +50,19 @@ credits, the forced-bubble rule and the enables. A key accepted at an edge is in
      - Per level *l*: request at 8 + 5\ *l*, RAM data at 9 + 5\ *l*, ECC-corrected word at 10 + 5\ *l* (the
        crossbar and the syndromes in the RAM data cycle, the correction and the error flags after their register),
        decode registers at 11 and 12 + 5\ *l*, walk state for the next level at 13 + 5\ *l*
-   * - 48 to 51
+   * - 48 to 55
      - om_res
-     - Best engine (49), resolution and status (50), output register or FIFO (51); a source answer is resolved at
-       49 and joins its destination answer on the way into the output register or FIFO
+     - Best engine (49), resolution, status and group request (50), the joined result waiting for the member
+       answer (51 to 54), member patch and output register or FIFO (55); a source answer is resolved at 49 and joins
+       its destination answer before 51
+   * - 49 to 54
+     - om_ecmp
+     - Group RAM address at 50, entry data at 51, member request at 52, member RAM address at 53, member data at
+       54, corrected member to om_res in the cycle after 54
 
-The result transfers 52 edges after its key. The key, tag, token fields and the uRPF flags travel in one context
-pipeline in om_top, which every unit taps at its stage; the directory and short-prefix answers wait for the engines in delay
-lines. The result FIFO holds 64 entries and is bypassed when empty, and the intake holds 64 credits, one per result
+The result transfers 56 edges after its key. The key, tag, token fields, the uRPF flags and the mixed flow hash
+travel in one context pipeline in om_top, which every unit taps at its stage; the directory and short-prefix answers
+wait for the engines in delay lines. The result FIFO holds 64 entries and is bypassed when empty, and the intake holds 64 credits, one per result
 slot, so a full FIFO closes the key port instead of losing a result.
 
 A key with uRPF takes two slots in consecutive cycles. The intake admits its destination half in the cycle in
@@ -64,8 +70,8 @@ which it transfers and its source half, from a held copy of the source address, 
 port's ready low. The source half carries a source bit down the context pipeline and passes the directory, the
 short-prefix table and the engines as an ordinary lookup. Because nothing enters between the halves, both read one
 version. The destination half's answer reaches stage 50 in the cycle in which its source half is resolved in stage
-49, so om_res joins the two, with the verdict, on the destination half's way into the output register or FIFO, and
-the latency stays 52 cycles for every key. The source half is never pushed. The intake decides the forced bubble one
+49, so om_res joins the two, with the verdict, and the joined result goes on to the output register or FIFO. The
+latency is 56 cycles for every key. The source half is never pushed. The intake decides the forced bubble one
 slot early so that a pair accepted in the last slot before it cannot push it back.
 
 Units
@@ -92,13 +98,17 @@ Units
        queue served by tokens, clearing sweep
    * - om_res
      - Resolution across engines, bin default, short-prefix table and VRF default; poison; the join of a source
-       answer with its destination answer and the uRPF verdict; result FIFO
+       answer with its destination answer and the uRPF verdict; the ECMP window compare and the member patch;
+       result FIFO
+   * - om_ecmp
+     - Group and member tables with ECC, commit queues, posted member words, scrubbers and clearing sweep; the
+       member slot; the flow hash mixing function
    * - om_upd
      - Ring fetch, command checks, sequence accounting, token issue, fences, completions, halt, ring reset
    * - om_csr
      - AXI4-Lite registers, interrupt, counters, error log
    * - om_top
-     - The units, the context pipeline, token strobes and delay lines
+     - The units, the context pipeline with the flow hash mixing, token strobes and delay lines
 
 Common modules sit in ``rtl/common``: the RAM wrappers (behavioral in simulation, ASAP7 macros in synthesis), the
 SECDED (72,64) encoder and decoder, FIFOs, the reset synchronizer and a delay line.
@@ -129,10 +139,63 @@ command's posted targets, and the sequencer puts them in one group: the first of
 and the token is withheld until the last has joined. Because the token carries one node commit per level, the commit
 targets of one command must name distinct levels.
 
-A fence closes its group. When its token passes the last memory read (stage 43), every earlier lookup has finished
-with memory and the completion may be written. Commands after the fence keep executing meanwhile; completions wait
+A fence closes its group. When its token passes the last memory read (the member table at stage 52), every earlier
+lookup has finished with memory and the completion may be written. Commands after the fence keep executing meanwhile; completions wait
 in a short queue and are written in ring order. Under full load the forced bubble gives tokens, posted writes and
 scrub accesses a free cycle at least once every 64 cycles.
+
+ECMP resolution
+---------------
+
+A route names a weighted ECMP group through a result index inside the window of ``ECMP_WINDOW``. om_res compares
+the window in the stage-49 cycle of the destination half, beside its final select. Each of the four candidates
+(engine winner, bin default, short-prefix answer and VRF default) is compared with the window base in parallel with
+the choice between them, and the one-hot choice then picks both the answer and its window bit. A hit in the window
+that is not poisoned drives the group request and group number straight into om_ecmp, whose group RAM takes the
+address at edge 50 without a request register of its own. This is the tightest path of the ECMP stages, made of a
+few gates of select and compare in om_res, the RAM's write and scrub mux and the macro's setup time. The comparison
+of the engine winner with the bin default length is made per engine in stage 48 and registered, to keep it off this
+path.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Edge
+     - Registered
+   * - 50
+     - Group RAM address, straight from om_res's stage-49 logic, or the group commit of a token
+   * - 51
+     - Group entry data and correction flips
+   * - 52
+     - Member request: the corrected entry's range, empty and poison decisions and the member slot
+   * - 53
+     - Member RAM address, or the member commit of a token
+   * - 54
+     - Member word data and correction flips
+   * - 55
+     - The result, patched with the corrected member, into the output register or FIFO
+   * - 56
+     - Result transfer
+
+The member slot is base + ((*m* × size) >> 16), with *m* the mixed flow hash. The base, shifted left by 16, enters
+the 16 × 11 multiply as one more partial-product row, so the product and the add are one carry-save tree with a
+single carry-propagate adder, registered as the member request. Reading the two tables the way the directory reads
+its RAMs (request register, RAM address register, raw data and flips registered, correction in the next stage) would
+take five cycles, one more than the budget of 56, so the group read drops its request register and the multiply and
+add are merged.
+
+The group table holds 2^GROUP_BITS one-codeword entries (base and size), and the member table 2^(SLOT_BITS − 1)
+one-codeword words of two slots each. A member write carries a whole word, so neither table is ever read for a
+write. The flow hash is mixed with ``ECMP_SEED`` in om_top's context pipeline between stages 1 and 2, with the seed
+of the stage-0 cycle, and travels to stage 51. From stage 50 to stage 54 om_res holds the joined result, the
+resolve flag and the group number. A resolved result takes the member index, an empty group keeps its length with
+index 0, and a poisoned group entry or member word clears index and length.
+
+Commits to the two tables use two token bits (``OM_TOK_GROUP_BIT`` and ``OM_TOK_MEMBER_BIT``). The group bit writes
+the head of om_ecmp's group commit queue in the token's stage-49 cycle and the member bit the head of the member
+commit queue in its stage-52 cycle, so a lookup reads its group entry and member word from one version. The token
+mask therefore travels on to stage 53, where the fence is drained, and STATUS.PIPE_EMPTY covers every stage up to the
+result FIFO.
 
 Verification
 ------------
@@ -140,7 +203,7 @@ Verification
 The Python reference model in ``dv/model`` holds a synthetic table generator, a builder that follows the document's
 algorithms and writes images and command streams (with knobs that force a table into a given shape), and a versioned
 brute-force LPM from which every expected result comes. Unit testbenches cover om_tnode, om_leaf, om_eng, om_dir,
-om_spt, om_mem, om_upd, om_csr, om_kin and om_res; the common modules have their own small tests. The top-level
+om_spt, om_mem, om_upd, om_csr, om_kin, om_res and om_ecmp; the common modules have their own small tests. The top-level
 testbench checks every result against the versions that could have been in force while the key was in flight, and
 counts, for each checked lookup, the features that its walk used in the loaded image (the test-plan cover points,
 merged by ``make cover``).

@@ -726,8 +726,8 @@ group number out of range or for an uncorrectable group entry.
 
 Timing. The window is compared in stage 49 of the key's destination half: a key uses the ``ECMP_WINDOW`` value of the
 cycle in which its destination half is in stage 49, so a key whose destination half is in stage 49 in the cycle
-after the edge that accepts a write sees the new value. The flow hash is mixed in stage 1: a key uses the
-``ECMP_SEED`` value of the cycle after the edge at which it transfers, so a key that transfers at the edge that
+after the edge that accepts a write sees the new value. The flow hash is mixed early in the pipeline: a key uses
+the ``ECMP_SEED`` value of the cycle after the edge at which it transfers (stage 0), so a key that transfers at the edge that
 accepts a seed write already uses the new seed. The group table is read in stage 49 and the member table in stage 52
 (see `Versions`_ for the commits that write them).
 

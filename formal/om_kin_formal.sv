@@ -2,7 +2,7 @@ module om_kin_formal (
     input logic         clk,
     input logic         rst_n,
     input logic         s_key_tvalid,
-    input logic [287:0] s_key_tdata,
+    input logic [303:0] s_key_tdata,
     input logic         kin_lookup_en,
     input logic         kin_init_done,
     input logic [  5:0] kin_bubble_limit,
@@ -10,7 +10,7 @@ module om_kin_formal (
     input logic [  4:0] kin_w_ipv6,
     input logic         kin_write_waiting,
     input logic         kin_tok_valid,
-    input logic [ 20:0] kin_tok_mask,
+    input logic [ 22:0] kin_tok_mask,
     input logic         kin_credit_return
 );
 
@@ -19,9 +19,10 @@ module om_kin_formal (
   logic         s_key_tready;
   logic         kin_tok_ready;
   logic         kin_valid_s1;
-  logic [ 20:0] kin_tok_mask_s1;
+  logic [ 22:0] kin_tok_mask_s1;
   logic [127:0] kin_key_s1;
   logic [ 15:0] kin_tag_s1;
+  logic [ 15:0] kin_hash_s1;
   logic [ 11:0] kin_vrf_s1;
   logic         kin_family_s1;
   logic [ 23:0] kin_bin_s1;
@@ -54,6 +55,7 @@ module om_kin_formal (
       .kin_tok_mask_s1     (kin_tok_mask_s1),
       .kin_key_s1          (kin_key_s1),
       .kin_tag_s1          (kin_tag_s1),
+      .kin_hash_s1         (kin_hash_s1),
       .kin_vrf_s1          (kin_vrf_s1),
       .kin_family_s1       (kin_family_s1),
       .kin_bin_s1          (kin_bin_s1),

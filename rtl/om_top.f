@@ -21,6 +21,9 @@ rtl/mem/om_mem_scrub.v
 rtl/mem/om_mem_level.v
 rtl/mem/om_mem.v
 rtl/res/om_res.v
+rtl/ecmp/om_ecmp_mix.v
+rtl/ecmp/om_ecmp_table.v
+rtl/ecmp/om_ecmp.v
 rtl/upd/om_upd_check.v
 rtl/upd/om_upd_fetch.v
 rtl/upd/om_upd_dec.v

@@ -3,7 +3,7 @@ module om_kin (
     input  wire         rst_n,
     input  wire         s_key_tvalid,
     output wire         s_key_tready,
-    input  wire [287:0] s_key_tdata,
+    input  wire [303:0] s_key_tdata,
     input  wire         kin_lookup_en,
     input  wire         kin_init_done,
     input  wire [  5:0] kin_bubble_limit,
@@ -11,13 +11,14 @@ module om_kin (
     input  wire [  4:0] kin_w_ipv6,
     input  wire         kin_write_waiting,
     input  wire         kin_tok_valid,
-    input  wire [ 20:0] kin_tok_mask,
+    input  wire [ 22:0] kin_tok_mask,
     output wire         kin_tok_ready,
     input  wire         kin_credit_return,
     output wire         kin_valid_s1,
-    output wire [ 20:0] kin_tok_mask_s1,
+    output wire [ 22:0] kin_tok_mask_s1,
     output wire [127:0] kin_key_s1,
     output wire [ 15:0] kin_tag_s1,
+    output wire [ 15:0] kin_hash_s1,
     output wire [ 11:0] kin_vrf_s1,
     output wire         kin_family_s1,
     output wire [ 23:0] kin_bin_s1,
@@ -108,16 +109,17 @@ module om_kin (
   assign kin_stall_bubble = s_key_tvalid && !kin_tready_q && kin_why_bubble_q;
 
   // stage 0: intake register
-  reg                        kin_valid_s0;
-  reg                        kin_source_s0;
-  reg [OM_TOK_MASK_BITS-1:0] kin_tok_mask_s0;
-  reg [     OM_KEY_BITS-1:0] kin_addr_s0;
-  reg [     OM_KEY_BITS-1:0] kin_src_addr_s0;
-  reg [     OM_TAG_BITS-1:0] kin_tag_s0;
-  reg [     OM_VRF_BITS-1:0] kin_vrf_s0;
-  reg                        kin_family_s0;
-  reg                        kin_urpf_s0;
-  reg                        kin_allow_default_s0;
+  reg                         kin_valid_s0;
+  reg                         kin_source_s0;
+  reg [ OM_TOK_MASK_BITS-1:0] kin_tok_mask_s0;
+  reg [      OM_KEY_BITS-1:0] kin_addr_s0;
+  reg [      OM_KEY_BITS-1:0] kin_src_addr_s0;
+  reg [      OM_TAG_BITS-1:0] kin_tag_s0;
+  reg [OM_FLOW_HASH_BITS-1:0] kin_hash_s0;
+  reg [      OM_VRF_BITS-1:0] kin_vrf_s0;
+  reg                         kin_family_s0;
+  reg                         kin_urpf_s0;
+  reg                         kin_allow_default_s0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -137,6 +139,7 @@ module om_kin (
       kin_addr_s0 <= s_key_tdata[OM_KEY_ADDR_MSB:OM_KEY_ADDR_LSB];
       kin_src_addr_s0 <= s_key_tdata[OM_KEY_SOURCE_MSB:OM_KEY_SOURCE_LSB];
       kin_tag_s0 <= s_key_tdata[OM_KEY_TAG_MSB:OM_KEY_TAG_LSB];
+      kin_hash_s0 <= s_key_tdata[OM_KEY_HASH_MSB:OM_KEY_HASH_LSB];
       kin_vrf_s0 <= s_key_tdata[OM_KEY_VRF_MSB:OM_KEY_VRF_LSB];
       kin_family_s0 <= s_key_tdata[OM_KEY_FAMILY_BIT];
       kin_urpf_s0 <= s_key_tdata[OM_KEY_URPF_BIT];
@@ -157,16 +160,17 @@ module om_kin (
   assign kin_bin_shift = OM_BIN_BITS[4:0] - kin_width;
   assign kin_bin = kin_key_norm[OM_KEY_BITS-1-:OM_BIN_BITS] >> kin_bin_shift;
 
-  reg                        kin_valid_q1;
-  reg                        kin_urpf_q1;
-  reg                        kin_source_q1;
-  reg                        kin_allow_default_q1;
-  reg [OM_TOK_MASK_BITS-1:0] kin_tok_mask_q1;
-  reg [     OM_KEY_BITS-1:0] kin_key_q1;
-  reg [     OM_TAG_BITS-1:0] kin_tag_q1;
-  reg [     OM_VRF_BITS-1:0] kin_vrf_q1;
-  reg                        kin_family_q1;
-  reg [     OM_BIN_BITS-1:0] kin_bin_q1;
+  reg                         kin_valid_q1;
+  reg                         kin_urpf_q1;
+  reg                         kin_source_q1;
+  reg                         kin_allow_default_q1;
+  reg [ OM_TOK_MASK_BITS-1:0] kin_tok_mask_q1;
+  reg [      OM_KEY_BITS-1:0] kin_key_q1;
+  reg [      OM_TAG_BITS-1:0] kin_tag_q1;
+  reg [OM_FLOW_HASH_BITS-1:0] kin_hash_q1;
+  reg [      OM_VRF_BITS-1:0] kin_vrf_q1;
+  reg                         kin_family_q1;
+  reg [      OM_BIN_BITS-1:0] kin_bin_q1;
 
   // the slot flags are zero in a slot without a lookup
   always @(posedge clk or negedge rst_n) begin
@@ -188,6 +192,7 @@ module om_kin (
   always @(posedge clk) begin
     kin_key_q1 <= kin_key_norm;
     kin_tag_q1 <= kin_tag_s0;
+    kin_hash_q1 <= kin_hash_s0;
     kin_vrf_q1 <= kin_vrf_s0;
     kin_family_q1 <= kin_family_s0;
     kin_bin_q1 <= kin_bin;
@@ -197,6 +202,7 @@ module om_kin (
   assign kin_tok_mask_s1 = kin_tok_mask_q1;
   assign kin_key_s1 = kin_key_q1;
   assign kin_tag_s1 = kin_tag_q1;
+  assign kin_hash_s1 = kin_hash_q1;
   assign kin_vrf_s1 = kin_vrf_q1;
   assign kin_family_s1 = kin_family_q1;
   assign kin_bin_s1 = kin_bin_q1;

@@ -3,28 +3,30 @@ module om_kin_sva (
     input logic         rst_n,
     input logic         s_key_tvalid,
     input logic         s_key_tready,
-    input logic [287:0] s_key_tdata,
+    input logic [303:0] s_key_tdata,
     input logic         kin_lookup_en,
     input logic         kin_init_done,
     input logic [  5:0] kin_bubble_limit,
     input logic         kin_write_waiting,
     input logic         kin_tok_valid,
-    input logic [ 20:0] kin_tok_mask,
+    input logic [ 22:0] kin_tok_mask,
     input logic         kin_tok_ready,
     input logic         kin_credit_return,
     input logic         kin_second_q,
     input logic         kin_valid_s0,
     input logic         kin_source_s0,
-    input logic [ 20:0] kin_tok_mask_s0,
+    input logic [ 22:0] kin_tok_mask_s0,
     input logic [127:0] kin_addr_s0,
     input logic [127:0] kin_src_addr_s0,
     input logic [ 15:0] kin_tag_s0,
+    input logic [ 15:0] kin_hash_s0,
     input logic [ 11:0] kin_vrf_s0,
     input logic         kin_family_s0,
     input logic         kin_urpf_s0,
     input logic         kin_allow_default_s0,
     input logic         kin_valid_s1,
-    input logic [ 20:0] kin_tok_mask_s1,
+    input logic [ 15:0] kin_hash_s1,
+    input logic [ 22:0] kin_tok_mask_s1,
     input logic         kin_urpf_s1,
     input logic         kin_source_s1,
     input logic         kin_allow_default_s1,
@@ -270,9 +272,18 @@ module om_kin_sva (
       s_key_tdata[OM_KEY_FAMILY_BIT]
   ) && kin_urpf_s0 == $past(
       s_key_tdata[OM_KEY_URPF_BIT]
+  ) && kin_hash_s0 == $past(
+      s_key_tdata[OM_KEY_HASH_MSB:OM_KEY_HASH_LSB]
   ))
   else
-    $error("stage 0 key, source, tag, VRF, family or uRPF flag differs from the key transferred");
+    $error(
+        "stage 0 key, source, tag, VRF, family, uRPF flag or flow hash differs from the key transferred"
+    );
+
+  // the flow hash of a destination half reaches stage 1; a source half's is not used
+  a_stage1_hash :
+  assert property (kin_valid_s0 && !kin_source_s0 |=> kin_hash_s1 == $past(kin_hash_s0))
+  else $error("stage 1 flow hash differs from the key's");
 
   a_stage0_one_kind :
   assert property (!(kin_valid_s0 && (kin_tok_mask_s0 != '0)))
@@ -403,11 +414,13 @@ bind om_kin om_kin_sva u_om_kin_sva (
     .kin_addr_s0         (kin_addr_s0),
     .kin_src_addr_s0     (kin_src_addr_s0),
     .kin_tag_s0          (kin_tag_s0),
+    .kin_hash_s0         (kin_hash_s0),
     .kin_vrf_s0          (kin_vrf_s0),
     .kin_family_s0       (kin_family_s0),
     .kin_urpf_s0         (kin_urpf_s0),
     .kin_allow_default_s0(kin_allow_default_s0),
     .kin_valid_s1        (kin_valid_s1),
+    .kin_hash_s1         (kin_hash_s1),
     .kin_tok_mask_s1     (kin_tok_mask_s1),
     .kin_urpf_s1         (kin_urpf_s1),
     .kin_source_s1       (kin_source_s1),

@@ -2,16 +2,18 @@ module om_top #(
     parameter TILE_BITS   = 4,
     parameter WORD_BITS   = 10,
     parameter RECORD_BITS = 14,
-    parameter BUCKET_BITS = 12
+    parameter BUCKET_BITS = 12,
+    parameter GROUP_BITS  = 12,
+    parameter SLOT_BITS   = 14
 ) (
     input  wire         clk,
     input  wire         rst_n,
     input  wire         s_key_tvalid,
     output wire         s_key_tready,
-    input  wire [287:0] s_key_tdata,
+    input  wire [303:0] s_key_tdata,
     output wire         m_res_tvalid,
     input  wire         m_res_tready,
-    output wire [ 79:0] m_res_tdata,
+    output wire [ 95:0] m_res_tdata,
     input  wire         s_axil_awvalid,
     output wire         s_axil_awready,
     input  wire [ 11:0] s_axil_awaddr,
@@ -67,6 +69,8 @@ module om_top #(
   `include "om_regs.vh"
 
   localparam CTX_LAST = OM_STAGE_WALK_DONE;
+  localparam HASH_LAST = OM_STAGE_GROUP_CHECK;
+  localparam TOK_LAST = OM_STAGE_LAST_READ + 1;
   localparam DIR_TO_RES = OM_STAGE_WALK_DONE - OM_STAGE_ROOT;
   localparam DIR_RES_BITS = 31;
   localparam SPT_RES_BITS = 51;
@@ -105,16 +109,20 @@ module om_top #(
   wire [ 15:0] csr_scrub_interval;
   wire [ 19:0] csr_discard_lo;
   wire [ 19:0] csr_discard_hi;
+  wire         csr_ecmp_enable;
+  wire [  7:0] csr_ecmp_base;
+  wire [ 15:0] csr_ecmp_seed;
 
   // intake
   wire         kin_tok_valid;
-  wire [ 20:0] kin_tok_mask;
+  wire [ 22:0] kin_tok_mask;
   wire         kin_tok_ready;
   wire         kin_credit_return;
   wire         kin_valid_s1;
-  wire [ 20:0] kin_tok_mask_s1;
+  wire [ 22:0] kin_tok_mask_s1;
   wire [127:0] kin_key_s1;
   wire [ 15:0] kin_tag_s1;
+  wire [ 15:0] kin_hash_s1;
   wire [ 11:0] kin_vrf_s1;
   wire         kin_family_s1;
   wire [ 23:0] kin_bin_s1;
@@ -129,19 +137,23 @@ module om_top #(
   wire         top_write_waiting;
   wire         top_init_done;
 
-  // context pipeline, stages 2 to CTX_LAST; stage 1 is the intake's own register
-  reg          ctx_valid            [2:CTX_LAST];
-  reg  [ 20:0] ctx_tok_mask         [2:CTX_LAST];
-  reg  [127:0] ctx_key              [2:CTX_LAST];
-  reg  [ 15:0] ctx_tag              [2:CTX_LAST];
-  reg          ctx_urpf             [2:CTX_LAST];
-  reg          ctx_source           [2:CTX_LAST];
-  reg          ctx_allow_default    [2:CTX_LAST];
+  // Context pipeline, stages 2 to CTX_LAST; stage 1 is the intake's own register. Tokens travel
+  // on to the stage after the last memory read and the mixed flow hash to the member request.
+  reg          ctx_valid            [ 2:CTX_LAST];
+  reg  [ 22:0] ctx_tok_mask         [ 2:TOK_LAST];
+  reg  [127:0] ctx_key              [ 2:CTX_LAST];
+  reg  [ 15:0] ctx_tag              [ 2:CTX_LAST];
+  reg          ctx_urpf             [ 2:CTX_LAST];
+  reg          ctx_source           [ 2:CTX_LAST];
+  reg          ctx_allow_default    [ 2:CTX_LAST];
+  reg  [ 15:0] ctx_hash             [2:HASH_LAST];
 
   always @(posedge clk or negedge rst_sync_n) begin
     if (!rst_sync_n) begin
       for (n = 2; n <= CTX_LAST; n = n + 1) begin
         ctx_valid[n] <= 1'b0;
+      end
+      for (n = 2; n <= TOK_LAST; n = n + 1) begin
         ctx_tok_mask[n] <= {OM_TOK_MASK_BITS{1'b0}};
       end
     end else begin
@@ -149,8 +161,36 @@ module om_top #(
       ctx_tok_mask[2] <= kin_tok_mask_s1;
       for (n = 3; n <= CTX_LAST; n = n + 1) begin
         ctx_valid[n] <= ctx_valid[n-1];
+      end
+      for (n = 3; n <= TOK_LAST; n = n + 1) begin
         ctx_tok_mask[n] <= ctx_tok_mask[n-1];
       end
+    end
+  end
+
+  // The seed is taken from the cycle after the key's transfer, so a key accepted at the edge that
+  // takes a seed write uses the new seed and a write one edge later does not reach it.
+  reg  [15:0] ctx_seed_s1;
+  wire [15:0] ctx_mixed_s1;
+
+  always @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      ctx_seed_s1 <= {OM_FLOW_HASH_BITS{1'b0}};
+    end else begin
+      ctx_seed_s1 <= csr_ecmp_seed;
+    end
+  end
+
+  om_ecmp_mix u_mix (
+      .mix_hash (kin_hash_s1),
+      .mix_seed (ctx_seed_s1),
+      .mix_value(ctx_mixed_s1)
+  );
+
+  always @(posedge clk) begin
+    ctx_hash[2] <= ctx_mixed_s1;
+    for (n = 3; n <= HASH_LAST; n = n + 1) begin
+      ctx_hash[n] <= ctx_hash[n-1];
     end
   end
 
@@ -174,6 +214,8 @@ module om_top #(
   wire       tok_record_s5 = ctx_tok_mask[OM_STAGE_RECORD_READ][OM_TOK_RECORD_BIT];
   wire       tok_spt_s5 = ctx_tok_mask[OM_STAGE_RECORD_READ][OM_TOK_SPT_BIT];
   wire       tok_vdef_s5 = ctx_tok_mask[OM_STAGE_RECORD_READ][OM_TOK_VDEF_BIT];
+  wire       tok_group_s49 = ctx_tok_mask[OM_STAGE_GROUP_READ][OM_TOK_GROUP_BIT];
+  wire       tok_member_s52 = ctx_tok_mask[OM_STAGE_MEMBER_READ][OM_TOK_MEMBER_BIT];
   wire       tok_fence_done = ctx_tok_mask[OM_STAGE_LAST_READ+1][OM_TOK_FENCE_BIT];
   wire [7:0] tok_node;
   wire [7:0] tok_map;
@@ -192,7 +234,10 @@ module om_top #(
   always @(*) begin
     ctx_busy = kin_busy;
     for (n = 2; n <= CTX_LAST; n = n + 1) begin
-      ctx_busy = ctx_busy || ctx_valid[n] || (ctx_tok_mask[n] != {OM_TOK_MASK_BITS{1'b0}});
+      ctx_busy = ctx_busy || ctx_valid[n];
+    end
+    for (n = 2; n <= TOK_LAST; n = n + 1) begin
+      ctx_busy = ctx_busy || (ctx_tok_mask[n] != {OM_TOK_MASK_BITS{1'b0}});
     end
   end
 
@@ -216,6 +261,7 @@ module om_top #(
       .kin_tok_mask_s1     (kin_tok_mask_s1),
       .kin_key_s1          (kin_key_s1),
       .kin_tag_s1          (kin_tag_s1),
+      .kin_hash_s1         (kin_hash_s1),
       .kin_vrf_s1          (kin_vrf_s1),
       .kin_family_s1       (kin_family_s1),
       .kin_bin_s1          (kin_bin_s1),
@@ -518,6 +564,14 @@ module om_top #(
   wire res_cnt_urpf_checked;
   wire res_cnt_urpf_fail;
   wire res_cnt_urpf_unknown;
+  wire res_cnt_resolved;
+  wire res_cnt_empty;
+  wire ecmp_lookup_s49;
+  wire [11:0] ecmp_group_s49;
+  wire ecmp_valid_s54;
+  wire ecmp_poison_s54;
+  wire ecmp_empty_s54;
+  wire [19:0] ecmp_member_s54;
 
   om_res u_res (
       .clk                  (clk),
@@ -544,6 +598,14 @@ module om_top #(
       .res_allow_default_s48(ctx_allow_default[OM_STAGE_WALK_DONE]),
       .res_discard_lo       (csr_discard_lo),
       .res_discard_hi       (csr_discard_hi),
+      .res_ecmp_enable      (csr_ecmp_enable),
+      .res_ecmp_base        (csr_ecmp_base),
+      .res_ecmp_lookup_s49  (ecmp_lookup_s49),
+      .res_ecmp_group_s49   (ecmp_group_s49),
+      .res_ecmp_valid_s54   (ecmp_valid_s54),
+      .res_ecmp_poison_s54  (ecmp_poison_s54),
+      .res_ecmp_empty_s54   (ecmp_empty_s54),
+      .res_ecmp_member_s54  (ecmp_member_s54),
       .m_res_tvalid         (m_res_tvalid),
       .m_res_tready         (m_res_tready),
       .m_res_tdata          (m_res_tdata),
@@ -556,7 +618,59 @@ module om_top #(
       .res_cnt_spt          (res_cnt_spt),
       .res_cnt_urpf_checked (res_cnt_urpf_checked),
       .res_cnt_urpf_fail    (res_cnt_urpf_fail),
-      .res_cnt_urpf_unknown (res_cnt_urpf_unknown)
+      .res_cnt_urpf_unknown (res_cnt_urpf_unknown),
+      .res_cnt_resolved     (res_cnt_resolved),
+      .res_cnt_empty        (res_cnt_empty)
+  );
+
+  // ECMP group and member tables
+  wire        ecmp_grp_wr_valid;
+  wire        ecmp_grp_wr_ready;
+  wire [11:0] ecmp_grp_wr_group;
+  wire [63:0] ecmp_grp_wr_data;
+  wire        ecmp_mbr_wr_valid;
+  wire        ecmp_mbr_wr_ready;
+  wire [12:0] ecmp_mbr_wr_word;
+  wire [63:0] ecmp_mbr_wr_data;
+  wire        ecmp_mbr_wr_commit;
+  wire        ecmp_posted_landed;
+  wire        ecmp_init_done;
+  wire        ecmp_write_waiting;
+  wire [ 1:0] ecmp_scrub_pass;
+  wire [ 1:0] ecmp_err_valid;
+  wire [65:0] ecmp_err_info;
+
+  om_ecmp #(
+      .GROUP_BITS(GROUP_BITS),
+      .SLOT_BITS (SLOT_BITS)
+  ) u_ecmp (
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .ecmp_lookup_s49    (ecmp_lookup_s49),
+      .ecmp_group_s49     (ecmp_group_s49),
+      .ecmp_hash_s51      (ctx_hash[OM_STAGE_GROUP_CHECK]),
+      .ecmp_tok_group_s49 (tok_group_s49),
+      .ecmp_tok_member_s52(tok_member_s52),
+      .ecmp_valid_s54     (ecmp_valid_s54),
+      .ecmp_poison_s54    (ecmp_poison_s54),
+      .ecmp_empty_s54     (ecmp_empty_s54),
+      .ecmp_member_s54    (ecmp_member_s54),
+      .ecmp_grp_wr_valid  (ecmp_grp_wr_valid),
+      .ecmp_grp_wr_ready  (ecmp_grp_wr_ready),
+      .ecmp_grp_wr_group  (ecmp_grp_wr_group),
+      .ecmp_grp_wr_data   (ecmp_grp_wr_data),
+      .ecmp_mbr_wr_valid  (ecmp_mbr_wr_valid),
+      .ecmp_mbr_wr_ready  (ecmp_mbr_wr_ready),
+      .ecmp_mbr_wr_word   (ecmp_mbr_wr_word),
+      .ecmp_mbr_wr_data   (ecmp_mbr_wr_data),
+      .ecmp_mbr_wr_commit (ecmp_mbr_wr_commit),
+      .ecmp_posted_landed (ecmp_posted_landed),
+      .ecmp_scrub_interval(csr_scrub_interval),
+      .ecmp_init_done     (ecmp_init_done),
+      .ecmp_write_waiting (ecmp_write_waiting),
+      .ecmp_scrub_pass    (ecmp_scrub_pass),
+      .ecmp_err_valid     (ecmp_err_valid),
+      .ecmp_err_info      (ecmp_err_info)
   );
 
   // update engine
@@ -574,14 +688,17 @@ module om_top #(
   wire        upd_write_waiting;
   wire        upd_cnt_command;
 
-  assign top_init_done = mem_init_done && dir_init_done && spt_init_done;
-  assign top_write_waiting = upd_write_waiting || mem_write_waiting || dir_write_waiting || spt_write_waiting;
+  assign top_init_done = mem_init_done && dir_init_done && spt_init_done && ecmp_init_done;
+  assign top_write_waiting = upd_write_waiting || mem_write_waiting || dir_write_waiting || spt_write_waiting ||
+      ecmp_write_waiting;
 
   om_upd #(
       .TILE_BITS  (TILE_BITS),
       .WORD_BITS  (WORD_BITS),
       .RECORD_BITS(RECORD_BITS),
-      .BUCKET_BITS(BUCKET_BITS)
+      .BUCKET_BITS(BUCKET_BITS),
+      .GROUP_BITS (GROUP_BITS),
+      .SLOT_BITS  (SLOT_BITS)
   ) u_upd (
       .clk                   (clk),
       .rst_n                 (rst_sync_n),
@@ -672,6 +789,16 @@ module om_top #(
       .spt_wr_table          (spt_wr_table),
       .spt_wr_index          (spt_wr_index),
       .spt_wr_data           (spt_wr_data),
+      .ecmp_grp_wr_valid     (ecmp_grp_wr_valid),
+      .ecmp_grp_wr_ready     (ecmp_grp_wr_ready),
+      .ecmp_grp_wr_group     (ecmp_grp_wr_group),
+      .ecmp_grp_wr_data      (ecmp_grp_wr_data),
+      .ecmp_mbr_wr_valid     (ecmp_mbr_wr_valid),
+      .ecmp_mbr_wr_ready     (ecmp_mbr_wr_ready),
+      .ecmp_mbr_wr_word      (ecmp_mbr_wr_word),
+      .ecmp_mbr_wr_data      (ecmp_mbr_wr_data),
+      .ecmp_mbr_wr_commit    (ecmp_mbr_wr_commit),
+      .ecmp_posted_landed    (ecmp_posted_landed),
       .upd_write_waiting     (upd_write_waiting),
       .upd_cnt_command       (upd_cnt_command)
   );
@@ -703,10 +830,10 @@ module om_top #(
     end
   end
 
-  wire [10:0] csr_err_valid = {spt_err_valid, dir_err_valid, lvl_err_valid};
-  wire [362:0] csr_err_info = {spt_err_info, dir_err_info, lvl_err_info};
+  wire [12:0] csr_err_valid = {ecmp_err_valid, spt_err_valid, dir_err_valid, lvl_err_valid};
+  wire [428:0] csr_err_info = {ecmp_err_info, spt_err_info, dir_err_info, lvl_err_info};
   wire [OM_COUNTERS-1:0] csr_cnt_inc;
-  wire [10:0] csr_scrub_pass = {spt_scrub_pass, dir_scrub_pass, mem_scrub_pass};
+  wire [12:0] csr_scrub_pass = {ecmp_scrub_pass, spt_scrub_pass, dir_scrub_pass, mem_scrub_pass};
 
   assign csr_cnt_inc[OM_CNT_LOOKUPS] = res_cnt_lookup;
   assign csr_cnt_inc[OM_CNT_HITS] = res_cnt_hit;
@@ -726,12 +853,16 @@ module om_top #(
   assign csr_cnt_inc[OM_CNT_URPF_FAILS] = res_cnt_urpf_fail;
   assign csr_cnt_inc[OM_CNT_URPF_UNKNOWN] = res_cnt_urpf_unknown;
   assign csr_cnt_inc[OM_CNT_STALL_SECOND_SLOT] = kin_stall_second;
+  assign csr_cnt_inc[OM_CNT_ECMP_RESOLVED] = res_cnt_resolved;
+  assign csr_cnt_inc[OM_CNT_ECMP_EMPTY] = res_cnt_empty;
 
   om_csr #(
       .TILE_BITS  (TILE_BITS),
       .WORD_BITS  (WORD_BITS),
       .RECORD_BITS(RECORD_BITS),
       .BUCKET_BITS(BUCKET_BITS),
+      .GROUP_BITS (GROUP_BITS),
+      .SLOT_BITS  (SLOT_BITS),
       .COUNTERS   (OM_COUNTERS)
   ) u_csr (
       .clk                   (clk),
@@ -775,6 +906,9 @@ module om_top #(
       .csr_scrub_interval    (csr_scrub_interval),
       .csr_discard_lo        (csr_discard_lo),
       .csr_discard_hi        (csr_discard_hi),
+      .csr_ecmp_enable       (csr_ecmp_enable),
+      .csr_ecmp_base         (csr_ecmp_base),
+      .csr_ecmp_seed         (csr_ecmp_seed),
       .csr_init_done         (top_init_done),
       .csr_pipe_empty        (!ctx_busy && res_empty),
       .csr_halted            (upd_halted),

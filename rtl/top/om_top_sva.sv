@@ -3,10 +3,10 @@ module om_top_sva (
     input logic          rst_sync_n,
     input logic          s_key_tvalid,
     input logic          s_key_tready,
-    input logic [ 287:0] s_key_tdata,
+    input logic [ 303:0] s_key_tdata,
     input logic          m_res_tvalid,
     input logic          m_res_tready,
-    input logic [  79:0] m_res_tdata,
+    input logic [  95:0] m_res_tdata,
     input logic          m_axi_arvalid,
     input logic          m_axi_awvalid,
     input logic          m_axi_wvalid,
@@ -14,22 +14,27 @@ module om_top_sva (
     input logic          top_init_done,
     input logic          kin_tok_valid,
     input logic          kin_tok_ready,
-    input logic [  20:0] kin_tok_mask,
+    input logic [  22:0] kin_tok_mask,
     input logic          kin_valid_s1,
-    input logic [  20:0] kin_tok_mask_s1,
+    input logic [  22:0] kin_tok_mask_s1,
     input logic          kin_urpf_s1,
     input logic          kin_source_s1,
     input logic          kin_allow_default_s1,
     input logic          ctx_valid           [2:48],
-    input logic [  20:0] ctx_tok_mask        [2:48],
+    input logic [  22:0] ctx_tok_mask        [2:53],
     input logic          ctx_urpf            [2:48],
     input logic          ctx_source          [2:48],
     input logic          ctx_allow_default   [2:48],
+    input logic [  15:0] ctx_hash            [2:51],
+    input logic [  15:0] csr_ecmp_seed,
     input logic          tok_flip_s2,
     input logic          tok_record_s5,
     input logic          tok_spt_s5,
     input logic          tok_vdef_s5,
+    input logic          tok_group_s49,
+    input logic          tok_member_s52,
     input logic          tok_fence_done,
+    input logic          ecmp_lookup_s49,
     input logic [   7:0] tok_node,
     input logic [   7:0] tok_map,
     input logic [1023:0] eng_key,
@@ -39,6 +44,8 @@ module om_top_sva (
   `include "om_defs.vh"
 
   localparam LAST = OM_STAGE_WALK_DONE;
+  localparam TOK_LAST = OM_STAGE_LAST_READ + 1;
+  localparam HASH_LAST = OM_STAGE_GROUP_CHECK;
   localparam DUE = OM_STAGE_RESULT;
   localparam BOARD_BITS = 7;
   localparam BOARD_DEPTH = 1 << BOARD_BITS;
@@ -77,12 +84,23 @@ module om_top_sva (
   logic [OM_KEY_BITS-1:0] held_source;
   logic                   held_family;
   logic                   held_allow_default;
-  logic                   lookup_at          [ 0:DUE];
-  logic                   source_at          [ 0:DUE];
-  logic                   urpf_at            [0:LAST];
-  logic                   allow_default_at   [0:LAST];
-  logic [           20:0] mask_at            [0:LAST];
-  logic [OM_KEY_BITS-1:0] key_at             [0:LAST];
+  logic                   lookup_at          [      0:DUE];
+  logic                   source_at          [      0:DUE];
+  logic                   urpf_at            [     0:LAST];
+  logic                   allow_default_at   [     0:LAST];
+  logic [           22:0] mask_at            [ 0:TOK_LAST];
+  logic [OM_KEY_BITS-1:0] key_at             [     0:LAST];
+  logic [           15:0] hash_s0;
+  logic [           15:0] mixed_at           [1:HASH_LAST];
+
+  // flow hash mixing as the specification gives it
+  function automatic logic [15:0] mix_step(logic [15:0] value);
+    logic [15:0] x1;
+    logic [15:0] x2;
+    x1 = value ^ (value << 7);
+    x2 = x1 ^ (x1 >> 9);
+    return x2 ^ (x2 << 8);
+  endfunction
 
   function automatic logic [OM_KEY_BITS-1:0] normalized(logic [OM_KEY_BITS-1:0] address,
                                                         logic family);
@@ -103,13 +121,13 @@ module om_top_sva (
     if (!rst_sync_n) begin
       second_slot <= 1'b0;
       for (int n = 0; n <= DUE; n++) lookup_at[n] <= 1'b0;
-      for (int n = 0; n <= LAST; n++) mask_at[n] <= '0;
+      for (int n = 0; n <= TOK_LAST; n++) mask_at[n] <= '0;
     end else begin
       second_slot  <= key_fire && key_urpf;
       lookup_at[0] <= slot_fire;
       mask_at[0]   <= token_fire ? kin_tok_mask : '0;
       for (int n = 1; n <= DUE; n++) lookup_at[n] <= lookup_at[n-1];
-      for (int n = 1; n <= LAST; n++) mask_at[n] <= mask_at[n-1];
+      for (int n = 1; n <= TOK_LAST; n++) mask_at[n] <= mask_at[n-1];
     end
   end
 
@@ -119,6 +137,10 @@ module om_top_sva (
       held_family <= s_key_tdata[OM_KEY_FAMILY_BIT];
       held_allow_default <= s_key_tdata[OM_KEY_ALLOW_DEFAULT_BIT];
     end
+    // the seed of the cycle after the transfer, stage 0
+    if (key_fire) hash_s0 <= s_key_tdata[OM_KEY_HASH_MSB:OM_KEY_HASH_LSB];
+    mixed_at[1] <= mix_step(mix_step(hash_s0) + csr_ecmp_seed);
+    for (int n = 2; n <= HASH_LAST; n++) mixed_at[n] <= mixed_at[n-1];
     key_at[0] <= second_slot ? source_norm : key_norm;
     source_at[0] <= second_slot;
     urpf_at[0] <= second_slot || key_urpf;
@@ -166,6 +188,15 @@ module om_top_sva (
     end
   endgenerate
 
+  // tokens go on to the stage after the last memory read
+  generate
+    for (stage = LAST + 1; stage <= TOK_LAST; stage++) begin : g_token_stage
+      a_token_context :
+      assert property (ctx_tok_mask[stage] == mask_at[stage])
+      else $error("stage %0d holds the wrong token", stage);
+    end
+  endgenerate
+
   a_key_or_token :
   assert property (!(key_fire && token_fire))
   else $error("key and token entered in one cycle");
@@ -187,8 +218,39 @@ module om_top_sva (
   assert property (tok_vdef_s5 == mask_at[OM_STAGE_RECORD_READ][OM_TOK_VDEF_BIT])
   else $error("VRF default strobe not exactly 5 cycles after the token entered stage 0");
 
+  a_group_strobe :
+  assert property (tok_group_s49 == mask_at[OM_STAGE_GROUP_READ][OM_TOK_GROUP_BIT])
+  else
+    $error(
+        "group commit strobe not exactly %0d cycles after the token entered stage 0",
+        OM_STAGE_GROUP_READ
+    );
+
+  a_member_strobe :
+  assert property (tok_member_s52 == mask_at[OM_STAGE_MEMBER_READ][OM_TOK_MEMBER_BIT])
+  else
+    $error(
+        "member commit strobe not exactly %0d cycles after the token entered stage 0",
+        OM_STAGE_MEMBER_READ
+    );
+
+  // the group table is read only for a destination half, never in a token's slot
+  a_group_read_slot :
+  assert property (ecmp_lookup_s49 |-> lookup_at[OM_STAGE_GROUP_READ] && !source_at[OM_STAGE_GROUP_READ])
+  else $error("group table read without a destination half in stage %0d", OM_STAGE_GROUP_READ);
+
+  a_mixed_hash :
+  assert property (lookup_at[HASH_LAST] && !source_at[HASH_LAST] |-> ctx_hash[HASH_LAST] == mixed_at[HASH_LAST])
+  else
+    $error(
+        "mixed flow hash %h in stage %0d, expected %h",
+        ctx_hash[HASH_LAST],
+        HASH_LAST,
+        mixed_at[HASH_LAST]
+    );
+
   a_fence_drained :
-  assert property (tok_fence_done == mask_at[OM_STAGE_LAST_READ+1][OM_TOK_FENCE_BIT])
+  assert property (tok_fence_done == mask_at[TOK_LAST][OM_TOK_FENCE_BIT])
   else
     $error("fence drained pulse not exactly when the fence passed stage %0d", OM_STAGE_LAST_READ);
 
@@ -250,7 +312,7 @@ module om_top_sva (
 
   always_comb begin
     tokens_in_flight = 1'b0;
-    for (int at = 0; at <= LAST; at++) tokens_in_flight |= (mask_at[at] != '0);
+    for (int at = 0; at <= TOK_LAST; at++) tokens_in_flight |= (mask_at[at] != '0);
   end
 
   a_credits :
@@ -324,11 +386,16 @@ bind om_top om_top_sva u_om_top_sva (
     .ctx_urpf            (ctx_urpf),
     .ctx_source          (ctx_source),
     .ctx_allow_default   (ctx_allow_default),
+    .ctx_hash            (ctx_hash),
+    .csr_ecmp_seed       (csr_ecmp_seed),
     .tok_flip_s2         (tok_flip_s2),
     .tok_record_s5       (tok_record_s5),
     .tok_spt_s5          (tok_spt_s5),
     .tok_vdef_s5         (tok_vdef_s5),
+    .tok_group_s49       (tok_group_s49),
+    .tok_member_s52      (tok_member_s52),
     .tok_fence_done      (tok_fence_done),
+    .ecmp_lookup_s49     (ecmp_lookup_s49),
     .tok_node            (tok_node),
     .tok_map             (tok_map),
     .eng_key             (eng_key),

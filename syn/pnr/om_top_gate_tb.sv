@@ -11,7 +11,7 @@ module om_top_gate_tb;
 
   // idle inputs
   reg          s_key_tvalid = 1'b0;
-  reg  [287:0] s_key_tdata = 288'd0;
+  reg  [303:0] s_key_tdata = 304'd0;
   reg          m_res_tready = 1'b1;
   reg          s_axil_awvalid = 1'b0;
   reg  [ 11:0] s_axil_awaddr = 12'd0;
@@ -38,7 +38,7 @@ module om_top_gate_tb;
 
   wire         s_key_tready;
   wire         m_res_tvalid;
-  wire [ 79:0] m_res_tdata;
+  wire [ 95:0] m_res_tdata;
   wire         s_axil_awready;
   wire         s_axil_wready;
   wire         s_axil_bvalid;

@@ -72,6 +72,8 @@ class KinBench:
     def __init__(self, dut, seed):
         self.dut = dut
         self.rng = random.Random(seed)
+        # flow hashes come from a generator of their own, so the traffic of each seed is as before
+        self.hash_rng = random.Random(seed + 1)
         self.model = KinModel()
         self.outstanding = 0
         self.stage0 = None
@@ -130,10 +132,12 @@ class KinBench:
         family = rng.getrandbits(1)
         address, source = rng.getrandbits(128), rng.getrandbits(128)
         tag, vrf, allow = rng.getrandbits(16), rng.getrandbits(12), rng.getrandbits(1)
+        flow_hash = self.hash_rng.getrandbits(16)
         mask = rng.randrange(1, 1 << TOKEN_MASK_BITS)
         dut.s_key_tvalid.value = s["tvalid"]
         dut.s_key_tdata.value = (address | tag << 128 | vrf << 144 | family << 156 | s["urpf"] << 157
-                                 | allow << 158 | rng.getrandbits(1) << 159 | source << 160)
+                                 | allow << 158 | rng.getrandbits(1) << 159 | source << 160
+                                 | flow_hash << OM["OM_KEY_HASH_LSB"])
         dut.kin_lookup_en.value = s["lookup_en"]
         dut.kin_init_done.value = s["init_done"]
         dut.kin_bubble_limit.value = s["bubble_limit"]
@@ -174,8 +178,9 @@ class KinBench:
         if shown["admit"]:
             urpf = s["urpf"]
             flags_allow = urpf and allow
-            self.stage0 = ("key", normalize(address, family), tag, vrf, family, urpf, 0, flags_allow)
-            self.pending = ("key", normalize(source, family), tag, vrf, family, 1, 1, flags_allow) if urpf else None
+            self.stage0 = ("key", normalize(address, family), tag, vrf, family, urpf, 0, flags_allow, flow_hash)
+            self.pending = (("key", normalize(source, family), tag, vrf, family, 1, 1, flags_allow, None) if urpf
+                            else None)
             self.outstanding += 1
             self.counts["admit"] += 1
             self.counts["pair"] += urpf
@@ -216,11 +221,15 @@ class KinBench:
             assert valid == 0 and mask == item[1] and flags == (0, 0, 0), \
                 f"stage 1 token {mask:#x}, expected {item[1]:#x}"
         else:
-            _, key, tag, vrf, family, urpf, source, allow = item
+            _, key, tag, vrf, family, urpf, source, allow, flow_hash = item
             width = self.widths[family]
             got = (int(dut.kin_key_s1.value), int(dut.kin_tag_s1.value), int(dut.kin_vrf_s1.value),
                    int(dut.kin_family_s1.value), int(dut.kin_bin_s1.value)) + flags
             expected = (key, tag, vrf, family, bin_bits(key, width), urpf, source, allow)
+            # the flow hash of a source half is not used
+            if flow_hash is not None:
+                got += (int(dut.kin_hash_s1.value),)
+                expected += (flow_hash,)
             assert valid == 1 and mask == 0 and got == expected, \
                 f"stage 1 {'source' if source else 'key'} {[hex(v) for v in got]}, " \
                 f"expected {[hex(v) for v in expected]}"

@@ -1,13 +1,18 @@
 """Unit tests of om_res: resolution of the candidates, the source answer and verdict of keys with uRPF,
-in-order output and result credits.
+the ECMP window and the patching of resolved results, in-order output and result credits.
 
-The model follows the Resolution and Source lookup sections of the specification and the result stream
-rules: a key whose destination half is at stage 48 is presented at stage 51 when no earlier result waits,
-results leave in order, one per key, tdata holds until the transfer, and a credit returns with every
-transfer. A key with uRPF sends its source half to stage 48 in the next cycle; its result carries the
-source answer and the verdict, judged with the discard range of the cycle in which the source half is in
-stage 49. The bench plays the intake: it sends a key only while it holds one of the 64 credits, and a
-source half always follows its destination half, without a credit of its own.
+The model follows the Resolution, Source lookup and ECMP resolution sections of the specification and the
+result stream rules: a key whose destination half is at stage 48 is presented at stage 55 when no earlier
+result waits, results leave in order, one per key, tdata holds until the transfer, and a credit returns
+with every transfer. A key with uRPF sends its source half to stage 48 in the next cycle; its result
+carries the source answer and the verdict, judged with the discard range of the cycle in which the source
+half is in stage 49. The bench plays the intake: it sends a key only while it holds one of the 64 credits,
+and a source half always follows its destination half, without a credit of its own.
+
+The bench also plays om_ecmp. A destination answer with status hit whose index lies in the window of the
+cycle in which it is in stage 49 must ask for its group in that cycle, and no other lookup may ask. Five
+cycles later the bench answers with poison, an empty group or a member index, and the pushed result must
+follow the outcome table of the specification.
 """
 
 import random
@@ -25,13 +30,22 @@ ENGINES = OM["OM_ENGINES"]
 MISS, HIT, POISON = OM["OM_STATUS_MISS"], OM["OM_STATUS_HIT"], OM["OM_STATUS_POISON"]
 NONE, PASS, FAIL, UNKNOWN = (OM["OM_VERDICT_NONE"], OM["OM_VERDICT_PASS"], OM["OM_VERDICT_FAIL"],
                              OM["OM_VERDICT_UNKNOWN"])
+EMPTY = OM["OM_STATUS_EMPTY"]
 TO_RESULT = OM["OM_STAGE_RESULT"] - OM["OM_STAGE_WALK_DONE"]
 TO_COUNT = TO_RESULT - 1
-# the source half is in stage 49 when its destination half is counted
-TO_RANGE = TO_COUNT
+# the window is compared when the destination half is in stage 49, the discard range when the source
+# half is, one cycle later, and the member answer comes in stage 54
+TO_WINDOW = OM["OM_STAGE_GROUP_READ"] - OM["OM_STAGE_WALK_DONE"]
+TO_RANGE = TO_WINDOW + 1
+TO_MEMBER = OM["OM_STAGE_MEMBER_DONE"] - OM["OM_STAGE_WALK_DONE"]
+GROUP_BITS = OM["OM_GROUP_NUM_BITS"]
+GROUP_MASK = (1 << GROUP_BITS) - 1
+BASE_MASK = (1 << OM["OM_WINDOW_BASE_BITS"]) - 1
 RESET_RANGE = (OM["OM_DISCARD_LO_RESET"], OM["OM_DISCARD_HI_RESET"])
 RESULT_MASK = (1 << OM["OM_RESULT_BITS"]) - 1
-COUNT_NAMES = ("lookup", "hit", "miss", "poison", "spt", "urpf_checked", "urpf_fail", "urpf_unknown")
+COUNT_NAMES = ("lookup", "hit", "miss", "poison", "spt", "urpf_checked", "urpf_fail", "urpf_unknown", "resolved",
+               "empty")
+WINDOW_OFF = (0, 0)
 
 
 def resolve(c):
@@ -54,6 +68,40 @@ def resolve(c):
     if best is None:
         return MISS, 0, 0, False
     return HIT, best[0], best[1], from_spt
+
+
+def resolved_from(c):
+    """Which candidate gives the answer of candidates c that hit."""
+    if c["bin_hit"]:
+        best = None
+        for engine in range(ENGINES):
+            if c["eng_hit"][engine] and (best is None or c["eng_len"][engine] > best):
+                best = c["eng_len"][engine]
+        if best is not None and not (c["def_valid"] and c["def_len"] > best):
+            return "eng"
+        if c["def_valid"]:
+            return "def"
+    elif c["spt_hit"]:
+        return "spt"
+    return "vdef"
+
+
+def in_window(status, result, window):
+    """Whether a destination answer asks for its group under the window (enable, base)."""
+    enable, base = window
+    return bool(enable) and status == HIT and result >> GROUP_BITS == base
+
+
+def patched(status, length, result, outcome):
+    """Return (status, length, result, resolved, group) after om_ecmp's outcome (kind, member, group)."""
+    if outcome is None:
+        return status, length, result, 0, 0
+    kind, member, group = outcome
+    if kind == "poison":
+        return POISON, 0, 0, 0, 0
+    if kind == "empty":
+        return EMPTY, length, 0, 0, group
+    return status, length, member, 1, group
 
 
 def verdict(status, length, result, allow_default, discard):
@@ -87,31 +135,43 @@ def empty_candidates(tag=0):
     }
 
 
-def random_result(rng, small):
-    # small indices make hits in a small discard range likely
+def random_result(rng, small, near=None):
+    # small indices make hits in a small discard range likely, and indices near the window bases given
+    # make group routes likely
+    if near and rng.random() < 0.6:
+        base = rng.choice(near) << GROUP_BITS
+        return rng.choice((base, base + GROUP_MASK, base - 1, base + GROUP_MASK + 1,
+                           base + rng.randrange(GROUP_MASK + 1))) & RESULT_MASK
     return rng.randrange(64) if small and rng.random() < 0.5 else rng.getrandbits(20)
 
 
-def random_candidates(rng, poison_rate, small=False):
+def random_candidates(rng, poison_rate, small=False, near=None):
     lengths = (0, 8, 16, 24, 32, 48, 64, 96, 128)
     return {
         "tag": rng.getrandbits(16),
         "eng_hit": [int(rng.random() < 0.4) for _ in range(ENGINES)],
         "eng_len": [rng.choice(lengths) for _ in range(ENGINES)],
-        "eng_result": [random_result(rng, small) for _ in range(ENGINES)],
+        "eng_result": [random_result(rng, small, near) for _ in range(ENGINES)],
         "eng_poison": [int(rng.random() < poison_rate) for _ in range(ENGINES)],
         "bin_hit": int(rng.random() < 0.6),
         "dir_poison": int(rng.random() < poison_rate),
         "def_valid": int(rng.random() < 0.5),
         "def_len": rng.choice(lengths),
-        "def_result": random_result(rng, small),
+        "def_result": random_result(rng, small, near),
         "spt_hit": int(rng.random() < 0.5),
         "spt_len": rng.randint(1, 24),
-        "spt_result": random_result(rng, small),
+        "spt_result": random_result(rng, small, near),
         "vdef_valid": int(rng.random() < 0.5),
-        "vdef_result": random_result(rng, small),
+        "vdef_result": random_result(rng, small, near),
         "vdef_poison": int(rng.random() < poison_rate),
     }
+
+
+def random_window(rng, bases):
+    roll = rng.random()
+    if roll < 0.15:
+        return 0, rng.choice(bases)
+    return 1, rng.choice(bases)
 
 
 def random_range(rng):
@@ -133,6 +193,8 @@ class Key:
         self.allow_default = allow_default
         self.sent = sent
         self.answered = None
+        # om_ecmp's outcome (kind, member, group) once the destination half has asked
+        self.ecmp = None
 
     def answer(self, ranges):
         """Return (result word, destination status, from short-prefix table, verdict)."""
@@ -142,14 +204,17 @@ class Key:
 
     def judge(self, ranges):
         status, length, result, from_spt = resolve(self.dest)
-        word = result | length << 20 | status << 28 | self.dest["tag"] << 32
+        status, length, result, resolved, group = patched(status, length, result, self.ecmp)
+        from_spt = from_spt and status in (HIT, EMPTY)
+        word = (result | length << 20 | status << 28 | resolved << 30 | self.dest["tag"] << 32
+                | group << 80)
         judged = NONE
         if self.source is not None:
             source_status, source_length, source_result, _ = resolve(self.source)
             judged = verdict(source_status, source_length, source_result, self.allow_default,
                              ranges[self.sent + TO_RANGE])
             word |= source_result << 48 | source_length << 68 | source_status << 76 | judged << 78
-        return word, status, from_spt, judged
+        return word, status, from_spt, judged, resolved
 
 
 class ResBench:
@@ -160,12 +225,19 @@ class ResBench:
         self.clear()
         self.ranges = {}
         self.discard = RESET_RANGE
+        self.window = WINDOW_OFF
+        self.windows_seen = {}
         self.script = deque()
+        self.outcomes = deque()
         self.settings = {"lookup_rate": 0.8, "ready_rate": 1.0, "poison_rate": 0.02, "urpf_rate": 0.0,
-                         "range_rate": 0.0, "small_results": False}
+                         "range_rate": 0.0, "small_results": False, "window_rate": 0.0, "window_bases": None,
+                         "group_poison_rate": 0.1, "group_empty_rate": 0.1}
         self.stats = {"sent": 0, "taken": 0, "late": 0, "credit_wait": 0, "spt": 0, "ties": 0, "pairs": 0,
                       "back_to_back": 0, "last_credit_pair": 0, "pair_behind_stall": 0, "pass": 0, "fail": 0,
-                      "unknown": 0, "source_poison": 0, "dest_poison_checked": 0, "discarded": 0}
+                      "unknown": 0, "source_poison": 0, "dest_poison_checked": 0, "discarded": 0, "asked": 0,
+                      "resolved": 0, "group_poison": 0, "group_empty": 0, "source_in_window": 0,
+                      "edge_outside": 0, "unresolved_in_window": 0, "window_changed_after": 0,
+                      "resolved_from": {"eng": 0, "def": 0, "spt": 0, "vdef": 0}}
 
     def clear(self):
         self.pending = deque()
@@ -174,11 +246,17 @@ class ResBench:
         self.shown = None
         self.second = None
         self.last_was_second = False
+        # what is in stage 49 this cycle: ("dest", key), ("source", key) or None
+        self.stage48 = None
+        self.stage49 = None
+        self.answers = {}
 
     async def reset(self):
         dut = self.dut
         dut.rst_n.value = 0
         self.drive(None)
+        self.drive_member(None)
+        dut.res_ecmp_enable.value, dut.res_ecmp_base.value = self.window
         dut.m_res_tready.value = 0
         for _ in range(3):
             await RisingEdge(dut.clk)
@@ -205,6 +283,60 @@ class ResBench:
         dut.res_source_s48.value = rng.getrandbits(1) if source is None else source
         dut.res_allow_default_s48.value = rng.getrandbits(1) if allow_default is None else allow_default
 
+    def drive_member(self, outcome):
+        """om_ecmp's answer in stage 54; its fields are random when no answer is due and must be ignored."""
+        dut, rng = self.dut, self.rng
+        dut.res_ecmp_valid_s54.value = int(outcome is not None)
+        if outcome is None:
+            kind, member = rng.choice(("poison", "empty", "member")), rng.getrandbits(20)
+        else:
+            kind, member, _ = outcome
+        dut.res_ecmp_poison_s54.value = int(kind == "poison")
+        dut.res_ecmp_empty_s54.value = int(kind == "empty")
+        dut.res_ecmp_member_s54.value = member
+
+    def choose_outcome(self, group):
+        rng, settings = self.rng, self.settings
+        if self.outcomes:
+            kind = self.outcomes.popleft()
+        else:
+            roll = rng.random()
+            kind = ("poison" if roll < settings["group_poison_rate"] else
+                    "empty" if roll < settings["group_poison_rate"] + settings["group_empty_rate"] else "member")
+        return kind, rng.getrandbits(20), group
+
+    def check_window(self, now):
+        """Check the group request of what is in stage 49 against the window of this cycle."""
+        dut = self.dut
+        asked = int(dut.res_ecmp_lookup_s49.value)
+        expected = 0
+        entry = self.stage49
+        if entry is not None:
+            kind, key = entry
+            half = key.dest if kind == "dest" else key.source
+            status, _, result, _ = resolve(half)
+            window_hit = in_window(status, result, self.window)
+            if kind == "dest":
+                expected = int(window_hit)
+                if expected:
+                    group = int(dut.res_ecmp_group_s49.value)
+                    assert group == result & GROUP_MASK, \
+                        f"cycle {now}: group {group:#x} asked for result {result:#x}"
+                    key.ecmp = self.choose_outcome(group)
+                    self.answers[now + TO_MEMBER - TO_WINDOW] = key.ecmp
+                    self.stats["asked"] += 1
+                    if self.windows_seen.get(now - 1) not in (None, self.window):
+                        self.stats["window_changed_after"] += 1
+                    self.stats["resolved_from"][resolved_from(key.dest)] += 1
+                elif self.window[0] and status == HIT and (result >> GROUP_BITS) in (
+                        (self.window[1] - 1) & BASE_MASK, (self.window[1] + 1) & BASE_MASK):
+                    self.stats["edge_outside"] += 1
+                elif status != HIT and self.window[0] and self.window[1] == 0:
+                    self.stats["unresolved_in_window"] += 1
+            else:
+                self.stats["source_in_window"] += int(window_hit)
+        assert asked == expected, f"cycle {now}: group request {asked}, expected {expected} for {entry}"
+
     def next_key(self):
         """The key to send this cycle, from the script or drawn at random, or None."""
         rng, settings = self.rng, self.settings
@@ -221,10 +353,10 @@ class ResBench:
         if not self.credits:
             self.stats["credit_wait"] += 1
             return None
-        small = settings["small_results"]
-        dest = random_candidates(rng, settings["poison_rate"], small)
+        small, near = settings["small_results"], settings["window_bases"]
+        dest = random_candidates(rng, settings["poison_rate"], small, near)
         if rng.random() < settings["urpf_rate"]:
-            return dest, random_candidates(rng, settings["poison_rate"], small), rng.getrandbits(1)
+            return dest, random_candidates(rng, settings["poison_rate"], small, near), rng.getrandbits(1)
         return dest, None, rng.getrandbits(1)
 
     async def cycle(self):
@@ -235,12 +367,19 @@ class ResBench:
             self.discard = random_range(rng)
         self.ranges[now] = self.discard
         dut.res_discard_lo.value, dut.res_discard_hi.value = self.discard
+        if rng.random() < settings["window_rate"]:
+            self.window = random_window(rng, settings["window_bases"] or [0])
+        self.windows_seen[now] = self.window
+        dut.res_ecmp_enable.value, dut.res_ecmp_base.value = self.window
+        self.drive_member(self.answers.pop(now, None))
+        self.stage49, self.stage48 = self.stage48, None
 
         key = None
         if self.second is not None:
             # the source half, with a tag of its own that must not reach the result
             pair = self.second
             self.drive(pair.source, urpf=1, source=1, allow_default=pair.allow_default)
+            self.stage48 = ("source", pair)
             self.second = None
             self.last_was_second = True
         else:
@@ -249,6 +388,7 @@ class ResBench:
                 dest, source, allow_default = chosen
                 key = Key(dest, source, allow_default, now)
                 self.credits -= 1
+                self.stage48 = ("dest", key)
                 urpf = int(source is not None)
                 # allow_default of a key without uRPF is ignored, so it is driven at random
                 self.drive(dest, urpf=urpf, source=0, allow_default=allow_default)
@@ -275,6 +415,7 @@ class ResBench:
         dut.m_res_tready.value = ready
 
         await ReadOnly()
+        self.check_window(now)
         empty = len(self.pending) == int(key is not None)
         assert int(dut.res_empty.value) == int(empty), f"cycle {now}: res_empty {int(dut.res_empty.value)}"
         tvalid = int(dut.m_res_tvalid.value)
@@ -298,10 +439,13 @@ class ResBench:
         strobes = tuple(int(getattr(dut, "res_cnt_" + name).value) for name in COUNT_NAMES)
         if self.counted and self.counted[0][0] == now:
             _, counted = self.counted.popleft()
-            _, status, from_spt, judged = counted.answer(self.ranges)
+            _, status, from_spt, judged, resolved = counted.answer(self.ranges)
             checked = int(judged != NONE)
             expected = (1, int(status == HIT), int(status == MISS), int(status == POISON), int(from_spt), checked,
-                        int(judged == FAIL), int(judged == UNKNOWN))
+                        int(judged == FAIL), int(judged == UNKNOWN), resolved, int(status == EMPTY))
+            if counted.ecmp is not None:
+                self.stats[{"poison": "group_poison", "empty": "group_empty", "member": "resolved"}[
+                    counted.ecmp[0]]] += 1
             if checked:
                 self.stats[{PASS: "pass", FAIL: "fail", UNKNOWN: "unknown"}[judged]] += 1
                 source_status, _, source_result, _ = resolve(counted.source)
@@ -364,7 +508,7 @@ def dest_hit(tag):
 
 @cocotb.test()
 async def resolution_on_time(dut):
-    """With the sink always ready every result leaves exactly three cycles after stage 48."""
+    """With the sink always ready every result leaves exactly seven cycles after stage 48."""
     bench = await start(dut, 1)
     await bench.run(3000)
     bench.settings["lookup_rate"] = 0.0
@@ -540,7 +684,8 @@ async def reset_in_traffic(dut):
     """Reset with results waiting empties the block, also between the halves of a pair; traffic
     resumes at once."""
     bench = await start(dut, 3)
-    bench.settings.update(ready_rate=0.3, urpf_rate=0.4, range_rate=0.1, small_results=True)
+    bench.settings.update(ready_rate=0.3, urpf_rate=0.4, range_rate=0.1, small_results=True, window_rate=0.1,
+                          window_bases=[0x21, 0x22])
     for round_number in range(4):
         await bench.run(bench.rng.randint(30, 200))
         if round_number % 2:
@@ -549,3 +694,113 @@ async def reset_in_traffic(dut):
         await bench.reset()
         await bench.run(150)
     await bench.drain()
+
+
+def answered_by(kind, result, length=20):
+    """Candidates that resolve to one hit of the given kind."""
+    c = empty_candidates()
+    if kind == "eng":
+        c = source_hit(length, result)
+    elif kind == "def":
+        c.update(bin_hit=1, def_valid=1, def_len=length, def_result=result)
+    elif kind == "spt":
+        c.update(spt_hit=1, spt_len=min(length, 24), spt_result=result)
+    else:
+        c.update(vdef_valid=1, vdef_result=result)
+    return c
+
+
+async def run_cases(bench, cases, gap=2):
+    """Send (window, dest, source, allow_default) cases one at a time, the window held from send to ask."""
+    bench.settings["lookup_rate"] = 0.0
+    for window, dest, source, allow_default in cases:
+        bench.window = window
+        bench.script.extend([(dest, source, allow_default)] + [None] * gap)
+        while bench.script:
+            await bench.cycle()
+    await bench.drain()
+
+
+@cocotb.test()
+async def window_edges(dut):
+    """The window at bases 0, 1, 0x7F and 0xFF, enabled and not: indices just below, at the first and last
+    of, and just above the window, from each kind of answer; misses and poisoned answers at base 0, which
+    carry index 0; source halves in the window, which never ask."""
+    bench = await start(dut, 11)
+    rng = bench.rng
+    cases = []
+    kinds = ("eng", "def", "spt", "vdef")
+    for base in (0, 1, 0x7F, 0xFF):
+        first = base << GROUP_BITS
+        for enable in (1, 0):
+            window = (enable, base)
+            for offset in (-1, 0, 1, GROUP_MASK - 1, GROUP_MASK, GROUP_MASK + 1):
+                result = first + offset
+                if not 0 <= result <= RESULT_MASK:
+                    continue
+                for kind in kinds:
+                    cases.append((window, answered_by(kind, result), None, rng.getrandbits(1)))
+            # a miss and poisoned answers, whose index 0 lies in the window at base 0
+            cases.append((window, empty_candidates(), None, 0))
+            poisoned = answered_by("eng", first + 5)
+            poisoned["eng_poison"][1] = 1
+            cases.append((window, poisoned, None, 0))
+            poisoned = answered_by("vdef", first + 6)
+            poisoned["vdef_poison"] = 1
+            cases.append((window, poisoned, None, 0))
+            # pairs: a source answer in the window never asks, beside a destination in it or not
+            cases.append((window, answered_by("def", first + 7), answered_by("eng", first + 8), 1))
+            cases.append((window, answered_by("eng", (first - 1) & RESULT_MASK), answered_by("vdef", first + 9), 0))
+            cases.append((window, empty_candidates(), answered_by("spt", first + 10), 1))
+    for case in cases:
+        case[1]["tag"] = rng.getrandbits(16)
+    await run_cases(bench, cases)
+    expected = sum(in_window(resolve(dest)[0], resolve(dest)[2], window) for window, dest, _, _ in cases)
+    assert bench.stats["asked"] == expected, f"{bench.stats['asked']} group requests, expected {expected}"
+    # the same cases back to back
+    bench.settings["lookup_rate"] = 0.0
+    for window, dest, source, allow_default in cases:
+        bench.script.append((dest, source, allow_default))
+    bench.settings.update(window_rate=0.3, window_bases=[0, 1, 0x7F, 0xFF])
+    await bench.drain()
+    dut._log.info("stats %s", bench.stats)
+    stats = bench.stats
+    assert stats["asked"] > expected and stats["source_in_window"] > 10 and stats["edge_outside"] > 20
+    assert stats["unresolved_in_window"] > 5 and min(stats["resolved_from"].values()) > 10
+    assert stats["sent"] == stats["taken"] and stats["late"] == 0
+
+
+@cocotb.test()
+async def member_outcomes(dut):
+    """Poison, empty group and member answers for each kind of answer, with and without uRPF, the source
+    fields and verdict untouched, and the counters with the status that leaves."""
+    bench = await start(dut, 12)
+    rng = bench.rng
+    window = (1, 0x5A)
+    first = 0x5A << GROUP_BITS
+    cases = []
+    for kind in ("eng", "def", "spt", "vdef"):
+        for outcome in ("poison", "empty", "member"):
+            for pair in (False, True):
+                result = first + rng.randrange(GROUP_MASK + 1)
+                source = answered_by(rng.choice(("eng", "spt")), first + 1, 16) if pair else None
+                bench.outcomes.append(outcome)
+                cases.append((window, answered_by(kind, result, rng.choice((0, 8, 20, 24))), source, 1))
+    for case in cases:
+        case[1]["tag"] = rng.getrandbits(16)
+    await run_cases(bench, cases, gap=0)
+    assert not bench.outcomes
+    stats = bench.stats
+    assert stats["group_poison"] == stats["group_empty"] == stats["resolved"] == 8
+
+    # random traffic, the window changing in every cycle, backpressure and pairs
+    bench.settings.update(lookup_rate=0.9, urpf_rate=0.4, window_rate=1.0, window_bases=[0x5A, 0x5B],
+                          range_rate=0.1, small_results=True, group_poison_rate=0.2, group_empty_rate=0.2)
+    for ready_rate, cycles in ((1.0, 3000), (0.3, 800), (0.0, 100), (0.9, 600)):
+        bench.settings["ready_rate"] = ready_rate
+        await bench.run(cycles)
+    await bench.drain()
+    dut._log.info("stats %s", stats)
+    assert stats["resolved"] > 200 and stats["group_poison"] > 80 and stats["group_empty"] > 80
+    assert stats["window_changed_after"] > 100 and stats["source_in_window"] > 50
+    assert stats["sent"] == stats["taken"] and stats["credit_wait"] > 0
