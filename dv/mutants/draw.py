@@ -22,6 +22,7 @@ SHARES = {
     "om_kin": (["rtl/kin"], 1, 1),
     "om_res": (["rtl/res"], 1, 0),
     "om_csr": (["rtl/csr"], 2, 1),
+    "om_ecmp": (["rtl/ecmp"], 2, 1),
     "om_top": (["rtl/top"], 2, 1),
 }
 
@@ -47,6 +48,7 @@ TESTS = {
     "om_kin": "kin_unit",
     "om_res": "res_unit",
     "om_csr": "csr_unit",
+    "om_ecmp": "ecmp_unit",
     "om_top": "top_short_prefix",
 }
 
