@@ -5,14 +5,17 @@ replays every command of the ring in order, with the node words that a load stor
 the bin widths from the SHAPE writes that were accepted. A
 lookup counts only when the model's answer equals the answer checked, so that its features are those of the walk
 that gave it. Uncorrectable words are known to the walk only where a test marks them. The source half of a key
-with uRPF is walked too; it counts where its answer came from and the rule that decided the verdict.
+with uRPF is walked too; it counts where its answer came from and the rule that decided the verdict. A
+destination answer is resolved over the shadow image's group and member tables with the key's window and mixed
+hash, and counts the ECMP outcome, the member word's last write (posted or committed), the group's size and the
+window edges; the scoreboard adds the points of keys at a window or seed write.
 """
 
 import os
 from pathlib import Path
 
 from model.omodel import commands as cmd
-from model.omodel import urpf
+from model.omodel import ecmp, urpf
 from model.omodel.device import Device
 from model.omodel.shape import GEOMETRIES, W_DEFAULT, W_LIMITS
 from model.omodel.walker import HIT, MISS, POISON, POISON_CAUSES, SUFFIX_BUCKETS, Walker
@@ -40,6 +43,15 @@ POINTS = ([f"stride {value}" for value in range(1, 11)]
           + [f"poison {cause}" for cause in POISON_CAUSES]
           + [f"urpf source {source}" for source in SOURCES]
           + [f"urpf {reason}" for reason in urpf.REASONS])
+
+ECMP_POINTS = [f"ecmp {name}" for name in (
+    "resolved", "empty group", "poison group number", "poison group entry", "poison member word",
+    "member word posted", "member word committed", "group size 1", "group size odd", "group size 1024",
+    "last group of the table", "first group past the table", "window first index", "window last index",
+    "below the window", "above the window", "miss in a window at base 0", "hit in a disabled window",
+    "source hit in the window", "window write at stage 49", "window write one edge late",
+    "seed write at the transfer edge", "seed write one edge late")]
+POINTS = POINTS + ECMP_POINTS
 
 NAMES = {"ltoh": "nL", "htol": "nH", "start": "start level", "suffix": "suffix width"}
 
@@ -80,6 +92,7 @@ class Cover:
         self.ring = ring
         self.label = label
         self.geometry = GEOMETRIES[os.environ.get("OM_GEOMETRY", "sim")]
+        self.ecmp_geometry = ecmp.GEOMETRIES[os.environ.get("OM_GEOMETRY", "sim")]
         self.damaged = set()
         self.shape_writes = []
         self._new_image()
@@ -89,7 +102,7 @@ class Cover:
     def _new_image(self):
         geometry = self.geometry
         self.device = Device(geometry.tile_bits, geometry.word_bits, geometry.record_bits, geometry.bucket_bits,
-                             W_DEFAULT)
+                             W_DEFAULT, self.ecmp_geometry)
         self.walker = Walker(self.device.image, self.damaged)
         self.applied = len(self.ring.entries)
 
@@ -119,6 +132,15 @@ class Cover:
     def damage_word(self, level, tile, word):
         self.damaged.add(("word", level, tile, word))
 
+    def damage_group(self, number):
+        self.damaged.add(("group", number))
+
+    def damage_member(self, word):
+        self.damaged.add(("member", word))
+
+    def repair(self, place):
+        self.damaged.discard(place)
+
     def store_words(self, words, edge):
         """Node words that the backdoor wrote at edge, after every command fetched by then."""
         self._catch_up(edge)
@@ -146,22 +168,63 @@ class Cover:
                 widths = {0: access.data & 0x1F, 1: access.data >> 8 & 0x1F}
         self.device.image.widths.update(widths)
 
-    def count(self, lookup, got):
+    def count(self, lookup, got, mixed=0, window=ecmp.WINDOW_OFF, group_bits=None, extra=(), damaged=frozenset()):
+        """Count a checked destination answer of five fields; returns its ECMP outcome when the shadow walk gives
+        the same answer, else None. damaged adds ECMP places that read as uncorrectable."""
         self._catch_up(lookup.edge)
         notes = []
-        status, length, result = self.walker.lookup(lookup.vrf, lookup.family, lookup.address, notes)
-        model = (STATUS_CODES[status], length, result)
+        raw = self.walker.lookup(lookup.vrf, lookup.family, lookup.address, notes)
+        if group_bits is None:
+            group_bits = self.ecmp_geometry.group_bits
+        resolution = self.walker.resolve(raw, mixed, window, group_bits, damaged)
         _TOTALS["lookups"] += 1
-        if model != got:
+        if resolution.answer != tuple(got):
             _TOTALS["disagreed"] += 1
-            return
+            return None
         _TOTALS["counted"] += 1
         points = _TOTALS["points"]
         for point in {point_name(feature) for feature in notes}:
             if point in points:
                 points[point] += 1
+        for point in self._ecmp_points(raw, resolution, window, group_bits):
+            points[point] += 1
+        for point in extra:
+            points[point] += 1
+        return resolution.outcome
 
-    def count_source(self, lookup, got, reason):
+    def _ecmp_points(self, raw, resolution, window, group_bits):
+        found = []
+        outcome = resolution.outcome
+        if outcome != "not resolved":
+            found.append(f"ecmp {outcome}")
+        if outcome == "resolved":
+            found.append(f"ecmp member word {self.device.image.member_kinds.get(resolution.word, 'posted')}")
+        if outcome in ("resolved", "empty group"):
+            size = ecmp.group_fields(self.device.image.groups.get(resolution.group, 0))[1]
+            if size == 1:
+                found.append("ecmp group size 1")
+            if size & 1:
+                found.append("ecmp group size odd")
+            if size == ecmp.SIZE_MAX:
+                found.append("ecmp group size 1024")
+        if resolution.group is not None:
+            if resolution.group == (1 << group_bits) - 1:
+                found.append("ecmp last group of the table")
+            if resolution.group == 1 << group_bits:
+                found.append("ecmp first group past the table")
+        status, _, index = raw
+        if status == HIT and window.enabled:
+            edges = {window.first: "window first index", window.first + ecmp.WINDOW_INDICES - 1: "window last index",
+                     window.first - 1: "below the window", window.first + ecmp.WINDOW_INDICES: "above the window"}
+            if index in edges:
+                found.append(f"ecmp {edges[index]}")
+        if status == MISS and window.enabled and window.base == 0:
+            found.append("ecmp miss in a window at base 0")
+        if status == HIT and not window.enabled and window.base and index >> ecmp.GROUP_NUMBER_BITS == window.base:
+            found.append("ecmp hit in a disabled window")
+        return found
+
+    def count_source(self, lookup, got, reason, window=ecmp.WINDOW_OFF):
         """The source half of a key with uRPF, with the verdict rule that its checked answer meets."""
         self._catch_up(lookup.edge)
         notes = []
@@ -177,6 +240,8 @@ class Cover:
             if feature[0] == "source":
                 points[f"urpf source {feature[1]}"] += 1
         points[f"urpf {reason}"] += 1
+        if model[0] == STATUS_CODES[HIT] and window.covers(model[2]):
+            points["ecmp source hit in the window"] += 1
 
     def write(self):
         path = report_path()

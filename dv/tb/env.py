@@ -3,7 +3,7 @@
 import os
 
 from model.omodel import commands as cmd
-from model.omodel import image
+from model.omodel import ecmp, image
 from model.omodel.shape import GEOMETRIES, Geometry
 from model.omodel.updates import initial_load
 
@@ -13,7 +13,7 @@ from .backdoor import Backdoor
 from .bench import Bench, IrqMonitor, ResetMonitor
 from .hostmem import READ_BURSTS_MAX, HostMemory
 from .ring import Ring
-from .scoreboard import Scoreboard, Versions
+from .scoreboard import Scoreboard, Versions, expected_ecmp_geometry
 from .stream import IntakeMonitor, KeyDriver, Lookup, ResultSink
 
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
@@ -50,6 +50,7 @@ class Top:
         for component in (self.intake, self.keys, self.sink, self.csr, self.host, self.irq, ResetMonitor(bench)):
             bench.add(component)
         self.geometry = None
+        self.ecmp_geometry = None
         self.latency = None
         self.ctrl = 0
         self.halt_delays = []
@@ -87,6 +88,12 @@ class Top:
                                  geometry >> 20 & 0xF)
         if self.geometry != expected_geometry():
             bench.fail(f"GEOMETRY {geometry:#010x} gives {self.geometry}, the test expects {expected_geometry()}")
+        tables = await self.csr.read(defs.OM_REG_ECMP_GEOMETRY)
+        self.ecmp_geometry = ecmp.EcmpGeometry(tables & 0xF, tables >> 4 & 0xF)
+        if self.ecmp_geometry != expected_ecmp_geometry() or tables >> 8:
+            bench.fail(f"ECMP_GEOMETRY {tables:#010x} gives {self.ecmp_geometry}, the test expects "
+                       f"{expected_ecmp_geometry()}")
+        self.scoreboard.group_bits = self.ecmp_geometry.group_bits
 
     async def read_latency(self):
         """GEOMETRY, whose bits 31:24 give the latency that every result of the test is then checked against."""
@@ -126,8 +133,14 @@ class Top:
     async def load(self, fib, routes, limit=400_000, backdoor=False):
         """Load a table built by the builder through the command ring; lookups during the load go unchecked.
         With backdoor, one node-word command goes through the ring and the other node words are written
-        straight into the tile RAMs, in the layout that the first one shows."""
-        version = self.versions.load(routes)
+        straight into the tile RAMs, in the layout that the first one shows. The ECMP groups of fib.ecmp, when
+        it has them, are loaded in the same version."""
+        if fib.ecmp is not None:
+            version = self.versions.load(routes, fib.ecmp.entries(), fib.ecmp.words)
+            fib.ecmp.versions = self.versions
+            fib.ecmp.version = version
+        else:
+            version = self.versions.load(routes)
         batches = initial_load(fib, cookie=self.rng.getrandbits(64))
         for batch in batches:
             for command in batch.commands:
@@ -257,6 +270,9 @@ class Top:
         got = (results, hits, misses, poisoned)
         want = (self.sink.received, statuses[1], statuses[0], statuses[2])
         self.bench.check(got == want, f"counters lookups, hits, misses, poisoned {got}, results seen {want}")
+        got = (await self.counter(defs.OM_CNT_ECMP_RESOLVED), await self.counter(defs.OM_CNT_ECMP_EMPTY))
+        want = (self.scoreboard.resolved, statuses[3])
+        self.bench.check(got == want, f"counters resolved, empty group {got}, results seen {want}")
         got = tuple([await self.counter(index) for index in (defs.OM_CNT_URPF_CHECKED, defs.OM_CNT_URPF_FAILS,
                                                             defs.OM_CNT_URPF_UNKNOWN)])
         want = self.scoreboard.urpf_counts
@@ -278,6 +294,39 @@ class Top:
 
     async def status(self):
         return await self.csr.read(defs.OM_REG_STATUS)
+
+    # ECMP
+
+    async def set_ecmp_window(self, enabled=True, base=0):
+        """Write ECMP_WINDOW; the scoreboard takes the write at the edge that accepts it and gives each key the
+        value of its destination half's stage 49."""
+        await self.csr.write(defs.OM_REG_ECMP_WINDOW, ecmp.Window(enabled, base).register)
+
+    async def set_ecmp_seed(self, seed):
+        """Write ECMP_SEED; each key is mixed with the value of the cycle after its transfer edge."""
+        await self.csr.write(defs.OM_REG_ECMP_SEED, seed)
+
+    def ecmp_planner(self, lag=0):
+        """The software side of the group and member tables, making versions of this test's version list."""
+        return ecmp.EcmpPlanner(self.ecmp_geometry or expected_ecmp_geometry(), self.rng, self.versions, lag=lag,
+                                cookie=self.rng.getrandbits(48) << 16)
+
+    def group_entry(self, number, base, size, note="group entry"):
+        """A write-group-entry command that makes the next version."""
+        entry = ecmp.group_entry(base, size)
+        version = self.versions.commit([], groups={number: entry})
+        return cmd.group_write(number, entry, version=version, note=note)
+
+    def member_words(self, first, words, commit=False, note="member words"):
+        """A write-member-words command. A committed word makes the next version; posted words go into the next
+        version made through the version list, since they are written only where no version in force reads."""
+        data = {first + offset: word for offset, word in enumerate(words)}
+        if commit:
+            version = self.versions.commit([], words=data)
+        else:
+            self.versions.post_words(data)
+            version = self.versions.latest
+        return cmd.member_write(first, list(words), commit=commit, version=version, note=note)
 
     async def error_log(self, limit=16):
         """Pop the error log: (RAM, address, kind, scrub, syndrome, codeword) of each entry."""

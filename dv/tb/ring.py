@@ -32,8 +32,10 @@ def commits_of(beats):
         if not 1 <= count <= 8:
             return 0
         return sum(bits(beats[0], 24 + 29 * k + 28, 24 + 29 * k + 28) for k in range(count))
-    if opcode in (cmd.OP_RECORD, cmd.OP_ENTRY, cmd.OP_REASSIGN, cmd.OP_FLIP):
+    if opcode in (cmd.OP_RECORD, cmd.OP_ENTRY, cmd.OP_REASSIGN, cmd.OP_FLIP, cmd.OP_GROUP):
         return 1
+    if opcode == cmd.OP_MEMBER:
+        return bits(beats[0], 8, 8)
     return 0
 
 

@@ -1,10 +1,14 @@
 """Expected results from the versioned brute-force LPM, checked against each lookup's window of versions.
 
 A key with uRPF gets its source answer from the same brute force, and both answers must come from one version
-that the key could see; the verdict is computed from the source answer with the discard range in force.
+that the key could see; the verdict is computed from the source answer with the discard range in force. A
+destination answer is resolved through the ECMP group and member tables of the same version, with the window of
+the key's stage 49 and the seed of its transfer; a source answer never is.
 """
 
-from model.omodel import urpf
+import os
+
+from model.omodel import ecmp, urpf
 from model.omodel.lpm import VersionedLpm
 from model.omodel.routes import FAMILY_WIDTH
 
@@ -15,18 +19,36 @@ from .cover import Cover
 STATUS_MISS = 0
 STATUS_HIT = 1
 STATUS_POISON = 2
-STATUS_NAMES = {0: "miss", 1: "hit", 2: "poison", 3: "status 3"}
+STATUS_EMPTY = 3
+STATUS_NAMES = {0: "miss", 1: "hit", 2: "poison", 3: "empty group"}
 ANY = "any"
+RESULT_MASK = (1 << defs.OM_RESULT_BITS) - 1
+GROUP_MASK = (1 << defs.OM_GROUP_NUM_BITS) - 1
 
 
 def expected_of(answer):
     return (STATUS_HIT, answer.length, answer.result) if answer.hit else (STATUS_MISS, 0, 0)
 
 
+def widened(answer):
+    """A destination answer with its resolved flag and group field; three fields stand for both at 0."""
+    return tuple(answer) if len(answer) == 5 else tuple(answer) + (0, 0)
+
+
 def show(result):
-    status, length, value = result
+    status, length, value = result[:3]
+    resolved, group = result[3:] if len(result) == 5 else (0, 0)
     if status == STATUS_HIT:
-        return f"hit /{length} -> {value}"
+        text = f"hit /{length} -> {value}"
+        if resolved:
+            text += f" resolved in group {group}"
+        elif group:
+            text += f" group field {group}"
+        return text
+    if status == STATUS_EMPTY:
+        return f"empty group {group} /{length}" + (f" index {value}" if value else "")
+    if len(result) == 5 and (length or value or resolved or group):
+        return f"{STATUS_NAMES[status]} with length {length} index {value} resolved {resolved} group {group}"
     return STATUS_NAMES[status]
 
 
@@ -94,28 +116,102 @@ class DiscardRange:
         return self.history[0][1:]
 
 
+class Register:
+    """A register as the register port wrote it: (edge, value) for each accepted write, with the reset value from
+    each reset on. mask holds its fields."""
+
+    def __init__(self, bench, csr, address, reset_value, mask):
+        self.bench = bench
+        self.address = address
+        self.reset_value = reset_value
+        self.mask = mask
+        self.history = [(0, reset_value)]
+        self.writes = 0
+        csr.write_listeners.append(self._written)
+        bench.on_reset.append(self._reset)
+
+    @property
+    def in_force(self):
+        return self.history[-1][1]
+
+    def _reset(self):
+        self.history = [(self.bench.edge, self.reset_value)]
+
+    def _written(self, access, edge):
+        if access.address != self.address or access.expect != OKAY:
+            return
+        strobes = sum(0xFF << (8 * byte) for byte in range(4) if access.strobe >> byte & 1) & self.mask
+        value = (self.in_force & ~strobes) | (access.data & strobes)
+        self.history.append((edge, value))
+        self.writes += 1
+
+    def at(self, edge):
+        """The value in the cycle after edge."""
+        for written, value in reversed(self.history):
+            if written <= edge:
+                return value
+        return self.history[0][1]
+
+    def written_at(self, edge):
+        """Whether a write accepted at edge changed the value."""
+        return self.at(edge) != self.at(edge - 1)
+
+
+ECMP_WINDOW_MASK = (1 << defs.OM_ECMP_WINDOW_ENABLE) | (
+    ((1 << defs.OM_WINDOW_BASE_BITS) - 1) << defs.OM_ECMP_WINDOW_BASE_LSB)
+
+
+def expected_ecmp_geometry():
+    return ecmp.GEOMETRIES[os.environ.get("OM_GEOMETRY", "sim")]
+
+
 class Versions:
-    """The route set in every version, with the routes each version changed so that a key's answer over a range
-    of versions needs a brute-force lookup only where a change covers it."""
+    """The route set and the ECMP group and member tables in every version, with the routes each version changed
+    so that a key's answer over a range of versions needs a brute-force lookup only where a change covers it.
+
+    damaged holds the ECMP places that read as uncorrectable, ("group", number) and ("member", word), for tests
+    that plant errors. Posted member words that the testbench writes itself (member_words) are held until the
+    next commit made here, which links them."""
 
     def __init__(self):
         self.lpm = VersionedLpm()
         self.changed = {}
         self._matchers = {}
+        self.damaged = set()
+        self.posted_words = {}
 
     @property
     def latest(self):
         return self.lpm.latest
 
-    def load(self, routes):
-        version = self.lpm.add_version(routes)
+    def load(self, routes, groups=None, words=None):
+        """The next version holds exactly routes, and the group entries and member words given (others zero)."""
+        version = self.lpm.add_version(routes, groups, words)
         self.changed[version] = None
+        self.posted_words = {}
         return version
 
-    def commit(self, updates):
-        version = self.lpm.commit(updates)
+    def commit(self, updates=(), groups=None, words=None):
+        words = dict(words or {})
+        if self.posted_words:
+            words = {**self.posted_words, **words}
+            self.posted_words = {}
+        version = self.lpm.commit(updates, groups=groups, words=words)
         self.changed[version] = [route for _, route in updates]
         return version
+
+    def post_words(self, words):
+        self.posted_words.update(words)
+
+    def resolver(self, mixed, window, group_bits):
+        """The final destination answer of a brute-force answer at a version, for one key's hash and window."""
+        lpm = self.lpm
+        damaged = self.damaged
+
+        def final(answer, version):
+            return lpm.resolve(answer, version, mixed, window, group_bits, damaged).answer
+
+        return final
 
     def planned(self, updates, first_version):
         """Record changes that the builder's planner committed one per version from first_version."""
@@ -125,12 +221,15 @@ class Versions:
     def answer(self, vrf, family, address, version):
         return expected_of(self.lpm.lookup(vrf, family, address, version))
 
-    def profile(self, vrf, family, address, low, high):
-        """(first version, answer) of each run of equal answers over versions low to high."""
+    def profile(self, vrf, family, address, low, high, resolver=None):
+        """(first version, answer) of each run of equal answers over versions low to high; with a resolver
+        (Versions.resolver) the answers are final destination answers of five fields."""
         lookup = self.lpm.lookup
-        points = [(low, expected_of(lookup(vrf, family, address, low)))]
+        raw = expected_of(lookup(vrf, family, address, low))
+        points = [(low, resolver(raw, low) if resolver else raw)]
         changed = self.changed
         matchers = self._matchers
+        tables = self.lpm.ecmp_versions if resolver else ()
         for version in range(low + 1, high + 1):
             routes = changed.get(version, ())
             covered = routes is None
@@ -143,7 +242,9 @@ class Versions:
                         covered = True
                         break
             if covered:
-                answer = expected_of(lookup(vrf, family, address, version))
+                raw = expected_of(lookup(vrf, family, address, version))
+            if covered or version in tables:
+                answer = resolver(raw, version) if resolver else raw
                 if answer != points[-1][1]:
                     points.append((version, answer))
         return points
@@ -159,6 +260,8 @@ class Scoreboard:
     # the verdict uses the discard range of the cycle after the edge 49 edges past the source half's slot, which
     # is the edge after the key's
     SOURCE_STAGE = 49
+    # the ECMP window of the cycle after the edge 49 edges past the key's own (the destination half's stage 49)
+    WINDOW_STAGE = defs.OM_STAGE_GROUP_READ
 
     def __init__(self, bench, versions, ring, label=""):
         self.bench = bench
@@ -173,20 +276,30 @@ class Scoreboard:
         self.special = 0
         self.mismatches = 0
         self.statuses = [0, 0, 0, 0]
+        self.resolved = 0
         self.window_cache = {}
         self.widest = 0
         self.barred = 0
+        self.group_bits = expected_ecmp_geometry().group_bits
         self.cover = Cover(bench, ring, label)
         self.discard = DiscardRange(bench, ring.csr)
+        self.window = Register(bench, ring.csr, defs.OM_REG_ECMP_WINDOW, 0, ECMP_WINDOW_MASK)
+        self.seed = Register(bench, ring.csr, defs.OM_REG_ECMP_SEED, 0, (1 << defs.OM_FLOW_HASH_BITS) - 1)
         self.urpf_keys = 0
         self.verdicts = [0, 0, 0, 0]
         self.source_statuses = [0, 0, 0, 0]
         self.reasons = dict.fromkeys(urpf.REASONS, 0)
+        self.outcomes = dict.fromkeys(ecmp.OUTCOMES, 0)
         self.pairs_checked = 0
         self.pairs_one_version = 0
         self.pairs_between = 0
         # verdicts that a range write one edge earlier or later would have changed
         self.edge_sensitive = 0
+        # destination answers that a window or seed write one edge earlier or later would have changed
+        self.ecmp_edge_sensitive = 0
+        # resolved results by group and member index, for the spread report
+        self.members = {}
+        self.listeners = []
 
     def key_sent(self, lookup):
         lookup.low = self.ring.jlo
@@ -199,26 +312,54 @@ class Scoreboard:
         """Results received with a verdict other than 0, fails and unknown verdicts, as counters 13 to 15 count."""
         return sum(self.verdicts[1:]), self.verdicts[urpf.FAIL], self.verdicts[urpf.UNKNOWN]
 
-    def result(self, lookup, data, edge):
-        status = (data >> 28) & 3
-        length = (data >> 20) & 0xFF
-        value = data & 0xFFFFF
-        tag = (data >> 32) & 0xFFFF
+    # ECMP context of a key
+
+    def window_of(self, lookup, shift=0):
+        return ecmp.Window.from_register(self.window.at(lookup.edge + self.WINDOW_STAGE + shift))
+
+    def mixed_of(self, lookup, shift=0):
+        return ecmp.mix(lookup.flow_hash or 0, self.seed.at(lookup.edge + shift))
+
+    def resolver_of(self, lookup, window_shift=0, seed_shift=0):
+        return self.versions.resolver(self.mixed_of(lookup, seed_shift), self.window_of(lookup, window_shift),
+                                      self.group_bits)
+
+    def _fields(self, lookup, data):
+        """The destination answer of five fields, after the field rules of the result."""
         bench = self.bench
+        status = (data >> defs.OM_RES_STATUS_LSB) & 3
+        length = (data >> defs.OM_RES_LEN_LSB) & 0xFF
+        value = data & RESULT_MASK
+        resolved = (data >> defs.OM_RES_RESOLVED_BIT) & 1
+        group = (data >> defs.OM_RES_GROUP_LSB) & GROUP_MASK
+        tag = (data >> defs.OM_RES_TAG_LSB) & 0xFFFF
         self.statuses[status] += 1
+        self.resolved += resolved
         if tag != lookup.tag:
             bench.error(f"result tag {tag:04x} for key {lookup.describe()}")
-        if (data >> 30) & 3:
-            bench.error(f"result bits 31:30 set in {data:020x}")
-        if status != STATUS_HIT and (length or value):
-            bench.error(f"{STATUS_NAMES[status]} result with length {length} and index {value}")
-        got = (status, length, value)
+        if (data >> 31) & 1 or data >> (defs.OM_RES_GROUP_MSB + 1):
+            bench.error(f"result bit 31 or bits 95:92 set in {data:024x}")
+        if status in (STATUS_MISS, STATUS_POISON) and (length or value or resolved or group):
+            bench.error(f"{STATUS_NAMES[status]} result with length {length}, index {value}, resolved {resolved}, "
+                        f"group {group}")
+        if status == STATUS_EMPTY and (value or resolved):
+            bench.error(f"empty-group result with index {value} and resolved {resolved}")
+        if status == STATUS_HIT and group and not resolved:
+            bench.error(f"unresolved hit with group field {group}")
+        return (status, length, value, resolved, group)
+
+    def result(self, lookup, data, edge):
+        bench = self.bench
+        got = self._fields(lookup, data)
         source = None
         if lookup.source is None:
-            if data >> 48:
-                bench.error(f"key {lookup.describe()} without uRPF has result bits 79:48 {data >> 48:08x}")
+            if (data >> 48) & 0xFFFFFFFF:
+                bench.error(f"key {lookup.describe()} without uRPF has result bits 79:48 "
+                            f"{(data >> 48) & 0xFFFFFFFF:08x}")
         else:
             source = self._source_fields(lookup, data, edge)
+        for listener in self.listeners:
+            listener(lookup, got, source, edge)
 
         halves = [(lookup.address, got, lookup.expect, "")]
         if source is not None:
@@ -235,7 +376,8 @@ class Scoreboard:
             if what:
                 self._count_source(lookup, answer)
             else:
-                self.cover.count(lookup, answer)
+                allowed = {widened(item) for item in allowed}
+                self._count(lookup, answer)
             if answer not in allowed:
                 self._mismatch(lookup, answer, allowed, edge, "", what)
         if not version_checked:
@@ -249,13 +391,14 @@ class Scoreboard:
         runs = []
         single = True
         for address, answer, what in version_checked:
-            profile = self.versions.profile(lookup.vrf, lookup.family, address, low_version, high_version)
+            resolver = None if what else self.resolver_of(lookup)
+            profile = self.versions.profile(lookup.vrf, lookup.family, address, low_version, high_version, resolver)
             answers = {item for _, item in profile}
             self.checked += 1
             if what:
                 self._count_source(lookup, answer)
             else:
-                self.cover.count(lookup, answer)
+                self._count(lookup, answer, self._edge_points(lookup, answer, low_version, high_version))
             if answer not in answers:
                 self._mismatch(lookup, answer, answers, edge, f"versions {low_version} to {high_version}", what)
                 return
@@ -297,6 +440,38 @@ class Scoreboard:
                        f"{self.low} commits, and this answer{' pair' if pair else ''} holds only before that "
                        f"(commits {lookup.low} to {lookup.high}, versions after each {listed})")
 
+    def _edge_points(self, lookup, answer, low_version, high_version):
+        """Cover points of a key at a window or seed write: the write one edge earlier or later would have given
+        an answer that no version of the key's window gives."""
+        points = []
+        for name, register, stage, first in (("window", self.window, self.WINDOW_STAGE, "at stage 49"),
+                                             ("seed", self.seed, 0, "at the transfer edge")):
+            for label, offset in ((first, 0), ("one edge late", 1)):
+                if not register.written_at(lookup.edge + stage + offset):
+                    continue
+                # the value that the key would have used had the write come on the other side of its edge
+                other = -1 if offset == 0 else 1
+                if name == "window":
+                    resolver = self.resolver_of(lookup, window_shift=other)
+                else:
+                    resolver = self.resolver_of(lookup, seed_shift=other)
+                profile = self.versions.profile(lookup.vrf, lookup.family, lookup.address, low_version,
+                                                high_version, resolver)
+                if answer not in {item for _, item in profile}:
+                    self.ecmp_edge_sensitive += 1
+                    points.append(f"ecmp {name} write {label}")
+        return points
+
+    def _count(self, lookup, answer, points=()):
+        status, length, value, resolved, group = answer
+        if resolved:
+            members = self.members.setdefault(group, {})
+            members[value] = members.get(value, 0) + 1
+        outcome = self.cover.count(lookup, answer, self.mixed_of(lookup), self.window_of(lookup), self.group_bits,
+                                   points, self.versions.damaged)
+        if outcome is not None:
+            self.outcomes[outcome] += 1
+
     def _source_fields(self, lookup, data, edge):
         bench = self.bench
         status, length, value, verdict = urpf.unpack(data)
@@ -304,7 +479,7 @@ class Scoreboard:
         self.verdicts[verdict] += 1
         self.source_statuses[status] += 1
         if status == 3:
-            bench.error(f"key {lookup.describe()}: source status 3 in result {data:020x}")
+            bench.error(f"key {lookup.describe()}: source status 3 in result {data:024x}")
         if status != STATUS_HIT and (length or value):
             bench.error(f"key {lookup.describe()}: source {STATUS_NAMES[status]} with length {length} and index "
                         f"{value}")
@@ -327,7 +502,7 @@ class Scoreboard:
         discard = self.discard.at(lookup.edge + 1 + self.SOURCE_STAGE)
         reason = urpf.reason(source, lookup.allow_default, discard)
         self.reasons[reason] += 1
-        self.cover.count_source(lookup, source, reason)
+        self.cover.count_source(lookup, source, reason, self.window_of(lookup))
 
     def _advance(self, commits, edge, cause):
         if commits > self.low:
@@ -361,9 +536,14 @@ class Scoreboard:
         self.cover.write()
         text = (f"{self.cover.summary()}; {self.checked} answers checked against the brute force, {self.special} "
                 f"against fixed answers, {self.unchecked} unchecked (window inside a table load), statuses "
-                f"hit {self.statuses[1]} miss {self.statuses[0]} poison {self.statuses[2]}, "
-                f"widest window {self.widest} versions, {self.barred} keys held below fetched commits by a "
-                f"failing command, {self.mismatches} mismatches")
+                f"hit {self.statuses[1]} ({self.resolved} resolved) miss {self.statuses[0]} poison "
+                f"{self.statuses[2]} empty group {self.statuses[3]}, widest window {self.widest} versions, "
+                f"{self.barred} keys held below fetched commits by a failing command, {self.mismatches} mismatches")
+        if self.window.writes or self.resolved or self.statuses[3]:
+            outcomes = ", ".join(f"{name} {count}" for name, count in self.outcomes.items())
+            text += (f"; ECMP outcomes of the counted keys: {outcomes}; window written {self.window.writes} times, "
+                     f"seed {self.seed.writes} times, {self.ecmp_edge_sensitive} answers that such a write one "
+                     "edge earlier or later would have changed")
         if self.urpf_keys:
             reasons = ", ".join(f"{name} {count}" for name, count in self.reasons.items())
             text += (f"; uRPF: {self.urpf_keys} keys, verdicts pass {self.verdicts[1]} fail {self.verdicts[2]} "

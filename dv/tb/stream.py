@@ -1,5 +1,6 @@
 """Key driver and result sink of the lookup streams, with the latency check."""
 
+import random
 from collections import deque
 
 from model.omodel import urpf
@@ -12,13 +13,16 @@ CREDITS = defs.OM_RESULT_CREDITS
 
 class Lookup:
     """A key; with source set (an address of the key's family) it asks for a uRPF check of that source.
-    expect and source_expect, when given, are the allowed (status, length, index) answers of each half, or ANY,
-    in place of the brute force."""
+    expect and source_expect, when given, are the allowed answers of each half, or ANY, in place of the brute
+    force: (status, length, index) tuples, or for the destination also (status, length, index, resolved, group)
+    tuples, a three-field answer standing for one with resolved and group 0. flow_hash is the key's 16-bit flow
+    hash; the key driver draws one at random when it is None and keeps it here."""
 
     __slots__ = ("vrf", "family", "address", "tag", "edge", "low", "high", "expect", "source", "allow_default",
-                 "source_expect")
+                 "source_expect", "flow_hash")
 
-    def __init__(self, vrf, family, address, expect=None, source=None, allow_default=False, source_expect=None):
+    def __init__(self, vrf, family, address, expect=None, source=None, allow_default=False, source_expect=None,
+                 flow_hash=None):
         self.vrf = vrf
         self.family = family
         self.address = address
@@ -26,6 +30,7 @@ class Lookup:
         self.source = source
         self.allow_default = bool(allow_default)
         self.source_expect = source_expect
+        self.flow_hash = flow_hash
         self.tag = 0
         self.edge = 0
         self.low = 0
@@ -41,6 +46,8 @@ class Lookup:
         text = f"vrf {self.vrf} {family} {self.address:0{digits}x} tag {self.tag:04x}"
         if self.source is not None:
             text += f" source {self.source:0{digits}x}{' allow default' if self.allow_default else ''}"
+        if self.flow_hash is not None:
+            text += f" hash {self.flow_hash:04x}"
         return text
 
 
@@ -56,6 +63,8 @@ class KeyDriver:
         self.tdata = dut.s_key_tdata
         self.tvalid.value = 0
         self.tdata.value = 0
+        # flow hashes have a generator of their own, so that drawing them changes no other random choice of a test
+        self.hash_rng = random.Random(bench.seed ^ 0x5EED_F10E)
         self.queue = deque()
         self.source = None
         self.rate = 1.0
@@ -118,13 +127,16 @@ class KeyDriver:
             self.valid = valid
 
     def encode(self, lookup):
-        """Ignored bits are random: 127:32 of an IPv4 address, 159, and for a key without uRPF 158 and 287:160."""
+        """Ignored bits are random: 127:32 of an IPv4 address, 159, and for a key without uRPF 158 and 287:160.
+        The flow hash goes to bits 303:288."""
         rng = self.rng
+        if lookup.flow_hash is None:
+            lookup.flow_hash = self.hash_rng.getrandbits(defs.OM_FLOW_HASH_BITS)
         address = lookup.address
         if lookup.family == 0:
             address |= rng.getrandbits(96) << 32
         data = (address | (lookup.tag << 128) | (lookup.vrf << 144) | (lookup.family << 156)
-                | (rng.getrandbits(1) << 159))
+                | (rng.getrandbits(1) << 159) | (lookup.flow_hash << defs.OM_KEY_HASH_LSB))
         if lookup.source is None:
             return data | (rng.getrandbits(1) << urpf.ALLOW_DEFAULT_BIT) | (rng.getrandbits(128) << urpf.SOURCE_LSB)
         source = urpf.source_field(lookup.family, lookup.source)
@@ -238,7 +250,7 @@ class ResultSink:
             if not valid:
                 bench.fail("m_res_tvalid dropped before the transfer")
             if data != self.last_data:
-                bench.fail(f"m_res_tdata changed from {self.last_data:020x} to {data:020x} while stalled")
+                bench.fail(f"m_res_tdata changed from {self.last_data:024x} to {data:024x} while stalled")
         transfer = valid and self.ready
         self.last_valid = valid and not self.ready
         self.last_data = data
@@ -254,7 +266,7 @@ class ResultSink:
                 bench.fail(f"no result for key {head.describe()} sent at edge {head.edge} by edge {edge} "
                            f"with tready high (due at edge {due})")
         elif transfer:
-            bench.fail(f"result {data:020x} without a key")
+            bench.fail(f"result {data:024x} without a key")
         if not transfer:
             return
         self.pending.popleft()

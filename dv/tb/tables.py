@@ -1,15 +1,17 @@
 """Tables and keys for the top-level tests, built with the builder's generator and planner."""
 
 from model.omodel import commands as cmd
+from model.omodel import ecmp
 from model.omodel.check import random_updates, sample_key, sample_keys
 from model.omodel.fib import Fib
 from model.omodel.routes import FAMILY_WIDTH, IPV4, IPV6, Route, make_route, parse_prefix
-from model.omodel.tablegen import generate_table
+from model.omodel.streams import ecmp_stream
+from model.omodel.tablegen import generate_table, group_routes
 from model.omodel.updates import Planner
 
 __all__ = ["FAMILY_WIDTH", "IPV4", "IPV6", "Route", "Fib", "Planner", "generate_table", "random_updates",
            "sample_keys", "make_route", "route", "KeyStream", "plan_fenced", "padding", "snapshot", "keys_in",
-           "random_keys", "plan", "with_sources"]
+           "random_keys", "plan", "with_sources", "ecmp", "ecmp_stream", "group_routes"]
 
 
 def route(vrf, family, text, result):

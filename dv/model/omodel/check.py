@@ -1,5 +1,7 @@
 """Self-checks: images and command streams against the versioned brute force."""
 
+from . import commands as cmd
+from . import ecmp
 from .device import Device
 from .routes import FAMILY_WIDTH, IPV6, Route
 from .walker import HIT, MISS, Walker
@@ -135,3 +137,52 @@ def random_updates(lpm, rng, count, distribution_routes, family=None):
         present.append(route)
         updates.append((True, route))
     return updates
+
+
+def group_answers(device, probes, window):
+    """Resolution by the device's tables of a hit on each probed group: (group number, mixed hash) pairs."""
+    readers = ecmp.table_readers(device.image.groups, device.image.members)
+    bits = device.ecmp_geometry.group_bits
+    return [ecmp.resolve((ecmp.HIT, 16, window.index_of(number)), mixed, window, bits, *readers).answer
+            for number, mixed in probes]
+
+
+def versioned_answers(lpm, probes, window, version, group_bits):
+    return [lpm.resolve((ecmp.HIT, 16, window.index_of(number)), version, mixed, window, group_bits).answer
+            for number, mixed in probes]
+
+
+def run_group_batches(device, batches, lpm, probes, window):
+    """Execute batches of group and member commands. The posted member words of a batch are applied first and
+    must change nothing; after each commit every probe must answer as the commit's version or the one before,
+    and after the fence as the batch's last version. Returns (errors, mismatches)."""
+    bits = device.ecmp_geometry.group_bits
+    errors = []
+    mismatches = []
+
+    def check(number, where, versions):
+        got = group_answers(device, probes, window)
+        allowed = [set() for _ in probes]
+        for version in versions:
+            for index, answer in enumerate(versioned_answers(lpm, probes, window, version, bits)):
+                allowed[index].add(answer)
+        for index, answer in enumerate(got):
+            if answer not in allowed[index]:
+                mismatches.append((number, where, probes[index], answer, sorted(allowed[index])))
+
+    for number, batch in enumerate(batches):
+        for command in batch.commands:
+            if command.opcode == cmd.OP_MEMBER and not command.commit:
+                code = device.execute(command.beats)
+                if code:
+                    errors.append((number, command.note, code))
+        check(number, "after posted words", [batch.base_version])
+        for index, command in enumerate(batch.commands):
+            code = device.execute(command.beats)
+            if code:
+                errors.append((number, index, code))
+            if command.commit:
+                check(number, f"after command {index} ({command.note})",
+                      sorted({max(command.version - 1, 0), command.version}))
+        check(number, "after fence", [batch.last_version])
+    return errors, mismatches

@@ -8,6 +8,8 @@ OP_ENTRY = 0x03
 OP_REASSIGN = 0x04
 OP_FLIP = 0x05
 OP_FENCE = 0x06
+OP_GROUP = 0x07
+OP_MEMBER = 0x08
 
 TARGETS_MAX = 8
 TARGET_WORDS_MAX = 1024
@@ -15,6 +17,8 @@ FLIP_ENTRIES_MAX = 32
 FLIP_PER_BEAT = 6
 TABLE_SPT = 0
 TABLE_VRF_DEFAULT = 1
+MEMBER_WORDS_MAX = 512
+MEMBER_PER_BEAT = 4
 
 
 @dataclass
@@ -71,6 +75,23 @@ def flip(entries, version=0, note=""):
 
 def fence(cookie, version=0, note=""):
     return Command(OP_FENCE, [OP_FENCE | (cookie << 64)], False, version, note)
+
+
+def group_write(group, entry, version=0, note=""):
+    """Write group entry, always a commit."""
+    return Command(OP_GROUP, [OP_GROUP | (group << 8) | (entry << 64)], True, version, note)
+
+
+def member_write(first, words, commit=False, version=0, note=""):
+    """Write member words from word index first: posted, or with commit exactly one word."""
+    if not 1 <= len(words) <= MEMBER_WORDS_MAX:
+        raise ValueError("a member write takes one to 512 words")
+    if commit and len(words) != 1:
+        raise ValueError("a committed member write takes one word")
+    beats = [OP_MEMBER | (int(commit) << 8) | (first << 16) | ((len(words) - 1) << 32)]
+    for start in range(0, len(words), MEMBER_PER_BEAT):
+        beats.append(sum(word << (64 * index) for index, word in enumerate(words[start:start + MEMBER_PER_BEAT])))
+    return Command(OP_MEMBER, beats, commit, version, note)
 
 
 def node_targets(words, commit=False, beats_max=64):

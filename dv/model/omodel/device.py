@@ -4,6 +4,7 @@ Commands run one at a time in ring order. Checks follow the specification's erro
 failing command changes nothing.
 """
 
+from . import ecmp
 from .walker import Image, bits
 
 ERR_NONE = 0
@@ -17,6 +18,8 @@ ERR_SLOT = 7
 ERR_ENTRY = 8
 ERR_ENGINE = 9
 ERR_BUCKET = 10
+ERR_GROUP = 13
+ERR_MEMBER = 14
 
 
 class CommandError(Exception):
@@ -35,11 +38,16 @@ def command_beats(first_beat):
         return 1
     if opcode == 0x05:
         return 1 + -(-bits(first_beat, 13, 8) // 6)
+    if opcode == 0x07:
+        return 1
+    if opcode == 0x08:
+        return 1 + -(-(bits(first_beat, 40, 32) + 1) // 4)
     return None
 
 
 class Device:
-    def __init__(self, tile_bits, word_bits, record_bits, bucket_bits, widths):
+    def __init__(self, tile_bits, word_bits, record_bits, bucket_bits, widths, ecmp_geometry=None):
+        self.ecmp_geometry = ecmp_geometry or ecmp.GEOMETRIES["sim"]
         tiles = 1 << tile_bits
         self.image = Image(tile_bits, word_bits, record_bits, bucket_bits, dict(widths),
                            [[tile % 4 for tile in range(tiles)] for _ in range(8)])
@@ -194,5 +202,31 @@ class Device:
             if bits(head, 63, 8) or head >> 128:
                 raise CommandError(ERR_RESERVED, "reserved bits in fence")
             self.completions.append(bits(head, 127, 64))
+        elif opcode == 0x07:
+            geometry = self.ecmp_geometry
+            group = bits(head, 19, 8)
+            entry = bits(head, 127, 64)
+            if bits(head, 63, 20) or head >> 128 or entry & ecmp.GROUP_RESERVED_MASK:
+                raise CommandError(ERR_RESERVED, "reserved bits in group entry write")
+            base, size = ecmp.group_fields(entry)
+            if group >= geometry.groups or size > ecmp.SIZE_MAX or base & 1 or base + size > geometry.slots:
+                raise CommandError(ERR_GROUP, "group entry")
+            image.groups[group] = entry
+        elif opcode == 0x08:
+            geometry = self.ecmp_geometry
+            commit = bits(head, 8, 8)
+            first = bits(head, 28, 16)
+            count = bits(head, 40, 32) + 1
+            if bits(head, 15, 9) or bits(head, 31, 29) or head >> 41:
+                raise CommandError(ERR_RESERVED, "reserved bits in member write")
+            if commit and count != 1:
+                raise CommandError(ERR_COUNT, "committed member write of more than one word")
+            if first >= geometry.words or first + count > geometry.words:
+                raise CommandError(ERR_MEMBER, "member word index")
+            kind = "committed" if commit else "posted"
+            for index in range(count):
+                data = bits(beats[1 + index // 4], 64 * (index % 4) + 63, 64 * (index % 4))
+                image.members[first + index] = data
+                image.member_kinds[first + index] = kind
         else:
             raise CommandError(ERR_OPCODE, "opcode")

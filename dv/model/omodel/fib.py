@@ -122,10 +122,12 @@ class Fib:
     """Everything the builder decides for one table: shape, bins, short prefixes, trees and their placement."""
 
     def __init__(self, routes, geometry=SIM, shape=None, seed=1, reserve=0.02, groups=ENGINES, placement="balanced",
-                 force=None):
+                 force=None, ecmp=None):
         """placement "deep" starts every tree as deep as it fits, for tests of the last levels. force holds
-        shape knobs (trie.Force) for every tree, or a dict of them by family or by (family, engine)."""
+        shape knobs (trie.Force) for every tree, or a dict of them by family or by (family, engine). ecmp, an
+        ecmp.EcmpPlanner, holds the group and member tables that the initial load writes with the routes."""
         self.geometry = geometry
+        self.ecmp = ecmp
         self.force = force
         self.placement = placement
         self.shape = shape if shape is not None else choose_shape(routes, geometry, groups=groups)

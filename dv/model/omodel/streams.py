@@ -156,6 +156,37 @@ def _merge_commits(batch):
     return folded
 
 
+def ecmp_stream(planner, rng, count, fence_every=8, in_place_share=0.5, empty_share=0.05, numbers=None):
+    """Group changes as software makes them: a group given new members and weights make-before-break (a posted
+    block, the committed entry, the old block freed after the fence), emptied or filled again, or one word of a
+    group rewritten in place by a committed write carrying both its slots. A fence every fence_every changes.
+    numbers limits the groups changed (the planner's groups by default). Returns the new batches."""
+    from . import ecmp
+
+    made = len(planner.batches)
+    numbers = sorted(numbers if numbers is not None else planner.groups)
+    changes = 0
+    while changes < count:
+        number = numbers[rng.randrange(len(numbers))]
+        group = planner.groups.get(number)
+        if group is not None and group.size and rng.random() < in_place_share:
+            planner.move_member(number)
+        else:
+            size = 0 if rng.random() < empty_share else ecmp.random_size(rng)
+            while size and (size + 1) // 2 > planner.free_words():
+                size //= 2
+            members = ecmp.random_members(rng, size) if size else []
+            if planner.place(number, members, note="group change") is None:
+                # the free words are split up: the fence lets the blocks it holds go, and a new size is drawn
+                planner.close()
+                continue
+        changes += 1
+        if changes % fence_every == 0:
+            planner.close()
+    planner.close()
+    return planner.batches[made:]
+
+
 def relink_stream(planner, lpm, item, engine):
     """The relink case of the reuse rule as one batch: the bin's root node X links block L; Y, a copy of X, is
     posted; X is rewritten in place as a leaf holding part of the bin's routes, which unlinks L; the record then

@@ -262,6 +262,22 @@ def generate_table(ipv6=0, ipv4=0, vrfs=1, seed=1, defaults=True, distribution=N
     return routes
 
 
+def group_routes(routes, rng, share, window_base, numbers, extra_indices=()):
+    """The routes with a share of them, drawn at random, turned into ECMP group routes: result index
+    window_base × 4,096 plus a group number drawn from numbers. Each of extra_indices (window edges, say) goes
+    to one more route."""
+    routes = list(routes)
+    picked = rng.sample(range(len(routes)), min(len(routes), int(share * len(routes)) + len(extra_indices)))
+    first = window_base << 12
+    for position, index in enumerate(picked):
+        if position < len(extra_indices):
+            result = extra_indices[position]
+        else:
+            result = first + numbers[rng.randrange(len(numbers))]
+        routes[index] = routes[index]._replace(result=result)
+    return routes
+
+
 def length_histogram(routes, family):
     histogram = {}
     for route in routes:

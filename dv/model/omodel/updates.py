@@ -42,6 +42,8 @@ def initial_load(fib, beats_max=64, cookie=1):
         out.append(cmd.entry_write(cmd.TABLE_SPT, index, entry, note="short prefix"))
     for index, entry in sorted(fib.vrf_default_entries().items()):
         out.append(cmd.entry_write(cmd.TABLE_VRF_DEFAULT, index, entry, note="VRF default"))
+    if fib.ecmp is not None:
+        out.extend(fib.ecmp.load_commands())
     out.append(cmd.fence(cookie, note="load done"))
     return [batch]
 

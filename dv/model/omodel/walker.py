@@ -6,6 +6,7 @@ shape), never the builder's trees, so it checks the builder's encoding as well a
 
 from dataclasses import dataclass, field
 
+from . import ecmp
 from .hashing import gf_mul, mix
 
 HIT = "hit"
@@ -26,6 +27,9 @@ class Image:
     displacement: dict = field(default_factory=dict)  # bucket -> 64-bit data of the active bank
     short: dict = field(default_factory=dict)  # index -> 64-bit entry
     vrf_defaults: dict = field(default_factory=dict)  # index -> 64-bit entry
+    groups: dict = field(default_factory=dict)  # ECMP group number -> 64-bit entry
+    members: dict = field(default_factory=dict)  # ECMP member word index -> 64-bit data
+    member_kinds: dict = field(default_factory=dict)  # member word index -> "posted" or "committed"
 
 
 POISON_CAUSES = ("record", "node word", "continuation word", "map fault", "format error")
@@ -150,6 +154,13 @@ class Walker:
             return HIT, 0, bits(default, 19, 0)
         self.note("source", "miss")
         return MISS, 0, 0
+
+    def resolve(self, answer, mixed, window, group_bits, damaged=frozenset()):
+        """ecmp.resolve of a walked answer over the image's group and member tables; damaged places
+        ("group", number) and ("member", word), of the walker or given, read as uncorrectable."""
+        status = {HIT: ecmp.HIT, MISS: ecmp.MISS, POISON: ecmp.POISON}[answer[0]]
+        readers = ecmp.table_readers(self.image.groups, self.image.members, self.damaged | set(damaged))
+        return ecmp.resolve((status,) + tuple(answer[1:]), mixed, window, group_bits, *readers)
 
     def short_answer(self, vrf, family, key):
         best = None
