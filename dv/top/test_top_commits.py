@@ -4,16 +4,20 @@ rate at 75% load with the builder's streams."""
 import cocotb
 
 from model.omodel import commands as cmd
+from model.omodel import ecmp
 from model.omodel import image
 from model.omodel.commands import Command
 from model.omodel.hashing import hash_key
-from model.omodel.streams import incremental_stream, leaf_commit_stream, leaf_sites, relink_stream, single_commit
+from model.omodel.routes import FAMILY_WIDTH, KEY_BITS, Route
+from model.omodel.streams import _merge_commits as merge_commits
+from model.omodel.streams import leaf_sites, relink_stream, single_commit
 from model.omodel.trie import Node
 
 from tb import defs
 from tb.bench import read
 from tb.env import LOOKUP_EN, RING_EN, Top
 from tb.hostmem import BEAT_BYTES, SLVERR
+from tb.spread import spread_lines
 from tb.stream import Lookup
 from tb.tables import IPV6, Fib, KeyStream, Planner, generate_table, keys_in, plan, random_updates, route
 
@@ -510,8 +514,223 @@ async def completion_after_last_read(dut):
     top.finish()
 
 
-async def rate_run(top, make_batches, lag, min_cycles=20_000):
-    """Post the stream batch by batch under 75% offered load until min_cycles have passed, and measure."""
+# Every route of a rate row names a group, and group and member changes go into every batch of its update stream.
+# The stream's groups take sizes up to MEMBER_SIZE_MOST, so that a posted block never holds the ring for long.
+RATE_GROUPS = 64
+MEMBER_FILL = 0.4
+MEMBER_SIZE_MOST = 64
+IN_PLACE_SHARE = 0.5
+# group and member changes spliced into each batch of the route stream
+MEMBER_CHANGES = 2
+# groups that the stream never changes, for the spread report, and the share of routes that name them
+STEADY_GROUPS = 3
+STEADY_SHARE = 0.3
+
+
+def member_changes(groups, rng, count, numbers):
+    """count changes of the given groups without a fence: new members and weights in a new posted block with the
+    entry committed to it, or one member word rewritten in place by a committed write. A group that finds no free
+    block is rewritten in place instead."""
+    for _ in range(count):
+        number = numbers[rng.randrange(len(numbers))]
+        if rng.random() >= IN_PLACE_SHARE:
+            size = min(ecmp.random_size(rng), MEMBER_SIZE_MOST)
+            if groups.place(number, ecmp.random_members(rng, size), note="group change") is not None:
+                continue
+        groups.move_member(number)
+
+
+def member_count(commands):
+    """Posted and committed member words and group commits of commands."""
+    posted = committed = commits = 0
+    for command in commands:
+        if command.opcode == cmd.OP_GROUP:
+            commits += 1
+        elif command.opcode == cmd.OP_MEMBER:
+            words = ((command.beats[0] >> defs.OM_MBRW_CNTM1_LSB) & 0x1FF) + 1
+            if (command.beats[0] >> defs.OM_MBRW_COMMIT_BIT) & 1:
+                committed += words
+            else:
+                posted += words
+    return posted, committed, commits
+
+
+class MemberStream:
+    """The groups of a rate row. Every route, in the table and in the update stream, names one of them through the
+    ECMP window, and none is ever empty, so every destination hit is resolved. splice puts changes of the groups
+    into the route planner's open batch ahead of its route changes, so that the batch's fence covers them; a block
+    that a group change unlinks is reused lag batches later, as the route planner's words are."""
+
+    def __init__(self, top, lag, changes):
+        rng = top.rng
+        self.top = top
+        self.rng = rng
+        self.changes = changes
+        self.planner = top.ecmp_planner(lag=lag)
+        geometry = self.planner.geometry
+        groups = ecmp.random_groups(rng, geometry, RATE_GROUPS, fill=MEMBER_FILL, most=MEMBER_SIZE_MOST)
+        free = [number for number in range(geometry.groups) if number not in groups]
+        self.steady = sorted(rng.sample(free, STEADY_GROUPS))
+        for number in self.steady:
+            weights = [rng.randint(1, 12) for _ in range(rng.randint(2, 6))]
+            indices = rng.sample(range(1 << 20), len(weights))
+            groups[number] = list(zip(indices, weights))
+        left = self.planner.populate(groups)
+        if left:
+            top.bench.fail(f"{len(left)} groups did not fit the member table")
+        self.changing = sorted(number for number in groups if number not in self.steady)
+        repeat = max(1, round(STEADY_SHARE * len(self.changing) / ((1 - STEADY_SHARE) * len(self.steady))))
+        self.numbers = self.changing + self.steady * repeat
+        self.window = ecmp.Window(True, rng.randrange(1, 1 << defs.OM_WINDOW_BASE_BITS))
+        self.seed = rng.getrandbits(defs.OM_FLOW_HASH_BITS)
+        self.posted = self.committed = self.commits = 0
+        self.start_counts = None
+
+    def index(self):
+        return self.window.index_of(self.numbers[self.rng.randrange(len(self.numbers))])
+
+    def group_routes(self, routes):
+        return [item._replace(result=self.index()) for item in routes]
+
+    def grouped(self, updates):
+        """Route changes with every added or changed route naming a group."""
+        return [(add, item._replace(result=self.index()) if add else item) for add, item in updates]
+
+    async def enable(self):
+        await self.top.set_ecmp_window(True, self.window.base)
+        await self.top.set_ecmp_seed(self.seed)
+
+    def splice(self, planner):
+        groups = self.planner
+        batch = planner.batch
+        if not batch.commands:
+            batch.base_version = self.top.versions.latest
+        member_changes(groups, self.rng, self.changes, self.changing)
+        closed = groups.close()
+        if closed is None:
+            return
+        # the route batch's own fence ends the changes, so the group planner's fence is left out
+        batch.commands.extend(closed.commands[:-1])
+        batch.last_version = groups.version
+        planner.version = groups.version
+
+    def count(self, commands):
+        posted, committed, commits = member_count(commands)
+        self.posted += posted
+        self.committed += committed
+        self.commits += commits
+
+    def mark(self):
+        """Start the measured interval: the results and resolutions seen so far."""
+        board = self.top.scoreboard
+        self.start_counts = (self.top.sink.received, board.resolved, list(board.statuses))
+        self.posted = self.committed = self.commits = 0
+
+    def report(self, name, cycles):
+        """The member stream's landed rate over the measured interval. Every member word of the run was posted
+        before the last fence of the run, whose completion shows that it landed."""
+        top = self.top
+        bench = top.bench
+        board = top.scoreboard
+        received, resolved, statuses = self.start_counts
+        results = top.sink.received - received
+        resolved = board.resolved - resolved
+        statuses = [now - before for now, before in zip(board.statuses, statuses)]
+        words = self.posted + self.committed
+        bench.notes.append(f"{name}: member stream landed {words / cycles:.4f} member words per cycle ({words} "
+                           f"words in {cycles} cycles, {self.posted} posted in blocks and {self.committed} "
+                           f"committed one-word writes), {self.commits} group commits "
+                           f"({1000 * self.commits / cycles:.2f} per 1,000 cycles); {resolved} of {results} "
+                           f"results resolved ({resolved / max(1, results):.2%}), statuses hit {statuses[1]} miss "
+                           f"{statuses[0]} poison {statuses[2]} empty group {statuses[3]}; window base "
+                           f"{self.window.base:#x}, seed {self.seed:#06x}")
+        bench.check(self.posted > 0 and self.committed > 0 and self.commits > 0,
+                    f"{name}: the member stream posted {self.posted} words, committed {self.committed} words and "
+                    f"{self.commits} group entries in the measured run")
+        bench.check(resolved > 0 and resolved == statuses[1],
+                    f"{name}: {resolved} results resolved of {statuses[1]} hits, every hit should name a group")
+
+
+def incremental_chunks(planner, lpm, versions, rng, count, routes, members, fence_every=16):
+    """The builder's incremental stream of inserts and withdrawals (as incremental_stream makes it) with every
+    added or changed route naming a group, planned one batch of fence_every changes at a time with group and
+    member changes spliced in front of each batch's route changes. Returns the new batches and the changes."""
+    updates = []
+    planned = set()
+    while len(updates) < count:
+        for add, item in random_updates(lpm, rng, count - len(updates), routes):
+            if add and item.ident in planned:
+                continue
+            if not add or item.ident not in planner.fib.routes:
+                updates.append((add, item))
+                planned.add(item.ident)
+    seen = set()
+    distinct = []
+    for add, item in updates:
+        if item.ident not in seen:
+            seen.add(item.ident)
+            distinct.append((add, item))
+    updates = members.grouped(distinct)
+    made = len(planner.batches)
+    for start in range(0, len(updates), fence_every):
+        part = updates[start:start + fence_every]
+        members.splice(planner)
+        first = lpm.latest + 1
+        planner.apply(part, lpm, fence_every=fence_every)
+        versions.planned(part, first)
+    return planner.batches[made:], updates
+
+
+def leaf_commit_chunks(planner, lpm, versions, rng, count, members, fence_every=64):
+    """Result changes of routes in single-word leaves, round robin over levels and engines (as leaf_commit_stream
+    makes them), each new result naming a group, planned one batch at a time with group and member changes spliced
+    in front of each batch's commits; consecutive commits at different levels share a node command. Returns the
+    batches, the changes and the number of commits merged."""
+    fib = planner.fib
+    by_place = {}
+    for level, engine, item, leaf in leaf_sites(fib):
+        width = FAMILY_WIDTH[item.family]
+        for value, length, _ in leaf.entries:
+            ident = (item.vrf, item.family, length, value >> (KEY_BITS - width))
+            if ident in fib.routes:
+                by_place.setdefault((level, engine), []).append(ident)
+    places = sorted(by_place)
+    rng.shuffle(places)
+    places.sort(key=lambda place: place[0])
+    queues = {place: list(by_place[place]) for place in places}
+    for queue in queues.values():
+        rng.shuffle(queue)
+    levels = sorted({level for level, _ in places})
+    order = []
+    touched = set()
+    turn = 0
+    while len(order) < count and any(queues.values()):
+        level = levels[turn % len(levels)]
+        turn += 1
+        candidates = [place for place in places if place[0] == level and queues[place]]
+        if not candidates:
+            continue
+        place = candidates[rng.randrange(len(candidates))]
+        ident = queues[place].pop()
+        if ident in touched:
+            continue
+        touched.add(ident)
+        order.append((True, Route(*ident[:4], members.index())))
+    made = len(planner.batches)
+    for start in range(0, len(order), fence_every):
+        part = order[start:start + fence_every]
+        members.splice(planner)
+        first = lpm.latest + 1
+        planner.apply(part, lpm, fence_every=fence_every)
+        versions.planned(part, first)
+    batches = planner.batches[made:]
+    merged = sum(merge_commits(batch) for batch in batches)
+    return batches, order, merged
+
+
+async def rate_run(top, make_batches, lag, min_cycles=20_000, members=None):
+    """Post the stream batch by batch under 75% offered load until min_cycles have passed, and measure. members,
+    a MemberStream, counts the member words and group commits of every batch posted."""
     bench = top.bench
     ring = top.ring
     await bench.cycles(300)
@@ -520,6 +739,8 @@ async def rate_run(top, make_batches, lag, min_cycles=20_000):
     words_before = await top.counter(defs.OM_CNT_NODE_WORDS)
     ready_low_before = top.keys.ready_low_with_valid
     sent_before = top.keys.sent
+    if members is not None:
+        members.mark()
     start = bench.edge
     fences = []
     offered = 0
@@ -533,6 +754,8 @@ async def rate_run(top, make_batches, lag, min_cycles=20_000):
         entries = await ring.post(batch.commands)
         fences.append(entries[-1])
         offered += sum(len(command.beats) - 1 for command in batch.commands if command.opcode == cmd.OP_NODE)
+        if members is not None:
+            members.count(batch.commands)
     await ring.wait_done(fences[-1])
     cycles = bench.edge - start
     words = await top.counter(defs.OM_CNT_NODE_WORDS) - words_before
@@ -558,57 +781,65 @@ def report_rate(top, name, result):
     bench.check(rate >= 0.25, f"{name}: {rate:.3f} node words per cycle, the target is at least 0.25")
 
 
-async def rate_table(top):
+async def rate_table(top, lag, changes):
     # The starting table's node words go in by the backdoor, since through the ring they take about twice the
     # cycles of the measured stream. The stream itself and its lookups run as usual.
-    routes = generate_table(ipv6=48_000, ipv4=10_000, vrfs=4, seed=top.seed)
-    fib = await bring_up(top, routes, backdoor=True)
+    members = MemberStream(top, lag, changes)
+    routes = members.group_routes(generate_table(ipv6=48_000, ipv4=10_000, vrfs=4, seed=top.seed))
+    fib = await bring_up(top, routes, backdoor=True, ecmp=members.planner)
+    await members.enable()
     stream = KeyStream(top.rng, routes, focus_share=0.3)
     top.host.read_latency = (20, 120)
     top.host.arready_chance = 1.0
     top.host.rvalid_chance = 1.0
     top.keys.rate = 0.75
     top.keys.source = stream.lookup
-    return routes, fib, stream
+    return routes, fib, stream, members
 
 
 @cocotb.test()
 async def rate_incremental_stream(dut):
-    """75% offered load on a 58k table with the builder's incremental stream of inserts and withdrawals (a fence
-    every 16 changes): no intake stall and at least one node word written every 4 cycles."""
+    """75% offered load on a 58k table whose every route names a weighted ECMP group, with the builder's
+    incremental stream of inserts and withdrawals (a fence every 16 changes) and group and member changes in every
+    batch: no intake stall, at least one node word written every 4 cycles, the member stream's landed rate and
+    the member shares of the unchanged groups against their weights."""
     top = Top(dut, "rate_incremental_stream", 56, cmd_size=13)
     rng = top.rng
-    routes, fib, stream = await rate_table(top)
     lag = 2
+    routes, fib, stream, members = await rate_table(top, lag, MEMBER_CHANGES)
     planner = Planner(fib, lag=lag)
 
     def make_batches():
-        first = top.versions.latest + 1
-        batches, updates = incremental_stream(planner, top.versions.lpm, rng, 256, routes, fence_every=16)
-        top.versions.planned(updates, first)
+        batches, updates = incremental_chunks(planner, top.versions.lpm, top.versions, rng, 256, routes, members,
+                                              fence_every=16)
         stream.add_focus([item for _, item in updates], per_route=1)
         return batches
 
-    result = await rate_run(top, make_batches, lag)
+    result = await rate_run(top, make_batches, lag, members=members)
     await top.quiesce()
     report_rate(top, "incremental stream", result)
+    members.report("incremental stream", result[0])
+    top.bench.notes.extend(spread_lines(top.scoreboard, members.planner, skip=members.planner.touched))
     await top.report_errors()
     top.finish()
 
 
 @cocotb.test()
 async def rate_leaf_commits(dut):
-    """75% offered load on a 58k table with in-place leaf commits alone, spread over levels and engines and up to
-    four to a node command: no intake stall and at least one node word written every 4 cycles."""
+    """75% offered load on a 58k table whose every route names a weighted ECMP group, with in-place leaf commits as
+    the only route changes, spread over levels and engines and up to four to a node command, and group and member
+    changes in every batch: no intake stall, at least one node word written every 4 cycles and the member stream's
+    landed rate."""
     top = Top(dut, "rate_leaf_commits", 57, cmd_size=13)
     rng = top.rng
-    routes, fib, stream = await rate_table(top)
+    lag = 3
+    routes, fib, stream, members = await rate_table(top, lag, MEMBER_CHANGES)
     planner = Planner(fib)
     levels = set()
 
     def make_batches():
-        batches, updates, merged, first = leaf_commit_stream(planner, top.versions.lpm, rng, 512, fence_every=64)
-        top.versions.planned(updates, first)
+        batches, updates, merged = leaf_commit_chunks(planner, top.versions.lpm, top.versions, rng, 512, members,
+                                                      fence_every=64)
         for batch in batches:
             for command in batch.commands:
                 header = command.beats[0]
@@ -620,9 +851,10 @@ async def rate_leaf_commits(dut):
         stream.add_focus([item for _, item in updates], per_route=1)
         return batches
 
-    result = await rate_run(top, make_batches, 3)
+    result = await rate_run(top, make_batches, lag, members=members)
     await top.quiesce()
     top.bench.notes.append(f"leaf commits at levels {sorted(levels)}")
     report_rate(top, "leaf commits", result)
+    members.report("leaf commits", result[0])
     await top.report_errors()
     top.finish()

@@ -7,14 +7,28 @@ from tb.axil import SLVERR
 from tb.env import LOOKUP_EN, RING_EN, Top
 from tb.tables import Fib, KeyStream, Planner, generate_table, padding, plan, random_updates, snapshot
 
+from test_top_commits import MEMBER_CHANGES, MemberStream
 
-async def small_table(top, ipv6, ipv4, bubble=None):
+# group and member changes in each batch; a batch here carries about four times the node words of a batch of the
+# builder's streams, so it carries four times their member changes
+BATCH_MEMBER_CHANGES = 4 * MEMBER_CHANGES
+
+
+async def small_table(top, ipv6, ipv4, bubble=None, members=None):
+    """A table loaded through the ring; with members (a MemberStream), every route names one of its groups and
+    the ECMP window and seed are set after the load."""
     await top.start()
     routes = generate_table(ipv6=ipv6, ipv4=ipv4, vrfs=2, seed=top.seed)
-    fib = Fib(routes, top.geometry, seed=top.seed)
+    groups = None
+    if members is not None:
+        routes = members.group_routes(routes)
+        groups = members.planner
+    fib = Fib(routes, top.geometry, seed=top.seed, ecmp=groups)
     await top.configure(shape=(fib.shape.width[0], fib.shape.width[1]), bubble=bubble)
     await top.set_ctrl(LOOKUP_EN | RING_EN)
     await top.load(fib, routes)
+    if members is not None:
+        await members.enable()
     return routes, fib
 
 
@@ -99,10 +113,13 @@ async def latency_under_stalls(dut):
 
 @cocotb.test()
 async def update_rate_at_75_percent(dut):
-    """At 75% offered load with continuous updates: no intake stall and a node word written every 4 cycles."""
+    """At 75% offered load with continuous updates, every route naming a weighted ECMP group and group and member
+    changes in every batch: no intake stall, a node word written every 4 cycles, and the member stream's landed
+    rate."""
     top = Top(dut, "update_rate_at_75_percent", 14)
     bench = top.bench
-    routes, fib = await small_table(top, 6000, 2000)
+    members = MemberStream(top, 0, BATCH_MEMBER_CHANGES)
+    routes, fib = await small_table(top, 6000, 2000, members=members)
     stream = KeyStream(top.rng, routes)
     planner = Planner(fib)
     top.host.read_latency = (20, 120)
@@ -113,7 +130,8 @@ async def update_rate_at_75_percent(dut):
     batches = []
     for _ in range(8):
         before = snapshot(fib)
-        updates = random_updates(top.versions.lpm, top.rng, 30, routes)
+        updates = members.grouped(random_updates(top.versions.lpm, top.rng, 30, routes))
+        members.splice(planner)
         made = plan(planner, top.versions, updates)
         made[0].commands[0:0] = padding(fib, top.rng, 320, before, top.versions.latest, beats_max=64)
         batches += made
@@ -126,6 +144,9 @@ async def update_rate_at_75_percent(dut):
     await bench.cycles(200)
     words_before = await top.counter(defs.OM_CNT_NODE_WORDS)
     stalls_before = top.keys.ready_low_with_valid
+    members.mark()
+    for batch in batches:
+        members.count(batch.commands)
     start = bench.edge
     await top.ring.run_batches(batches)
     words_after = await top.counter(defs.OM_CNT_NODE_WORDS)
@@ -142,5 +163,6 @@ async def update_rate_at_75_percent(dut):
     bench.check(written >= offered, f"node-word counter moved by {written}, {offered} words were written")
     bench.check(rate >= 0.25, f"{rate:.3f} node words per cycle, the target is at least 0.25 "
                               f"({offered / cycles:.3f} offered)")
+    members.report("75% load", cycles)
     await top.report_errors()
     top.finish()

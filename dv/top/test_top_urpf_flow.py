@@ -7,7 +7,7 @@ from cocotb.triggers import Event
 from model.omodel import commands as cmd
 from model.omodel import urpf
 from model.omodel.shape import W_DEFAULT, choose_shape
-from model.omodel.streams import incremental_stream, leaf_commit_stream
+from model.omodel.streams import leaf_commit_stream
 
 from tb import defs
 from tb.bench import read
@@ -16,7 +16,7 @@ from tb.stream import Lookup
 from tb.tables import Fib, KeyStream, Planner, generate_table, keys_in, plan, random_updates
 from tb.urpf_arrivals import Arrivals, PortWatch
 
-from test_top_commits import bring_up, rate_run, rate_table, report_rate
+from test_top_commits import MEMBER_CHANGES, bring_up, incremental_chunks, rate_run, rate_table, report_rate
 
 CREDITS = defs.OM_RESULT_CREDITS
 STALL_COUNTERS = (defs.OM_CNT_STALL_CREDIT, defs.OM_CNT_STALL_BUBBLE, defs.OM_CNT_STALL_DISABLED,
@@ -47,14 +47,13 @@ def check_every_result(top, what):
                     f"{board.urpf_keys} with uRPF")
 
 
-def incremental_batches(top, fib, routes, stream):
+def incremental_batches(top, fib, routes, stream, members):
     rng = top.rng
     planner = Planner(fib, lag=INCREMENTAL_LAG)
 
     def make_batches():
-        first = top.versions.latest + 1
-        batches, updates = incremental_stream(planner, top.versions.lpm, rng, 256, routes, fence_every=16)
-        top.versions.planned(updates, first)
+        batches, updates = incremental_chunks(planner, top.versions.lpm, top.versions, rng, 256, routes, members,
+                                              fence_every=16)
         stream.add_focus([item for _, item in updates], per_route=1)
         return batches
 
@@ -63,13 +62,14 @@ def incremental_batches(top, fib, routes, stream):
 
 @cocotb.test()
 async def rate_pairs_no_second_slot(dut):
-    """75% slot load with every key asking for uRPF on a 58k table under the builder's incremental stream, from a
-    pipe that offers no key in a pair's second slot: no intake stall, counter 16 still, and at least one node word
-    written every 4 cycles."""
+    """75% slot load with every key asking for uRPF on a 58k table whose every route names a weighted ECMP group,
+    under the builder's incremental stream with group and member changes in every batch, from a pipe that offers no
+    key in a pair's second slot: no intake stall, counter 16 still, at least one node word written every 4 cycles
+    and the member stream's landed rate."""
     top = Top(dut, "rate_pairs_no_second_slot", 91, cmd_size=13)
     bench = top.bench
     keys = top.keys
-    routes, fib, stream = await rate_table(top)
+    routes, fib, stream, members = await rate_table(top, INCREMENTAL_LAG, MEMBER_CHANGES)
     keys.source = None
     before = await read_counters(top)
     stream.urpf_share = 1.0
@@ -78,12 +78,14 @@ async def rate_pairs_no_second_slot(dut):
     top.intake.clear()
     sent, pairs, waits = keys.sent, keys.pairs, keys.second_slot_waits
     keys.source = stream.lookup
-    result = await rate_run(top, incremental_batches(top, fib, routes, stream), INCREMENTAL_LAG)
+    result = await rate_run(top, incremental_batches(top, fib, routes, stream, members), INCREMENTAL_LAG,
+                            members=members)
     await top.quiesce()
     counts = moved(before, await read_counters(top))
 
     name = "pairs, no key offered in second slots"
     report_rate(top, name, result)
+    members.report(name, result[0])
     cycles, words, offered, stalls, ready_low, load = result
     bench.notes.append(f"{name}: slot load {2 * load:.3f} ({load:.3f} keys per cycle, all with uRPF), counters "
                        f"5, 6, 7, 16 moved by {counts[5]}, {counts[6]}, {counts[7]}, {counts[16]} while keys were "
@@ -106,13 +108,13 @@ async def rate_pairs_no_second_slot(dut):
 @cocotb.test()
 async def rate_pairs_random_arrivals(dut):
     """The same load from arrivals in 3 of every 8 cycles at random places, queued in order and offered whatever
-    the slot: the wait of each key from its first offer to its transfer is measured, and counter 16 equals the
-    second-slot cycles in which a key waited."""
+    the slot: the wait of each key from its first offer to its transfer is measured, counter 16 equals the
+    second-slot cycles in which a key waited, and the member stream's landed rate is reported."""
     top = Top(dut, "rate_pairs_random_arrivals", 92, cmd_size=13)
     bench = top.bench
     keys = top.keys
     intake = top.intake
-    routes, fib, stream = await rate_table(top)
+    routes, fib, stream, members = await rate_table(top, INCREMENTAL_LAG, MEMBER_CHANGES)
     keys.source = None
     stream.urpf_share = 1.0
     keys.rate = 1.0
@@ -123,10 +125,12 @@ async def rate_pairs_random_arrivals(dut):
     watch.clear()
     sent, pairs, waits = keys.sent, keys.pairs, keys.second_slot_waits
     arrivals.start()
-    result = await rate_run(top, incremental_batches(top, fib, routes, stream), INCREMENTAL_LAG)
+    result = await rate_run(top, incremental_batches(top, fib, routes, stream, members), INCREMENTAL_LAG,
+                            members=members)
     arrivals.stop()
     await top.drain()
     counts = moved(before, await read_counters(top))
+    members.report("pairs, random arrivals", result[0])
 
     name = "pairs, random arrivals"
     cycles, words, offered, stalls, ready_low, load = result
