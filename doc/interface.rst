@@ -162,7 +162,7 @@ Key and result packing
      - Result index (0 unless the status is hit)
    * - result
      - 27:20
-     - Matched prefix length (0 unless the status is hit)
+     - Matched prefix length (0 for a miss and a poisoned result)
    * - result
      - 29:28
      - Status: 0 miss, 1 hit, 2 poison, 3 empty group
@@ -1109,7 +1109,8 @@ A node command is checked from its header. Its posted targets stream to memory a
 command can be longer than the command buffer, while its commit targets are held in the block until the last beat
 has arrived. If a payload beat fails to fetch, or a ring reset or a write of CMD_CONS cuts the command, the posted
 targets already written stay written and the held commit targets are dropped. Since posted writes go only to free
-words, a cut command changes no version.
+words, a cut command changes no version. A write of member words is handled the same way: its posted words
+stream to the member table as their beats arrive, and its committed word is held until the last beat has arrived.
 
 On an error the block stops fetching, waits for every outstanding read burst and discards every fetched beat. The
 error completion then takes the place of a fence: it joins a group behind every earlier commit, and it is written
@@ -1117,7 +1118,8 @@ after every earlier completion and after its own token has drained, so every ear
 force when it is seen. Once its write response has arrived the block sets ``STATUS.RING_HALTED`` and ``HALT_INFO`` and
 raises the RING_HALT interrupt cause. Lookups continue. ``CMD_CONS`` points at the failing command. While the ring is
 halted, or ``CTRL.RING_EN`` is 0, software may write ``CMD_CONS``. Writing 1 to ``CTRL.RING_RESTART`` clears the halt;
-fetching resumes at ``CMD_CONS``. A restart while not halted is ignored.
+fetching resumes at ``CMD_CONS``. Beats of read bursts issued before the halt that are still outstanding at the
+restart (a halt after a failed completion write can leave some) are discarded as they arrive. A restart while not halted is ignored.
 
 An error completion whose write is answered with SLVERR or DECERR sets the CPL_WRITE_ERROR cause but is not kept, and
 the halt keeps the command's own code. A restart executes the failing command again, which posts a new error

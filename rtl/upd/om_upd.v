@@ -217,6 +217,7 @@ module om_upd #(
       .dec_beat_pop      (fetch_beat_pop),
       .dec_cmd_size      (upd_cmd_size),
       .dec_stop          (dec_stop),
+      .dec_fetch_quiet   (fetch_quiet),
       .dec_load          (ring_load),
       .dec_load_index    (ring_load_index),
       .mem_wr_valid      (mem_wr_valid),

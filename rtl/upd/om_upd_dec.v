@@ -14,6 +14,7 @@ module om_upd_dec #(
     output wire         dec_beat_pop,
     input  wire [  4:0] dec_cmd_size,
     input  wire         dec_stop,
+    input  wire         dec_fetch_quiet,
     input  wire         dec_load,
     input  wire [ 19:0] dec_load_index,
     output wire         mem_wr_valid,
@@ -286,7 +287,10 @@ module om_upd_dec #(
   wire act_ok = state_q == ST_ACT && !dec_stop && !cpl_hold && !hdr_failed_q &&
       check_code_q == OM_ERR_NONE;
   wire fence_push = act_ok && hdr_opcode == OM_OP_FENCE && seq_room && cpl_room;
-  wire error_push = state_q == ST_ERR_PUSH && !dec_stop && !cpl_hold && seq_room && cpl_room;
+  // The error completion waits until no read burst is outstanding, so it is written only after
+  // every beat fetched for the ring so far has arrived and been discarded.
+  wire error_push = state_q == ST_ERR_PUSH && !dec_stop && !cpl_hold && seq_room && cpl_room &&
+      dec_fetch_quiet;
   assign dec_tok_push = (mem_fire && mem_commit_q) || one_fire || (flip_fire && flip_last_q) ||
       fence_push || error_push;
   always @(*) begin

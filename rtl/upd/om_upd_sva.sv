@@ -251,6 +251,11 @@ module om_upd_sva #(
 
   a_r_open :
   assert property (r_fire |-> bursts_open != 5'd0);
+
+  // an error completion is queued only once every read burst has ended
+  a_error_after_bursts :
+  assert property (cpl_push && cpl_code != OM_ERR_NONE |-> bursts_open == 5'd0)
+  else $error("error completion queued with %0d read bursts outstanding", bursts_open);
   a_r_last :
   assert property (r_fire && bursts_open != 5'd0 |->
       m_axi_rlast == (burst_beat == {1'b0, burst_len[burst_rd[3:0]]}));

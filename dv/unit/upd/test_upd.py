@@ -142,6 +142,49 @@ def check_consumed(env, sw):
     check_counters(env)
 
 
+def error_token_cycle(env, sw, position):
+    """Cycle in which the token that carries the error of the command at position was taken, or None."""
+    errors = [event.seq for event in sw.model.events if event.kind == "error" and event.position == position]
+    check(errors, f"the model holds no error for the command at position {position}")
+    for channel, seq, cycle in reversed(env.log):
+        if channel == "tok" and seq == errors[-1]:
+            return cycle
+    return None
+
+
+async def post_behind_error(env, sw, rng, position, weights=(6, 2, 2, 1, 1, 1, 2, 2), commands=16):
+    """Once the error of the command at position has been acted on, fill the ring behind it.
+
+    A fetcher that had not stopped would read these commands before the halt.
+    """
+    await env.wait_for(lambda: error_token_cycle(env, sw, position) is not None, 20000, "the error's token")
+    posted = 0
+    while posted < commands and sw.space():
+        command = random_command(rng, GEOMETRY, weights)
+        if len(command) > sw.space():
+            command = model.fence_command(0xBE00 + posted)
+        await sw.post(command)
+        posted += 1
+    check(posted, "no room in the command ring behind the failing command")
+
+
+def check_fetch_stopped(env, sw, position, name):
+    """No AR request is raised after the error of the command at position was acted on, up to the restart.
+
+    The bound is the handshake of the token that carries the error: a request first seen in a later cycle
+    fails. The error joins a group only once it has been acted on, and on an error the block stops
+    fetching before the error completion joins a group. A request raised up to that cycle may be accepted
+    later, because ARVALID holds until the handshake. The error completion's write address comes at least
+    53 cycles after the token, so no request follows it either.
+    """
+    taken = error_token_cycle(env, sw, position)
+    check(taken is not None, f"{name}: the error's token was never taken")
+    late = [request for request in env.ar_requests if request.raised > taken]
+    if env.ar_raised is not None and env.ar_raised > taken:
+        late.append(f"a request raised at {env.ar_raised} and not accepted")
+    check(not late, f"{name}: read requests after the error token at cycle {taken}: {late[:4]}")
+
+
 @cocotb.test()
 async def test_stream(dut):
     """Random commands over a small ring that wraps many times, with slow and busy units."""
@@ -370,7 +413,7 @@ def ecmp_good_cases(geometry):
 
 @cocotb.test()
 async def test_malformed(dut):
-    """Every malformed case halts with its code; software repairs the ring and restarts."""
+    """Every malformed case halts with its code and stops fetching; software repairs the ring and restarts."""
     env = await start_env(dut, 2, cmd_size=7, cpl_size=4)
     env.knobs.read_latency = (1, 60)
     env.knobs.write_latency = (1, 60)
@@ -392,8 +435,10 @@ async def test_malformed(dut):
         for _ in range(rng.randint(1, 3)):
             await sw.post(random_command(rng, GEOMETRY))
         halts = env.counts["halt_event"]
+        await post_behind_error(env, sw, rng, first)
         await expect_halt(env, code, opcode, index)
         check(env.counts["halt_event"] == halts + 1, f"{name}: no single halt event")
+        check_fetch_stopped(env, sw, first, name)
         if number % 2:
             # skip the command by moving the consumer index
             await write_cons(env, sw.index_of(first + len(beats)))
@@ -410,7 +455,7 @@ async def test_malformed(dut):
 
 @cocotb.test()
 async def test_fetch_errors(dut):
-    """SLVERR and DECERR act only when execution reaches the command holding the beat."""
+    """SLVERR and DECERR act only when execution reaches the command holding the beat, and stop fetching."""
     env = await start_env(dut, 3, cmd_size=7, cpl_size=3)
     env.knobs.read_latency = (1, 120)
     rng = random.Random(SEED + 3)
@@ -441,7 +486,9 @@ async def test_fetch_errors(dut):
         first = await sw.post(beats, resps)
         for _ in range(rng.randint(1, 3)):
             await sw.post(random_command(rng, GEOMETRY), {0: model.RESP_SLVERR} if rng.random() < 0.5 else None)
+        await post_behind_error(env, sw, rng, first)
         await expect_halt(env, code, opcode, sw.index_of(first))
+        check_fetch_stopped(env, sw, first, name)
         # the error was transient: the beats read fine on the next try
         for position in range(first, len(sw.stream)):
             sw.rewrite(position, sw.stream[position][0])
@@ -452,31 +499,55 @@ async def test_fetch_errors(dut):
         check(not env.halted, f"{name}: halted again after the repair")
 
     # halt and restart while read bursts are still in flight: their beats must be dropped
+    # A failed fence completion halts the ring only at the next command boundary and fetching goes on
+    # until then, so with a long read latency and the ring kept full the halt meets outstanding bursts.
     env.knobs.read_latency = (300, 500)
     env.knobs.write_latency = (1, 4)
     in_flight = 0
     for attempt in range(4):
+        name = f"failed fence completion with bursts in flight {attempt}"
         await env.settle()
-        first = await sw.post(model.fence_command(attempt), {0: model.RESP_SLVERR})
-        while True:
-            command = random_command(rng, GEOMETRY)
-            if len(command) > sw.space():
-                break
-            await sw.post(command)
-        await env.wait_for(lambda: env.halted, 20000, "the halt")
-        in_flight += len(env.read_bursts)
-        check(env.cmd_cons == sw.index_of(first) and env.halt_code == model.ERR_SLVERR, "halt")
-        await env.wait_for(lambda: env.expect_empty(), 2000, "the error completion")
-        sw.rewrite(first, sw.stream[first][0])
+        env.b_errors.append(model.RESP_SLVERR)
+        first = await sw.post(model.fence_command(0xF100 + attempt))
+        fence = [event for event in sw.model.events if event.kind == "fence" and event.position == first][-1]
+        deadline = env.cycle + 20000
+        command = random_command(rng, GEOMETRY)
+        while not env.halted:
+            check(env.cycle < deadline, f"{name}: no halt after the failed completion")
+            if len(command) <= sw.space():
+                await sw.post(command)
+                command = random_command(rng, GEOMETRY)
+            else:
+                await env.cycles(1)
+        halted_at = env.cycle
+        check(env.counts["cpl_error"] == attempt + 1, f"{name}: no completion write error event")
+        check(env.halt_code == model.ERR_SLVERR and env.halt_opcode == model.OP_FENCE,
+              f"{name}: halt code {env.halt_code} opcode {env.halt_opcode}")
+        halt_before(env, sw, boundary_position(sw, env.cmd_cons, first))
+        await env.cycles(rng.choice((0, 0, rng.randint(1, 150))))
+        check(not env.idle, f"{name}: RING_IDLE with a held completion")
+        late = [request for request in env.ar_requests if request.raised > halted_at]
+        check(not late, f"{name}: read requests while halted: {late[:4]}")
+        restarted_at = env.cycle
         await restart(env, sw)
-    await env.settle()
+        in_flight += len(env.read_bursts)
+        await env.settle()
+        written = [cycle for channel, seq, cycle in env.log if channel == "cpl" and seq == fence.seq]
+        check(len(written) == 2 and written[1] > restarted_at,
+              f"{name}: the held completion was written at {written}, restart at {restarted_at}")
+        done = [(channel, seq) for channel, seq, cycle in env.log if cycle > restarted_at]
+        check(len(done) == len(set(done)), f"{name}: a write, token or completion done twice")
+        check_consumed(env, sw)
+    dut._log.info("read bursts in flight at the restarts: %d", in_flight)
     check(in_flight > 0, "no read burst was in flight at a restart")
     env.knobs.read_latency = (1, 120)
 
     # a malformed command ahead of a failed beat halts with its own code
     first = await sw.post(model.reassign_command(9, 0, 0))
     await sw.post(model.fence_command(3), {0: model.RESP_SLVERR})
+    await post_behind_error(env, sw, rng, first)
     await expect_halt(env, model.ERR_LEVEL, model.OP_REASSIGN, sw.index_of(first))
+    check_fetch_stopped(env, sw, first, "malformed command ahead of a failed beat")
     check_counters(env)
 
 

@@ -55,6 +55,19 @@ class Knobs:
         self.member_land_slow_delay = (100, 300)
 
 
+class ReadRequest:
+    """One AR request: raised is the first cycle ARVALID was seen, accepted the cycle of its handshake."""
+
+    def __init__(self, address, beats, raised, accepted):
+        self.address = address
+        self.beats = beats
+        self.raised = raised
+        self.accepted = accepted
+
+    def __repr__(self):
+        return f"read({self.address:#x}+{self.beats}, raised {self.raised}, accepted {self.accepted})"
+
+
 class HostMemory:
     def __init__(self):
         self.beats = {}
@@ -100,6 +113,8 @@ class UpdEnv:
         # host memory ports
         self.read_bursts = deque()
         self.r_beat = None
+        self.ar_requests = []
+        self.ar_raised = None
         self.write_addresses = deque()
         self.write_data = deque()
         self.write_responses = deque()
@@ -381,9 +396,14 @@ class UpdEnv:
         knobs = self.knobs
         arready = 1 if self._rand(knobs.arready) else 0
         dut.m_axi_arready.value = arready
+        # a request is raised in the first cycle ARVALID is seen high after reset or a handshake
+        if out["m_axi_arvalid"] and self.ar_raised is None:
+            self.ar_raised = now
         if out["m_axi_arvalid"] and arready:
             address = int(dut.m_axi_araddr.value)
             beats = out["m_axi_arlen"] + 1
+            self.ar_requests.append(ReadRequest(address, beats, self.ar_raised, now))
+            self.ar_raised = None
             if not self.init_done:
                 self.reads_before_init += 1
             ring_end = self.cmd_base + (BEAT_BYTES << self.cmd_size)
@@ -695,6 +715,7 @@ class UpdEnv:
         """Forget everything in flight, as after a power-up reset of the whole block."""
         self.read_bursts.clear()
         self.r_beat = None
+        self.ar_raised = None
         self.write_addresses.clear()
         self.write_data.clear()
         self.write_responses.clear()
