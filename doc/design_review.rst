@@ -8,7 +8,9 @@ commit-token scheme, done in the same way after the tokens were built, added R-1
 update-ordering rules of the specification (commit groups, fences without a barrier, the completion queue, retries
 and ring reset) by a reader who had no part in them and did not read the RTL added R-22 to R-33. The plan of the
 source-address uRPF lookup was reviewed in the same way before its RTL was written, by a reader given the
-requirements, the plan and the specification of release 1.0, which added R-34 to R-37. The last column names the test
+requirements, the plan and the specification of release 1.0, which added R-34 to R-37. The plan of weighted ECMP
+member resolution was reviewed the same way, by a reader given the requirements, the plan and the specification of
+release 1.1, which added R-38 to R-42. The last column names the test
 or run that covers each finding, or says that none does yet.
 
 .. list-table::
@@ -319,3 +321,50 @@ or run that covers each finding, or says that none does yet.
        for every key; GEOMETRY still gives 52 and VERSION gives 1.1.
      - Every top-level test reads the latency from GEOMETRY and checks every result against it; ``csr_unit`` checks
        VERSION.
+   * - R-38
+     - Member word 51 holds slot 102, the last of live group g, and slot 103. A committed write of slot 102 alone has
+       one token cycle and must write all 72 bits without knowing slot 103: if slot 103 is live, group h's flows get
+       a wrong index as a hit; a posted write to slot 103 that merged by reading word 51 before the token would lose
+       the commit; and if word 51 is uncorrectable, a merge re-encodes the damaged partner and lookups get a wrong
+       member instead of poison.
+     - high
+     - The 64-bit word is the unit of every member write and carries both slots from the command. Group bases are
+       even, so no word holds slots of two groups, and posted member words go only to words that no group entry
+       covers. An odd base halts the ring with code 13.
+     - ``top_ecmp_committed_words`` (committed one-word writes beside live neighbouring groups, a posted block after
+       a commit in the ring), ``top_ecmp_in_place`` (an uncorrectable member word repaired by a committed write; an
+       in-place change that moves only the flows of its word), ``top_ecmp_malformed`` (odd base), ``upd_unit_malformed``.
+   * - R-39
+     - With the window at indices 0 to 4,095, a key with no route leaves om_res as a miss with index 0, which lies in
+       the window, so every miss would report an empty group 0, and once group 0 has members, unrouted traffic gets
+       a next hop.
+     - medium
+     - Only a destination answer with status hit is resolved.
+     - ``top_ecmp_window_zero_bounds`` (window at BASE 0 with misses, poisoned answers and hits on group 0), ``res_unit``.
+   * - R-40
+     - Group and member reads done the way the directory does them (a request register, the RAM's address register,
+       raw data and flips registered, correction in the next stage) take five cycles, so the result would transfer
+       57 edges after its key, one over the 56-cycle limit, and 58 with the multiply and the add apart.
+     - medium
+     - The group RAM is addressed from om_res's stage-49 logic without a request register, and the multiply and the
+       base add are one carry-save sum registered as the member request, so the result transfers at edge 56. GEOMETRY
+       and VERSION give 56 and 1.2.
+     - Every top-level test reads the latency from GEOMETRY and checks every result against it; ``make synth`` and
+       ``make pnr-om_ecmp`` time the merged paths at 400 MHz.
+   * - R-41
+     - On a geometry with 1,024 group entries, a route to window base + 2,000 read entry 976 and returned another
+       group's member as a hit, and the reference model had no answer for it.
+     - medium
+     - A group number at or above the group table's size gives a poisoned result without a read, logged as a format
+       error of the group table.
+     - ``top_ecmp_window_zero_bounds`` (group numbers 1,023, 1,024 and 4,095 on the simulation geometry),
+       ``ecmp_unit``.
+   * - R-42
+     - The plan stated that each slot receives 64 or 65 of the 65,536 hash values, which holds only for sizes 1,009
+       to 1,024; size 1,000 gives 65 or 66 and size 3 gives 21,845 or 21,846, so a check built on it fails every
+       smaller group.
+     - low
+     - Stated instead: two slots of one group receive numbers of mixed hash values that differ by at most one, so a
+       member with *w* slots of *n* gets its share *w* / *n* to within *w* / 65,536.
+     - ``make model-test`` (all 65,536 mixed values counted per slot for the tested sizes, bound checked exactly);
+       the measured member shares over random flow hashes are reported by the ECMP random-table rows.

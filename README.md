@@ -1,33 +1,34 @@
 # Omegna-LPM
 
 Omegna-LPM is an algorithmic longest-prefix-match engine for IPv4 and IPv6 forwarding. It answers one lookup per
-clock at a fixed latency of 52 cycles, over 4,096 VRFs and prefixes from /0 to /128. The table is held as
+clock at a fixed latency of 56 cycles, over 4,096 VRFs and prefixes from /0 to /128. The table is held as
 address-block bins found through a perfect hash, with up to four hybrid trie-trees per bin, in eight levels of
 SECDED-protected on-chip memory. Software updates the table without stopping lookups by posting commands on a ring in
 host memory. The method follows "SHIP: A Scalable High-performance IPv6 Lookup Algorithm that Exploits Prefix
 Characteristics" (Sections IV and V). A key may also ask for a lookup of its source address, for a loose unicast
-reverse-path-forwarding (uRPF) check, at half the lookup rate.
+reverse-path-forwarding (uRPF) check, at half the lookup rate. A route may name a weighted ECMP group, and the block
+then returns one member's result index, chosen from a flow hash that the key carries.
 
-This is release 1.1: release 1.0 with the source-address uRPF lookup. Every target of the requirements is met by the
+This is release 1.2: release 1.1 with weighted ECMP member resolution. Every target of the requirements is met by the
 figures under Measured results, each with the make target that measured it, and the known issues list the weaknesses
 that remain.
 
 ```
- keys --> om_kin --> om_dir ------> om_eng 0..3 (8 levels) --> om_res --> results
-  AXI4-S     |  ^       |   roots      | requests ^ words        ^      AXI4-S
-             |  |       +-> om_spt ----|----------|--------------+
+ keys --> om_kin --> om_dir ------> om_eng 0..3 (8 levels) --> om_res <--> om_ecmp
+  AXI4-S     |  ^       |   roots      | requests ^ words        ^   |      (groups, members)
+             |  |       +-> om_spt ----|----------|--------------+   +--> results, AXI4-S
              |  |                      v          |
              |  | tokens            om_mem (8 levels x tiles, ECC, scrub)
              |  |                      ^ posted and commit writes
-             |  +------- om_upd -------+--> om_dir, om_spt
+             |  +------- om_upd -------+--> om_dir, om_spt, om_ecmp
              |              ^ AXI4 master: command and completion rings
              +---------- om_csr <-- AXI4-Lite; irq
 ```
 
 ## Features
 
-- One lookup per clock, no stall inside the pipeline, one fixed latency of 52 cycles for every key and table, with
-  or without uRPF.
+- One lookup per clock, no stall inside the pipeline, one fixed latency of 56 cycles for every key and table, with
+  or without uRPF, resolved through an ECMP group or not.
 - IPv4 and IPv6 keys with a 12-bit VRF; bin width per family from 8 to 24 bits.
 - Perfect-hash directory with two displacement banks and 16,384 bin records; four group engines walking trie nodes
   with Selective Node Merge (strides 1 to 10, up to five LtoH and five HtoL entries, nodes that skip bits) and reduced
@@ -37,6 +38,12 @@ that remain.
   source address in the same VRF, so both answers come from one version; its one result carries both answers and a
   verdict (pass, fail, or unknown on a poisoned source walk), with an option to pass on the VRF default and a
   register-set range of discard result indices that fail, for source-based blackhole routes.
+- Weighted ECMP member resolution: result indices in a register-set window of 4,096 name groups; a group table
+  (4,096 entries of base and size) and a member table (16,384 slots of 20-bit result indices, two per SECDED word)
+  in om_ecmp; the slot base + ((mixed hash x size) >> 16) from a 16-bit flow hash mixed with a seed register, so a
+  member's share of the flows follows its number of slots; empty groups reported as such; group entries written as
+  commits and member words posted or committed one word at a time, so a group changes make-before-break or one
+  member at a time without a mixed state.
 - Hitless updates from a command ring: posted writes in idle memory cycles, commits gathered into groups that one
   token carries through the pipeline, so that every lookup answers from exactly one version; node commands whose
   commit targets (up to four, at distinct levels) go into force in one group, or not at all if the command is cut;
@@ -44,8 +51,30 @@ that remain.
   commands behind them; halts on malformed commands; soft ring reset.
 - SECDED (72,64) on every RAM, poisoned misses on uncorrectable errors, a scrubber per RAM that keeps its pace at full
   load and under a steady update stream to its tile or RAM, an error log with a held uncorrectable address per RAM, counters and an interrupt.
-- Geometries: full (16 tiles of 1,024 words per level), simulation (16 tiles of 256 words) and place-and-route
-  (2 tiles of 256 words), selected by parameters of `om_top`.
+- Geometries: full (16 tiles of 1,024 words per level, 4,096 groups, 16,384 member slots), simulation (16 tiles of
+  256 words, 1,024 groups, 4,096 slots) and place-and-route (2 tiles of 256 words, 256 groups, 1,024 slots), selected
+  by parameters of `om_top`.
+
+## Key and result
+
+The key is one 304-bit beat and the result one 96-bit beat. The specification (`doc/interface.rst`, Key and result
+packing) gives every field and rule.
+
+| Stream | Bits | Field |
+| --- | --- | --- |
+| key | 127:0 | destination address (IPv4 in 31:0) |
+| key | 143:128 | tag |
+| key | 155:144, 156 | VRF, family |
+| key | 157, 158 | uRPF request, allow the VRF default |
+| key | 287:160 | source address |
+| key | 303:288 | flow hash |
+| result | 19:0 | result index (the member's when resolved) |
+| result | 27:20 | matched length |
+| result | 29:28 | status: miss, hit, poison, empty group |
+| result | 30 | resolved through an ECMP group |
+| result | 47:32 | tag |
+| result | 79:48 | source index, length and status, uRPF verdict |
+| result | 91:80 | ECMP group number |
 
 ## Layout
 
@@ -84,9 +113,9 @@ by unit, equivalence of each routed netlist, gate-level tests). The tools and th
 
 `make pnr` takes the place-and-route geometry of `om_top` (two 256-word tiles per level, RAM wrappers on the ASAP7
 fakeram and fakeregfile macros) through synthesis and the stock OpenROAD flow at 400 MHz, timed at the slow (WC) and
-fast (BC) corners with separate minimum and maximum delays on every port. After synthesis this build has 802,107
+fast (BC) corners with separate minimum and maximum delays on every port. After synthesis this build has 819,182
 cells, so it is laid out unit by unit from one configuration and the constraints of `syn/om_top.sdc`: om_kin, om_dir,
-om_spt, om_eng (one of four engines), om_mem_level (one of eight levels), om_res, om_upd and om_csr. The glue of
+om_spt, om_eng (one of four engines), om_mem_level (one of eight levels), om_res, om_ecmp, om_upd and om_csr. The glue of
 `om_top` and of `om_mem` around its levels is not laid out. A unit passes when its setup slack at WC and hold slack
 at BC are not negative, the router reports no DRC violation, every net of the final layout is routed, and the routed
 netlist is proved equal to its RTL. Routing is judged on the final layout by two checks: OpenROAD reads the DEF that
@@ -102,8 +131,9 @@ every register at x in the simulator and checks that every control output is kno
 sweep after it, and that the key port opens once lookups are enabled. The table test (`netlist_table` of
 `dv/tests_netlist.txt`, `dv/top/test_top_netlist.py`) runs the top-level testbench through the ports: reset and
 clearing sweep, a 400-route table loaded through the command ring and closed by a fence and its completion, 7,200
-lookups, sixteen rounds of route changes under lookups (about half of all keys with uRPF), each closed by its own fence and completion, and the
-counters, with every result checked against the reference model. It runs on the simulator's two-state compiled model
+lookups, sixteen rounds of route changes under lookups (about half of all keys with uRPF), each closed by its own
+fence and completion, and the counters. A quarter of its routes name ECMP groups (24 groups with members, some
+empty), and each round also moves two groups to new slot blocks and rewrites one member word of two others in place, with every result checked against the reference model. It runs on the simulator's two-state compiled model
 from a random start, because the four-state simulator took over half a second per cycle with the cocotb testbench on
 this netlist (see `tools/README.rst`). The target fails when either test fails, crashes or times out. A shorter run
 of the same test (1,800 lookups and four rounds) is part of `make test`, on the RTL at the same geometry
@@ -145,23 +175,24 @@ at 65,535 cycles.
 
 | Figure | Target | Measured | Target of make |
 | --- | --- | --- | --- |
-| Key-to-result latency | at most 56 cycles, one value | 52 cycles for every result checked, with and without uRPF, the value that GEOMETRY gives | `make test` (every top-level test reads GEOMETRY and checks each result) |
+| Key-to-result latency | at most 56 cycles, one value | 56 cycles for every result checked, with and without uRPF, resolved through an ECMP group or not, the value that GEOMETRY gives | `make test` (every top-level test reads GEOMETRY and checks each result) |
 | Bytes per prefix, 256k IPv6 + 64k IPv4 at full geometry | at most 14 | 11.90 | `make fit` |
-| No intake stall at 75% offered load with updates; node-word writes, mostly posted stream | none; at least one every 4 cycles | none; 0.514 per cycle, the whole offered rate | `make test` (`top_rate75`) |
-| The same on a 58k table over 20,000 cycles, the builder's incremental stream (in-place commits, copy-on-write blocks, records, a fence every 16 updates); the table's node words are loaded by the backdoor | none; at least one every 4 cycles | none; 0.325 per cycle, the whole offered rate | `make test` (`top_rate75_incremental`) |
-| The same, in-place leaf commits alone over levels and engines | none; at least one every 4 cycles | none; 0.326 per cycle, the whole offered rate | `make test` (`top_rate75_leaf_commits`) |
-| With uRPF on every key, 75% slot load (37.5% of cycles offer a key) with the builder's incremental stream on a 58k table, from a pipe that offers no key in a second slot | no intake stall; at least one node-word write every 4 cycles | none (counters 5, 6, 7 and 16 still); 0.306 node words per cycle at a slot load of 0.775 | `make test` (`top_urpf_rate75`) |
-| The same with random arrivals that ignore the second slot: wait per key from first offer to transfer | measured, no target | mean 0.401 cycles, maximum 1 (40.1% of keys waited, all in second slots); no stall; 0.321 node words per cycle | `make test` (`top_urpf_rate75_random`) |
+| No intake stall at 75% offered load with updates; node-word writes, mostly posted stream. In this row and the four below every route names an ECMP group, so every hit is resolved, and a stream of member words (posted blocks and committed single words) and group commits runs beside the route stream | none; at least one every 4 cycles | none; 0.434 node words per cycle, the whole offered rate; member words landed 0.042 per cycle, 4.44 group commits per 1,000 cycles; 5,335 of 5,335 hits resolved | `make test` (`top_rate75`) |
+| The same on a 58k table over 20,000 cycles, the builder's incremental stream (in-place commits, copy-on-write blocks, records, a fence every 16 updates); the table's node words are loaded by the backdoor | none; at least one every 4 cycles | none; 0.267 node words per cycle, the whole offered rate; member words 0.050 per cycle, 4.37 group commits per 1,000 cycles | `make test` (`top_rate75_incremental`) |
+| The same, in-place leaf commits alone over levels and engines | none; at least one every 4 cycles | none; 0.265 node words per cycle, the whole offered rate; member words 0.057 per cycle, 4.15 group commits per 1,000 cycles | `make test` (`top_rate75_leaf_commits`) |
+| With uRPF on every key, 75% slot load (37.5% of cycles offer a key) with the builder's incremental stream on a 58k table, from a pipe that offers no key in a second slot | no intake stall; at least one node-word write every 4 cycles | none (counters 5, 6, 7 and 16 still); 0.255 node words per cycle; member words 0.065 per cycle, 4.35 group commits per 1,000 cycles (see the known issues) | `make test` (`top_urpf_rate75`) |
+| The same with random arrivals that ignore the second slot: wait per key from first offer to transfer | measured, no target | mean 0.384 cycles, maximum 1 (all in second slots); no stall; 0.273 node words per cycle; member words 0.052 per cycle | `make test` (`top_urpf_rate75_random`) |
+| Spread of a weighted group: each member's share of random flow hashes against its weight | two slots of a group receive numbers of mixed hash values that differ by at most one (checked over all 65,536 values); shares from traffic reported | the bound holds exactly for sizes 1, 2, 3, 1,000, 1,009, 1,023, 1,024 and five random sizes; from traffic, the largest deviation of a member's measured share from its weight is 1.9 standard errors over 14 members of 4 groups (`top_rate75_incremental`; weights 6 and 1 of 7 gave 0.848 and 0.152 against 0.857 and 0.143 over 1,728 results), 2.2 over 21 members (`top_ecmp_random_29k`) and 0.9 over 8 members (`top_ecmp_random_58k`) | `make model-test`, `make test` (`top_rate75_incremental`, `top_ecmp_random_29k`, `top_ecmp_random_58k`) |
 | Each tile gets a write slot at 75% load and above | at least once every 64 cycles | while anything waits no run of lookup slots is longer than BUBBLE (63 after reset), with or without uRPF; keys without uRPF see the bubble after 62 | `make test` (`kin_unit`, `top_urpf_pairs_meet`, `top_latency`), `make formal` (om_kin) |
 | A memory level's scrub pass beside a steady posted stream to one tile at 75% load, with a planted single-bit error in that tile | within the specification's bound with updates waiting (1,361,528 cycles at BUBBLE 63), error corrected; no stall and a node word every 4 cycles | first pass in 7,003 cycles, error corrected; no stall; 0.383 node words per cycle | `make test` (`top_scrub_posted_stream`) |
-| Test-plan cover points | none at zero | 122 points (14 of them for uRPF verdicts and source answers), none at zero | `make cover` |
-| Proofs | proved, or bounded with the depth stated | 10 proved; the update engine bounded to depth 24 | `make formal` |
-| Worst setup slack, full geometry, ASAP7 slow corner, 400 MHz | not negative | +68 ps by ideal clocks before buffering; +106 ps by the synthesis tool's layout estimate (see the known issues) | `make synth` |
-| Cells after synthesis, full geometry | — | 1,053,462 | `make synth` |
+| Test-plan cover points | none at zero | 145 points (14 of them for uRPF verdicts and source answers, 23 for ECMP), none at zero | `make cover` |
+| Proofs | proved, or bounded with the depth stated | 12 proved (two of om_ecmp's table scheduling); the update engine, with the two ECMP commands, bounded to depth 24 | `make formal` |
+| Worst setup slack, full geometry, ASAP7 slow corner, 400 MHz | not negative | +141 ps by ideal clocks before buffering; +129 ps by the synthesis tool's layout estimate (see the known issues) | `make synth` |
+| Cells after synthesis, full geometry | — | 1,069,927 | `make synth` |
 | Line and branch coverage per unit | at least 90% of lines and of branches | 99.6% to 100% of lines and 98.5% to 100% of branches in every unit, with no waiver (see `make coverage` above) | `make coverage` |
 | Mutants (deliberate test bugs, `dv/mutants`) | every row killed, at most two waived with a proof | 44 killed (40 drawn, 12 of them over the lines that uRPF, the scrub age and om_csr's counter read map changed; 4 hand-placed for the posted-write and fence-drain tests), 2 waived with an equivalence proof (M07, M36) | `make mutants` |
-| Layout at the place-and-route geometry, per unit: setup WNS at WC, hold WNS at BC, router DRC, unrouted nets and wiring faults | no negative slack, no violation, every net routed | met in every unit (setup from +342 ps in om_upd, hold from +17.2 ps in om_eng, 0 violations, 0 unrouted nets, 0 wiring faults, see the table below) | `make pnr` |
-| Synthesized netlist of `om_top` at the place-and-route geometry: reset from x, and one top-level test | every control output known after reset; the test passes | both pass; the table test checked 17,111 answers (11,388 keys, 5,723 of them with uRPF) over 22,622 cycles, 103 s with its model build; synthesis 161 s, 802,107 cells | `make pnr-gate` |
+| Layout at the place-and-route geometry, per unit: setup WNS at WC, hold WNS at BC, router DRC, unrouted nets and wiring faults | no negative slack, no violation, every net routed | met in every unit (setup from +492 ps in om_spt, hold from +17.2 ps in om_eng, 0 violations, 0 unrouted nets, 0 wiring faults, see the table below) | `make pnr` |
+| Synthesized netlist of `om_top` at the place-and-route geometry: reset from x, and one top-level test | every control output known after reset; the test passes | both pass; the table test checked 18,268 answers (12,128 keys, about half of them with uRPF; 3,284 results resolved through ECMP groups and 281 empty-group results) over 24,383 cycles, 116 s with its model build; synthesis 194 s, 819,182 cells | `make pnr-gate` |
 
 The layout figures of each unit come from `make pnr` (or `make pnr-UNIT`) on the current RTL, with both routing
 checks. Cells include the buffers of the clock tree and of timing repair, and the macros, but not the tap and filler
@@ -171,18 +202,21 @@ blocks M5 behind the pins (`syn/pnr/om_upd.mk`); without that the router left ov
 
 | Unit | Cells (macros) | Area (um²) | Utilization | Setup WNS at WC | Hold WNS at BC | Router DRC | Unrouted nets, wiring faults |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| om_kin | 2,682 (0) | 348 | 54% | +1,393 ps | +23.6 ps | 0 | 0 of 3,016 nets, 0 |
+| om_kin | 2,843 (0) | 369 | 54% | +1,389 ps | +26.1 ps | 0 | 0 of 3,195 nets, 0 |
 | om_dir | 33,886 (38) | 18,352 | 42% | +604 ps | +19.1 ps | 0 | 0 of 37,286 nets, 0 |
 | om_spt | 94,180 (8) | 40,206 | 41% | +492 ps | +19.9 ps | 0 | 0 of 94,752 nets, 0 |
 | om_eng | 94,360 (0) | 11,314 | 50% | +654 ps | +17.2 ps | 0 | 0 of 98,221 nets, 0 |
 | om_mem_level | 54,083 (4) | 13,798 | 44% | +815 ps | +20.0 ps | 0 | 0 of 56,492 nets, 0 |
-| om_res | 21,050 (0) | 3,046 | 44% | +750 ps | +24.8 ps | 0 | 0 of 21,321 nets, 0 |
-| om_csr | 17,695 (0) | 2,560 | 47% | +932 ps | +27.7 ps | 0 | 0 of 18,280 nets, 0 |
-| om_upd | 36,913 (10) | 7,808 | 46% | +342 ps | +19.8 ps | 0 | 0 of 38,155 nets, 0 |
+| om_res | 25,492 (0) | 3,678 | 44% | +869 ps | +18.9 ps | 0 | 0 of 25,789 nets, 0 |
+| om_ecmp | 10,243 (9) | 4,669 | 42% | +828 ps | +27.6 ps | 0 | 0 of 11,343 nets, 0 |
+| om_csr | 18,578 (0) | 2,743 | 47% | +974 ps | +20.3 ps | 0 | 0 of 19,242 nets, 0 |
+| om_upd | 40,896 (10) | 8,291 | 48% | +652 ps | +27.4 ps | 0 | 0 of 42,143 nets, 0 |
 
-In the last runs of om_dir, om_spt, om_eng, om_mem_level, om_csr and om_upd, place and route took between 1.6 and 22
-minutes a unit on 4 threads, on a machine shared with other work, the two routing checks 5 to 63 s, and an equivalence
-proof up to 2.2 minutes.
+om_kin, om_res, om_ecmp, om_csr and om_upd were laid out again on the RTL of this release; the figures of om_dir,
+om_spt, om_eng and om_mem_level are from release 1.1, whose RTL of those units this release does not change. In the
+runs of this release place and route took 1 to 2.6 minutes a unit on 4 threads, on a machine shared with other work,
+the two routing checks 3 to 8 s and an equivalence proof 1 to 16 s. In earlier runs of om_dir, om_spt, om_eng and
+om_mem_level place and route took up to 22 minutes and an equivalence proof up to 2.2 minutes.
 
 ## Known issues
 
@@ -208,20 +242,46 @@ targets not yet measured, and weaknesses found:
   and with the scrubber off, so a lookup error that meets a scrub entry of the same RAM is not covered there.
 - `top_urpf_zero_length` gives a bin a default of length 0 by changing the builder's record before the load, because
   the builder never makes one; its expected answers are fixed values, not the reference model's.
-- `make synth` meets the clock with little room. By the synthesis tool's layout estimate the worst path (+106 ps) is
-  one that the scrub age added: from the SCRUB register through a memory level's scrubber and the scheduler's choice
-  of the posted-queue head to the posted FIFO's entries (nets of fanout 251 and 303). Registering the aged access's
-  tile decode per tile would cut it; that was not tried. By ideal clocks the worst endpoint (+68 ps) is om_leaf's word
-  error flag, behind unbuffered nets of fanout 62 to 132. The worst paths move between syntheses of designs that
-  differ elsewhere: the synthesis before om_csr's counter read map changed (which adds 72 cells to om_csr synthesized
-  alone) gave +62 ps by the estimate, from a RAM read-row register in a memory level (a net of fanout 286 behind one
-  gate) through the tile crossbar and the SECDED decoder to the correction flips in om_mem, which has no simple cut
-  (the same family gave +47 ps and +25 ps earlier), then +75 ps on the scrub path, and +236 ps by ideal clocks in
-  om_leaf's suffix compare. Two rounds of cuts were made in release 1.0 (om_csr's counters, error log pop and overflow
-  count, then its LOG_OVERFLOW cause and om_res's choice of the best engine); the paths still within a tenth of the
-  period are listed here rather than cut again. The uRPF paths are not among them: the key port's ready decision, the
-  join in om_res and the new counters have more than 500 ps of slack. The full geometry has not been through place and
-  route.
+- `make synth` meets the clock with little room. By the synthesis tool's layout estimate the worst path (+129 ps) is
+  the one that the scrub age added in release 1.1: from the SCRUB register through a memory level's scrubber and the
+  scheduler's choice of the posted-queue head to the posted FIFO's entries. Registering the aged access's tile decode
+  per tile would cut it; that was not tried. By ideal clocks the 20 worst endpoints (+141 to +155 ps) are all in
+  om_csr's error log, from a staging entry's valid flag through the choice of the lowest of now 13 RAMs to the log
+  FIFO's entries. The worst paths move between syntheses of designs that differ elsewhere: a synthesis of this
+  release's RTL before a change in om_upd's error-completion condition gave +162 ps by ideal clocks in om_ecmp (the
+  stage-51 multiply and base add into the member request, whose final adder came out as a ripple chain) and +65 ps by
+  the estimate, from om_upd's command data to a memory level's commit queue; release 1.1 gave +68 and +106 ps, and
+  earlier syntheses +47 to +236 ps in om_mem and om_leaf. Two rounds of cuts were made in release 1.0 (om_csr's
+  counters, error log pop and overflow count, then its LOG_OVERFLOW cause and om_res's choice of the best engine); the
+  paths still within a tenth of the period are listed here rather than cut again. om_res's stage-49 request, which
+  addresses the group RAM without a request register, is not among the 20 worst endpoints by ideal clocks. The full
+  geometry has not been through place and route.
+- The node-word target with a member stream beside it has little room: `top_urpf_rate75` writes 0.255 node words
+  per cycle against the target of 0.25 while 0.065 member words land per cycle. Member words take the place of node
+  words almost one for one in the rate rows, because the testbench's update streams keep three batches in flight and
+  every word offered is written; a trial outside the suite with twice the member changes per batch gave 0.234 node
+  words per cycle, below the target. The rate rows run the member stream chosen before any run (two member changes
+  per batch of route updates, eight in `top_rate75`).
+- Release 1.1 queued an error completion while read bursts of the ring could still be outstanding, contrary to the
+  specification (Errors on the ring); a command refused from its first beat, long enough to span several bursts,
+  showed it (`top_ecmp_malformed_long`, with a node command as well as member writes). Release 1.2 queues it only when
+  no burst is outstanding, and the om_upd checker asserts it. The unit test's restart with read bursts in flight,
+  which had relied on the old order, now halts the ring through a failed completion write instead, which still leaves
+  bursts outstanding at the restart.
+- The measured member shares from random flow hashes are reported, not checked; the exact bound on the spread is
+  checked in the reference model over all 65,536 mixed values (`make model-test`).
+- The testbench does not notice a test that posts member words into a word that a live group covers; only the
+  group planner's self-test checks that rule. The random ECMP update stream (`top_ecmp_update_stream`) posts each
+  batch after the previous fence has completed, so group changes behind a fence that is still draining run only in
+  the netlist table test and the directed rows.
+- While group entries and member words change, the cover model's own walk often disagrees with the scoreboard's
+  accepted answer (about 4,000 of 10,800 keys in `top_ecmp_make_before_break`), and those keys count no cover point.
+  Checking is not affected.
+- om_ecmp's clearing sweep takes 8,192 cycles at the full geometry (8,192 member words), the specification's limit
+  for the sweep. The ECMP tables were simulated at the simulation and place-and-route geometries only; the full
+  geometry goes through lint, the elaboration check and synthesis.
+- No mutant row was drawn over om_kin's changed lines (the flow hash register and widths): none of them is a control
+  line, and the draw script takes half of each draw from control lines.
 - The glue of `om_top` and `om_mem` is not laid out. The table test on the synthesized netlist runs on the
   simulator's two-state compiled model from a random start, because the four-state simulator took 0.5 to 2 s a cycle
   on that netlist with the testbench attached, so only the reset test starts that netlist from x.
