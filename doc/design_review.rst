@@ -239,7 +239,7 @@ or run that covers each finding, or says that none does yet.
        are pending, and each is judged at the head of the queue against ``CPL_CONS`` of the cycle before.
      - ``top_ring_reset_cpl_queued`` (a reset behind a full completion ring, behind a fence waiting for room, behind
        a failed write) and ``top_ring_reset_draining`` (a reset written once ``CMD_CONS`` is past a fence and fewer
-       than 44 cycles after the last key that missed the commit ahead of it, so that the fence's token is still
+       than 53 cycles (44 before release 1.2) after the last key that missed the commit ahead of it, so that the fence's token is still
        draining: with room the completion is written before ``RING_RESET_DONE``, with the ring full it is written
        when ``CPL_CONS`` is advanced before the token drains and dropped when it is not).
    * - R-28

@@ -28,7 +28,7 @@ HOLD_CYCLES = 1500
 BUSY_BUBBLE = 20
 PADDING_RUN = 64
 # a fence's token passes the last memory read this many cycles after it enters
-TOKEN_DRAIN = 44
+TOKEN_DRAIN = defs.OM_STAGE_LAST_READ + 1
 
 
 async def bring_up(top, routes, bubble=None):
@@ -1543,8 +1543,8 @@ async def ring_reset_token_draining(dut):
     """Ring resets written while the token of a fence is still draining. An in-place commit and the fence are
     posted, CMD_CONS is read past the fence (so the fence has started and its completion is queued), and the reset
     follows. Keys of the commit are looked up in every cycle, so the last of them that missed the commit bounds
-    the entry of the fence's token from below, and the reset write must be answered fewer than 44 cycles after
-    that key. With room in the completion ring the completion is written before RING_RESET_DONE. With the ring
+    the entry of the fence's token from below, and the reset write must be answered fewer than TOKEN_DRAIN cycles
+    after that key. With room in the completion ring the completion is written before RING_RESET_DONE. With the ring
     full it is written when software advances CPL_CONS during the reset before the token drains, and dropped when
     software does not. RING_RESET_DONE never comes before the token can have drained."""
     top = Top(dut, "ring_reset_token_draining", 73, cpl_size=2)

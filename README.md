@@ -280,8 +280,8 @@ targets not yet measured, and weaknesses found:
 - om_ecmp's clearing sweep takes 8,192 cycles at the full geometry (8,192 member words), the specification's limit
   for the sweep. The ECMP tables were simulated at the simulation and place-and-route geometries only; the full
   geometry goes through lint, the elaboration check and synthesis.
-- No mutant row was drawn over om_kin's changed lines (the flow hash register and widths): none of them is a control
-  line, and the draw script takes half of each draw from control lines.
+- No mutant row was drawn over om_kin's changed lines: the three candidate lines are plain register copies of the
+  flow hash, to which none of the draw script's fault operators applies (the rest of the change widens ports).
 - The glue of `om_top` and `om_mem` is not laid out. The table test on the synthesized netlist runs on the
   simulator's two-state compiled model from a random start, because the four-state simulator took 0.5 to 2 s a cycle
   on that netlist with the testbench attached, so only the reset test starts that netlist from x.
