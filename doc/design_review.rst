@@ -332,8 +332,9 @@ or run that covers each finding, or says that none does yet.
        even, so no word holds slots of two groups, and posted member words go only to words that no group entry
        covers. An odd base halts the ring with code 13.
      - ``top_ecmp_committed_words`` (committed one-word writes beside live neighbouring groups, a posted block after
-       a commit in the ring), ``top_ecmp_in_place`` (an uncorrectable member word repaired by a committed write; an
-       in-place change that moves only the flows of its word), ``top_ecmp_malformed`` (odd base), ``upd_unit_malformed``.
+       a commit in the ring, an uncorrectable member word repaired by a committed write), ``top_ecmp_in_place`` (an
+       in-place change that moves only the flows of its word), ``top_ecmp_malformed`` (odd base),
+       ``upd_unit_malformed``.
    * - R-39
      - With the window at indices 0 to 4,095, a key with no route leaves om_res as a miss with index 0, which lies in
        the window, so every miss would report an empty group 0, and once group 0 has members, unrouted traffic gets
