@@ -150,8 +150,9 @@ by their own unit test (`common_functions`).
 
 `make coverage-models` builds every Verilator model of those runs without running a test, the largest first and
 `COVERAGE_BUILDS` at a time (2 unless set), so that `make coverage` finds them up to date. With 4 compile jobs a
-build, the 39 models took 23 minutes two at a time and 17 minutes four at a time (6,470 and 6,280 s of CPU
-time), the two builds of `om_top` 11 to 17 minutes each, on this machine shared with other work.
+build, the 39 models of release 1.1 took 23 minutes two at a time and 17 minutes four at a time (6,470 and 6,280 s
+of CPU time), the two builds of `om_top` 11 to 17 minutes each, on this machine shared with other work. Release 1.2
+has 43 models; in its clean `.ci/run` they were done 37 minutes after the run started.
 
 The last run of `make coverage`, inside `.ci/run` on a clean clone, gave the figures below. The waiver list is
 empty, so the figures with and without waivers are the same. The places left uncovered are the default arm of
@@ -160,15 +161,16 @@ at 65,535 cycles.
 
 | Unit | Lines covered | Branches covered |
 | --- | --- | --- |
-| om_kin | 59 of 59 (100%) | 22 of 22 (100%) |
+| om_kin | 61 of 61 (100%) | 22 of 22 (100%) |
 | om_dir | 221 of 221 (100%) | 94 of 94 (100%) |
 | om_spt | 93 of 93 (100%) | 38 of 38 (100%) |
 | om_eng (with om_tnode and om_leaf) | 196 of 196 (100%) | 68 of 68 (100%) |
-| om_res | 89 of 89 (100%) | 38 of 38 (100%) |
+| om_res | 101 of 101 (100%) | 60 of 60 (100%) |
 | om_mem | 223 of 223 (100%) | 100 of 100 (100%) |
-| om_upd | 602 of 603 (99.8%) | 232 of 232 (100%) |
-| om_csr | 283 of 284 (99.6%) | 67 of 68 (98.5%) |
-| om_top | 42 of 42 (100%) | 6 of 6 (100%) |
+| om_upd | 667 of 668 (99.9%) | 254 of 254 (100%) |
+| om_csr | 293 of 294 (99.7%) | 67 of 68 (98.5%) |
+| om_ecmp | 117 of 117 (100%) | 52 of 52 (100%) |
+| om_top | 55 of 55 (100%) | 8 of 8 (100%) |
 | common | 151 of 151 (100%) | 60 of 60 (100%) |
 
 ## Measured results
@@ -189,8 +191,8 @@ at 65,535 cycles.
 | Proofs | proved, or bounded with the depth stated | 12 proved (two of om_ecmp's table scheduling); the update engine, with the two ECMP commands, bounded to depth 24 | `make formal` |
 | Worst setup slack, full geometry, ASAP7 slow corner, 400 MHz | not negative | +141 ps by ideal clocks before buffering; +129 ps by the synthesis tool's layout estimate (see the known issues) | `make synth` |
 | Cells after synthesis, full geometry | — | 1,069,927 | `make synth` |
-| Line and branch coverage per unit | at least 90% of lines and of branches | 99.6% to 100% of lines and 98.5% to 100% of branches in every unit, with no waiver (see `make coverage` above) | `make coverage` |
-| Mutants (deliberate test bugs, `dv/mutants`) | every row killed, at most two waived with a proof | 44 killed (40 drawn, 12 of them over the lines that uRPF, the scrub age and om_csr's counter read map changed; 4 hand-placed for the posted-write and fence-drain tests), 2 waived with an equivalence proof (M07, M36) | `make mutants` |
+| Line and branch coverage per unit | at least 90% of lines and of branches | 99.7% to 100% of lines and 98.5% to 100% of branches in every unit, om_ecmp 100% of both, with no waiver (see `make coverage` above) | `make coverage` |
+| Mutants (deliberate test bugs, `dv/mutants`) | every row killed, at most two waived with a proof | 52 killed (48 drawn, 10 of them over om_ecmp and the lines that ECMP changed in om_res, om_upd and om_csr, 12 over the lines that uRPF, the scrub age and om_csr's counter read map changed; 4 hand-placed for the posted-write and fence-drain tests), 2 waived with an equivalence proof (M07, M36); M20 and M28 left the table because ECMP rewrote their lines | `make mutants` |
 | Layout at the place-and-route geometry, per unit: setup WNS at WC, hold WNS at BC, router DRC, unrouted nets and wiring faults | no negative slack, no violation, every net routed | met in every unit (setup from +492 ps in om_spt, hold from +17.2 ps in om_eng, 0 violations, 0 unrouted nets, 0 wiring faults, see the table below) | `make pnr` |
 | Synthesized netlist of `om_top` at the place-and-route geometry: reset from x, and one top-level test | every control output known after reset; the test passes | both pass; the table test checked 18,268 answers (12,128 keys, about half of them with uRPF; 3,284 results resolved through ECMP groups and 281 empty-group results) over 24,383 cycles, 116 s with its model build; synthesis 194 s, 819,182 cells | `make pnr-gate` |
 
@@ -223,17 +225,15 @@ om_mem_level place and route took up to 22 minutes and an equivalence proof up t
 Tests that fail on the current RTL are listed in `dv/known_issues.txt` (none at present). Features not yet built,
 targets not yet measured, and weaknesses found:
 
-- `.ci/run` took 36 minutes (2,180 s) on a clean clone with an empty home folder on this 8-core machine (146 passed, 0
-  failed; `make test` 135 passed), above the aims of ten minutes for lint, test and elab and half an hour with
-  coverage, proofs and mutants. Release 1.0 took 35 minutes with 118 test rows. The proofs run first, on their own (71
-  seconds), because beside the tests and mutants the update engine's bounded proof timed out. The test phase then took
-  14 minutes, with the mutants on half the cores and the coverage models building at the same priority, but the
-  Verilator models of the coverage runs were done only 13 minutes after the tests, and the coverage runs took 9
-  minutes after that. The models take about 6,300 s of CPU time, the two of `om_top` 12 to 18 minutes each. Building
-  four models at a time instead of two lengthened the test phase to 24 minutes and the run to 48 minutes, and was
-  dropped. A run with the mutants on every core and the models at a lower priority took 38 minutes, and another such
-  run failed because two rate rows ran past their wall-clock limit of 600 s, since raised to the 900 s of the other
-  rate rows.
+- `.ci/run` took 50 minutes (3,006 s) on a clean clone with an empty home folder on this 8-core machine, against 36
+  minutes (2,180 s) for release 1.1 and the aims of ten minutes for lint, test and elab and half an hour with
+  coverage, proofs and mutants; no attempt to shorten it was made in this release. That run counted 170 passed and
+  1 failed (`make test` 160 passed, 0 failed): the mutant step failed because the equivalence proof that waives M36
+  did not read the new unit om_ecmp, which was then added to the proof, and M36 was proved equivalent again on its
+  own. The proofs took 2.5 minutes on their own (the update engine's bounded proof, extended to the ECMP commands,
+  is the longest), the test phase 20 minutes beside the mutants and the coverage model builds, the models were done
+  15 minutes after the tests and the coverage runs took 13 minutes. Release 1.1's run had 146 checks and took 14
+  minutes for its test phase; the models of the coverage runs remain the longest chain.
 - A bound checker that ends a run without having seen its reset low fails the test, but the check is made once per
   simulation run, not per test function: in a run of several test functions the first reset arms the checkers for
   all of them.
