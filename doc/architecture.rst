@@ -218,3 +218,4 @@ checked to a stated depth. The update-ordering protocol is model-checked in Murp
 superseded rules must find their counterexamples. Line and branch coverage comes from the same tests on Verilator
 (``make coverage``), and the mutant table in ``dv/mutants`` holds deliberate one-line test bugs, each with the test
 that must catch it (``make mutants``).
+The verification document describes each of these checks, their figures and the CI schedule.

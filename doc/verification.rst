@@ -1,0 +1,298 @@
+Omegna-LPM verification
+=======================
+
+Omegna-LPM is verified by self-checking cocotb tests against one transaction-level reference model. Unit
+testbenches in ``dv/unit`` cover om_tnode, om_leaf, om_eng, om_dir, om_spt, om_mem, om_upd, om_csr, om_kin, om_res
+and om_ecmp, and the common modules have small tests of their own. The top-level tests in ``dv/top`` drive
+``om_top`` through its ports with the shared testbench in ``dv/tb``, which holds the bus models, host memory with the
+command and completion rings, the scoreboard and the cover model. Test inputs that the project writes itself are
+kept in ``dv/tests/cases``. Bound SystemVerilog checkers run in every simulation, and a failed assertion fails the
+test.
+
+Reference model
+---------------
+
+The reference model in ``dv/model`` holds a synthetic table generator after the method of the SHIP document, a
+builder that follows the document's algorithms and writes memory images and command streams (with knobs that force
+a table into a given shape), and a versioned brute-force LPM over the route list. Every expected result comes from
+the brute force. The builder's images are checked against it by an independent walker and never serve as expected
+values. The top-level scoreboard checks every result against the versions that could have been in force while the
+key was in flight, and a completion, of a fence or an error, marks the point after which every earlier commit must
+be seen. The Reference model document lists the model's modules and commands.
+
+``make model-test`` runs the model's own tests, among them the group planner's rules and the exact spread bound of
+ECMP groups (section ECMP spread).
+
+Test list
+---------
+
+``dv/tests.txt`` holds one row per test: its name, top level, file lists, test module and seed, followed by options.
+The options set top-level parameters (``NAME=VALUE``), defines, environment variables, a filter on the test functions
+to run, a time-out (900 s unless given) and ``random-init``, which starts every register and memory from values drawn
+from the seed. The geometry of a top-level row is set by its parameters. The top-level rows run the simulation
+geometry, and three of them the place-and-route geometry. The longest rows come first, so that they start first
+under ``make -j``.
+
+``make test`` runs every row, each in its own folder below ``build/test``, and ``make test-NAME`` runs one. A test
+passes only if the simulator exits with 0 before the time-out and cocotb's results list at least one test case, of
+which none failed, raised an error or was skipped. A failed assertion of a bound checker or an ``$error`` fails the
+test even where cocotb reported a pass. A bound checker that reaches the end of a run without having seen its reset
+low also fails it. Each test leaves a verdict, and the summary prints ``N passed, N failed``.
+
+A test that fails on the current RTL is listed in ``dv/known_issues.txt`` with its reason and stays in the test list.
+A listed test may fail without failing ``make test``, but the summary still counts it as failed. The list is empty
+at present.
+
+Rate tests
+----------
+
+Five top-level rows measure the rate targets under a continuous update stream. In all five every route names an
+ECMP group, so every hit is resolved, and a stream of member words (posted blocks and committed single words) and
+group commits runs beside the route stream. The member stream was chosen before any run: two member changes per
+batch of route updates, and eight in ``top_rate75``. The update streams keep three batches in flight. Each row
+counts intake stalls and node-word writes per cycle, against the target of one write every 4 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Load and table
+     - Route updates
+   * - ``top_rate75``
+     - 75% offered random-key load
+     - Mostly posted node words
+   * - ``top_rate75_incremental``
+     - 75% offered load on a 58k table over 20,000 cycles, whose node words are loaded by the backdoor
+     - The builder's incremental stream: in-place commits, copy-on-write blocks, records, and a fence every 16
+       updates
+   * - ``top_rate75_leaf_commits``
+     - 75% offered load
+     - In-place leaf commits alone, over levels and engines
+   * - ``top_urpf_rate75``
+     - uRPF on every key at 75% slot load (37.5% of cycles offer a key), on a 58k table, from a pipe that offers
+       no key in a second slot
+     - The builder's incremental stream
+   * - ``top_urpf_rate75_random``
+     - As ``top_urpf_rate75``, with random arrivals that ignore the second slot. The wait of each key from its
+       first offer to its transfer is measured.
+     - The builder's incremental stream
+
+``top_scrub_posted_stream`` runs a memory level's scrub pass beside a steady posted stream to one tile at 75% load,
+with a planted single-bit error in that tile, and measures the first pass against the specification's bound with
+updates waiting (interface specification, section Scrubbing).
+
+ECMP spread
+-----------
+
+The slot rule must give two slots of one group numbers of mixed hash values that differ by at most one. The
+reference model checks this over all 65,536 mixed values for group sizes 1, 2, 3, 1,000, 1,009, 1,023, 1,024 and
+five random sizes (``make model-test``). The shares that members receive from random flow hashes in simulation are
+reported, not checked. The largest deviation of a member's measured share from its weight, in standard errors, is
+given below (``make test``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Members
+     - Largest deviation
+   * - ``top_rate75_incremental``
+     - 14, in 4 groups
+     - 1.9 (weights 6 and 1 of 7 gave 0.848 and 0.152 against 0.857 and 0.143, over 1,728 results)
+   * - ``top_ecmp_random_29k``
+     - 21
+     - 2.2
+   * - ``top_ecmp_random_58k``
+     - 8
+     - 0.9
+
+Cover points
+------------
+
+For every checked lookup of a top-level test, the cover model walks the loaded image and counts the features that
+the walk used (the test-plan cover points). Each top-level test writes a report of its counts. ``make cover`` merges
+the reports of every top-level row of ``dv/tests.txt`` and fails on a point at zero, or on a report that is missing,
+cannot be read or lacks a point. It must follow ``make test``, whose reports it reads. A key on which the cover
+model's walk disagrees with the scoreboard's accepted answer counts no point.
+
+Line and branch coverage
+------------------------
+
+``make coverage`` runs every test of ``dv/tests.txt`` again on Verilator with line and branch coverage, in
+parallel and the top-level tests first, and ``make coverage-NAME`` runs one. Each row is built with the bound
+checkers that it names and with assertions on. The report gives the lines and branches covered in each unit, with
+the simulation models of the RAM macros and the bound checkers left out. It fails when a test fails, a coverage file
+is missing, or a unit is under 90% of its lines or of its branches after the waivers. The report also gives each
+unit's figures without the waivers, and ``build/coverage`` holds the list of uncovered places and the annotated
+sources.
+
+Waivers are listed in ``dv/coverage_waivers.txt``, each as a file, a line or line range, and the reason the lines
+and their branches cannot be covered. The list is empty at present.
+
+Verilator counts the statements and branches of procedural blocks only, so continuous assignments are not measured.
+The constant functions of the common headers, which the RTL evaluates only at elaboration, are run on driven inputs
+by their own unit test (``common_functions``).
+
+The last run of ``make coverage``, inside ``.ci/run`` on a clean clone, gave the figures below. With no waiver the
+figures with and without waivers are the same. Two places are left uncovered: the default arm of om_upd_dec's state
+machine, which no state reaches, and the saturation of om_csr's interrupt-coalescing age counter at 65,535 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines covered
+     - Branches covered
+   * - om_kin
+     - 61 of 61 (100%)
+     - 22 of 22 (100%)
+   * - om_dir
+     - 221 of 221 (100%)
+     - 94 of 94 (100%)
+   * - om_spt
+     - 93 of 93 (100%)
+     - 38 of 38 (100%)
+   * - om_eng (with om_tnode and om_leaf)
+     - 196 of 196 (100%)
+     - 68 of 68 (100%)
+   * - om_res
+     - 101 of 101 (100%)
+     - 60 of 60 (100%)
+   * - om_mem
+     - 223 of 223 (100%)
+     - 100 of 100 (100%)
+   * - om_upd
+     - 667 of 668 (99.9%)
+     - 254 of 254 (100%)
+   * - om_csr
+     - 293 of 294 (99.7%)
+     - 67 of 68 (98.5%)
+   * - om_ecmp
+     - 117 of 117 (100%)
+     - 52 of 52 (100%)
+   * - om_top
+     - 55 of 55 (100%)
+     - 8 of 8 (100%)
+   * - common
+     - 151 of 151 (100%)
+     - 60 of 60 (100%)
+
+``make coverage-models`` builds every Verilator model of the coverage runs without running a test, the largest
+first and ``COVERAGE_BUILDS`` at a time (2 unless set), so that ``make coverage`` finds them up to date. A model is
+built once for each distinct set of top level, file lists, parameters and defines, and every test that shares the
+set runs the same model.
+
+Mutants
+-------
+
+The mutant table ``dv/mutants/mutants.tsv`` holds deliberate test bugs. Each row is a one-line RTL fault, given as
+old text and new text at a file and line, with the unit, the kind (control or data), the fault operator, the test
+that must catch it and its status. ``make mutants`` plants each row in its own copy of the repository, never in the
+design, and runs the row's test on that copy.
+
+``dv/mutants/draw.py`` draws the lines once, at random across the units by each unit's share of rows, half of them
+in control logic, and picks each line's fault from a fixed list of operators. It appends rows and never rewrites
+them, and later draws only add rows. A row that does not build or whose line is gone leaves the table as a comment
+(``# left``) with its reason. Rows with an H number are hand-placed. Each plants a fault that the update-ordering
+model found possible, for the directed top-level test written against it, and counts in no unit's share. A unit's
+rows run once its name is in ``dv/mutants/enabled.txt``.
+
+Each test first runs on a clean copy and must pass, and five times its run time, at least 120 s, limits its
+mutants. A mutant is killed when its test fails, an assertion fires or the testbench's cycle watchdog stops it. A
+survivor, a wall-clock time-out, a build error or a run that cannot start fails the target. At most two rows may be
+waived, each with its reason in the status column. A waiver that rests on an equivalence proof
+(``dv/mutants/proofs``) holds only while the proof passes, and ``make mutants`` runs the proof again each time.
+
+In the current table 48 rows are drawn: 10 of them over om_ecmp and the lines that ECMP changed in om_res, om_upd and
+om_csr, and 12 over the lines that uRPF, the scrub age and om_csr's counter read map changed. Four rows are
+hand-placed for the posted-write and fence-drain tests. M07 and M36 are waived with an equivalence proof. M20 and
+M28 left the table because ECMP rewrote their lines.
+
+Proofs
+------
+
+``make formal`` runs every proof in ``formal/`` with SymbiYosys and reports each task as proved, as bounded with its
+depth, or as not proved. A failed, undecided or timed-out task fails the target. The proofs are made at small sizes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Tasks
+     - Properties
+   * - ``om_fifo``
+     - Flop and RAM FIFOs of 4 and 8 entries
+     - A freely chosen entry leaves in order with its data, so nothing is lost or duplicated; occupancy and flags;
+       a push when full or a pop when empty changes nothing
+   * - ``om_secded``
+     - One
+     - A clean word decodes to itself, every single-bit error is corrected and flagged as single, and every
+       double-bit error is flagged as double
+   * - ``om_kin``
+     - One
+     - Admission and credits: a key and a token never enter together, credits stay within 0 to 64, the port is
+       never ready without a free credit, a pair's halves enter in consecutive slots, no run of lookup slots exceeds
+       the bubble limit while anything waits, and the stall causes are exclusive
+   * - ``om_mem_sched``
+     - Simulation and place-and-route geometries
+     - No tile is read and written in one cycle or written twice, each tile has one reader by the tile map, a
+       token's commit is written in its own cycle, and the posted head passes a waiting scrub access over at most
+       ``OM_SCRUB_AGE`` times
+   * - ``om_tnode``
+     - Simulation and place-and-route geometries
+     - Child index and next address against a plain reference
+   * - ``om_ecmp``
+     - Wider group table, wider member table
+     - Table scheduling: every accepted word is written once, in order, to its own word, and a result comes five
+       cycles after its lookup
+   * - ``om_upd``
+     - One, bounded to depth 24
+     - Update ordering, including the two ECMP commands: every commit handed to a unit goes into force by a token
+       and none twice, a node command's commits go into force in one token, a group commit waits for the member
+       words posted before it, a completion is written only after its fence has drained, and ECMP writes stay
+       inside the geometry
+
+Protocol models
+---------------
+
+The update-ordering protocol is model-checked in Murphi by two small models in ``model/``, one of the messages and
+one of the lookup pipeline cycle by cycle. ``make model`` compiles each with Rumur and ``-O2 -mcx16`` and fails when
+a check fails, a cover statement is never hit, or a run passes five minutes. It then runs each superseded rule of
+``model/refuted.txt`` from a copy of its model, and fails unless that run stops on the check named there. The
+models run outside CI. The Update-ordering models document gives their sizes, what they leave out, their results
+and the tests drawn from their counterexamples.
+
+Fit check
+---------
+
+``make fit`` builds the team's 256k-prefix synthetic IPv6 table with 64k IPv4 prefixes at the full geometry in the
+reference model and reports the bytes per prefix. Bytes count data bits only: 32 per tile word in use, 24 per bin
+record, 8 per displacement codeword of a bucket in use in each bank, and 8 per valid VRF default or short-prefix
+entry. The target fails unless the table fits the memory within the target of 14 bytes per prefix.
+
+CI schedule
+-----------
+
+``.ci/run`` installs what it is missing (make, Verilator, cocotb and pytest) and runs the checks below on one
+machine. Its summary counts every check and every test, and it fails when any check fails. A test listed as a known
+issue counts as failed without failing the run.
+
+#. ``make formal`` runs first and alone, because beside the tests and the mutants its solvers get too little of
+   the machine and time out.
+#. ``make lint-format``, ``make lint-BUILD`` for each shipped build, ``make elab`` and ``make model-test`` start in
+   the background at a lower priority and take the cores that the tests leave idle.
+#. ``make mutants`` starts on half the cores, and ``make coverage-models`` two builds at a time with 4 compile jobs
+   each, both at the tests' priority. Two builds of ``om_top`` need most of the machine's memory, and at a lower
+   priority the coverage runs waited for the models of ``om_top``.
+#. ``make test`` runs on every core beside them.
+#. ``make cover`` follows the tests, whose reports it reads.
+#. ``make coverage`` follows the tests and the model builds, with 4 compile jobs for any model that is not up to
+   date, because the mutants may still be running.
+#. The background checks are judged last.
+
+``make model``, ``make fit``, ``make synth``, ``make pnr`` and ``make pnr-gate`` run outside CI.
+
+With 4 compile jobs a build, the 39 models of release 1.1 took 23 minutes two at a time and 17 minutes four at a
+time (6,470 and 6,280 s of CPU time), the two builds of ``om_top`` 11 to 17 minutes each, on a machine shared with
+other work (``make coverage-models``). Release 1.2 has 43 models. In its clean ``.ci/run`` they were done 37 minutes
+after the run started.
