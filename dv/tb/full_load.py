@@ -93,3 +93,48 @@ class ScrubWatch:
         """Some access found its RAM busy, and every planted word was written back."""
         assert self.refused > 0, f"{self.name}: no scrub access ever found its RAM busy"
         assert self.repaired == set(self.planted), f"{self.name}: repaired {self.repaired}"
+
+
+class AgedScrubWatch:
+    """One scrubber beside an update stream, fed its request, grant, write and address every cycle: each access
+    is granted within bound cycles of its request. Given the planted words, a write-back goes only to a planted
+    word after its read and within bound + 4 cycles of it, and done is set once the word at address last is read."""
+
+    def __init__(self, name, bound, planted=None, last=None):
+        self.name = name
+        self.bound = bound
+        self.planted = planted
+        self.last = last
+        self.pending = None
+        self.longest = 0
+        self.read_at = {}
+        self.repaired = set()
+        self.accesses = 0
+        self.done = False
+
+    def observe(self, number, request, grant, write, address):
+        """Follow one cycle; True when an access was granted in it."""
+        if request and self.pending is None:
+            self.pending = number
+        if not request:
+            self.pending = None
+        if not grant:
+            assert self.pending is None or number - self.pending < self.bound, \
+                f"{self.name} scrub access still waiting after {number - self.pending} cycles, bound {self.bound}"
+            return False
+        wait = number - self.pending
+        self.longest = max(self.longest, wait)
+        assert wait <= self.bound, f"{self.name} scrub access waited {wait} cycles, bound {self.bound}"
+        self.pending = None
+        if self.planted is None:
+            return True
+        self.accesses += 1
+        if write:
+            assert address in self.planted and address in self.read_at, f"{self.name} write-back of {address}"
+            delay = number - self.read_at[address]
+            assert delay <= self.bound + 4, f"{self.name} {address}: write-back {delay} cycles after its read"
+            self.repaired.add(address)
+        elif address in self.planted and address not in self.repaired:
+            self.read_at[address] = number
+        self.done = self.done or (not write and address == self.last)
+        return True

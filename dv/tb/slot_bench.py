@@ -3,6 +3,9 @@
 import random
 from collections import Counter
 
+import cocotb.utils
+from cocotb.triggers import First, RisingEdge, Timer
+
 
 class SlotBench:
     def __init__(self, dut, seed):
@@ -18,6 +21,14 @@ class SlotBench:
         self.last_waiting = 0
         self.probe = None
         self.probed = None
+
+    async def clearing_sweep(self, done, started, limit, clock_ps):
+        """Wait for done, at most limit cycles, and log the sweep's length from started (in ps)."""
+        await First(RisingEdge(done), Timer(limit * clock_ps, unit="ps"))
+        cycles = (cocotb.utils.get_sim_time(unit="ps") - started) // clock_ps
+        assert int(done.value) == 1, "sweep did not end"
+        self.dut._log.info("clearing sweep took %d cycles", cycles)
+        return cycles
 
     def apply_backdoor(self):
         """Run the RAM writes queued for this cycle, after the ports are driven."""

@@ -11,10 +11,10 @@ from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import First, ReadOnly, RisingEdge, Timer
+from cocotb.triggers import ReadOnly, RisingEdge, Timer
 import cocotb.utils
 
-from tb.full_load import IntakeGaps, ScrubWatch, full_load_policy
+from tb.full_load import AgedScrubWatch, IntakeGaps, ScrubWatch, full_load_policy
 from tb.slot_bench import SlotBench
 
 from dir_model import (DirModel, ERRK_CORRECTED, bucket_of, disp_encode, disp_event, ghh, make_record,
@@ -80,10 +80,7 @@ class Bench(SlotBench):
             "init done or flip port ready at the start of the sweep"
         started = cocotb.utils.get_sim_time(unit="ps")
         limit = (1 << max(BUCKET_BITS, RECORD_BITS - REC_BANK_BITS)) + 8
-        await First(RisingEdge(dut.dir_init_done), Timer(limit * CLOCK_PS, unit="ps"))
-        cycles = (cocotb.utils.get_sim_time(unit="ps") - started) // CLOCK_PS
-        assert int(dut.dir_init_done.value) == 1, "sweep did not end"
-        dut._log.info("clearing sweep took %d cycles", cycles)
+        await self.clearing_sweep(dut.dir_init_done, started, limit, CLOCK_PS)
         await RisingEdge(dut.clk)
         await ReadOnly()
         assert int(dut.dir_flip_wr_ready.value) == 1, "flip port not ready after the sweep"
@@ -1010,15 +1007,11 @@ async def record_stream_beside_scrub_at_full_load(dut):
     bench.slot_policy = policy
     bench.probe = lambda: scrubber_probe(dut)
     dut.dir_scrub_interval.value = interval
-    bounds = {"rec": RECORD_WAIT_SLOTS * (bubble + 1) + RECORD_STAGE, "disp": bubble + 1 + DISP_STAGE}
-    pending = {"rec": None, "disp": None}
-    longest = {"rec": 0, "disp": 0}
-    read_at = {}
-    repaired = set()
-    accesses = 0
+    watches = {"rec": AgedScrubWatch("rec", RECORD_WAIT_SLOTS * (bubble + 1) + RECORD_STAGE, planted, last_slot),
+               "disp": AgedScrubWatch("disp", bubble + 1 + DISP_STAGE)}
+    records = watches["rec"]
     commits_before = bench.stats["records"]
     held = 0
-    done = False
     for _ in range(RECORD_WAIT_SLOTS * (bubble + 1) * (last_slot + 4 * len(planted)) + 400):
         if len(bench.rec_queue) < 2:
             slot = rng.choice(targets)
@@ -1028,37 +1021,15 @@ async def record_stream_beside_scrub_at_full_load(dut):
         seen = bench.probed
         held += bool(bench.rec_queue) and not int(dut.dir_rec_wr_ready.value) and \
             int(dut.dir_commit_count.value) < COMMIT_DEPTH - 1
-        for name in ("rec", "disp"):
-            request, grant, write, address = seen[name]
-            if request and pending[name] is None:
-                pending[name] = number
-            if not request:
-                pending[name] = None
-            if not grant:
-                assert pending[name] is None or number - pending[name] < bounds[name], \
-                    f"{name} scrub access still waiting after {number - pending[name]} cycles, bound {bounds[name]}"
-                continue
-            wait = number - pending[name]
-            longest[name] = max(longest[name], wait)
-            assert wait <= bounds[name], f"{name} scrub access waited {wait} cycles, bound {bounds[name]}"
-            pending[name] = None
-            if name != "rec":
-                continue
-            accesses += 1
-            if write:
-                assert address in planted and address in read_at, f"record write-back of slot {address}"
-                delay = number - read_at[address]
-                assert delay <= bounds[name] + 4, f"slot {address}: write-back {delay} cycles after its read"
-                repaired.add(address)
-            elif address in planted and address not in repaired:
-                read_at[address] = number
-            done = done or (not write and address == last_slot)
-        if done:
+        for name, watch in watches.items():
+            watch.observe(number, *seen[name])
+        if records.done:
             break
     bench.probe = None
     commits = bench.stats["records"] - commits_before
-    assert done, f"the record scrubber did not reach slot {last_slot}"
-    assert repaired == set(planted), f"repaired {sorted(repaired)} of {sorted(planted)}"
+    accesses = records.accesses
+    assert records.done, f"the record scrubber did not reach slot {last_slot}"
+    assert records.repaired == set(planted), f"repaired {sorted(records.repaired)} of {sorted(planted)}"
     assert held > 0, "the record port never held a write back for the scrubber"
     assert commits >= 4 * accesses, f"{commits} record commits beside {accesses} scrub accesses"
     dut.dir_scrub_interval.value = 0
@@ -1067,5 +1038,5 @@ async def record_stream_beside_scrub_at_full_load(dut):
         bench.model.write_rec(slot, bench.model.scrubbed(bench.model.rec[slot], 3))
     bench.compare_images()
     dut._log.info("longest waits %s, %d record scrub accesses, %d record commits, %d cycles with the port held",
-                  longest, accesses, commits, held)
+                  {name: watch.longest for name, watch in watches.items()}, accesses, commits, held)
     bench.finish()

@@ -13,10 +13,10 @@ from collections import deque
 import cocotb
 import cocotb.utils
 from cocotb.clock import Clock
-from cocotb.triggers import First, ReadOnly, RisingEdge, Timer
+from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
 from model import secded
-from tb.full_load import IntakeGaps
+from tb.full_load import AgedScrubWatch, IntakeGaps
 from tb.slot_bench import SlotBench
 
 from ecmp_model import (ERRK_CORRECTED, GROUP_NUMBERS, SIZE_MAX, EcmpModel, group_entry, member_word, read_event,
@@ -132,12 +132,8 @@ class Bench(SlotBench):
             await ReadOnly()
             assert int(dut.ecmp_write_waiting.value) == 1, "first writes not waiting"
             assert int(dut.ecmp_posted_landed.value) == 0, "posted word landed during the sweep"
-        limit = max(GROUPS, WORDS) + 8
-        await First(RisingEdge(dut.ecmp_init_done), Timer(limit * CLOCK_PS, unit="ps"))
-        cycles = (cocotb.utils.get_sim_time(unit="ps") - started) // CLOCK_PS
-        assert int(dut.ecmp_init_done.value) == 1, "sweep did not end"
+        cycles = await self.clearing_sweep(dut.ecmp_init_done, started, max(GROUPS, WORDS) + 8, CLOCK_PS)
         assert cycles <= SWEEP_LIMIT, f"sweep took {cycles} cycles"
-        dut._log.info("clearing sweep took %d cycles", cycles)
 
     # ----------------------------------------------------------------- backdoor
     def group_handle(self, group):
@@ -879,12 +875,8 @@ async def scrub_aged_under_posted_stream(dut):
     bench.slot_policy = policy
     bench.probe = lambda: scrubber_probe(dut)
     dut.ecmp_scrub_interval.value = 1
-    pending = {"group": None, "member": None}
-    longest = {"group": 0, "member": 0}
-    read_at = {"group": {}, "member": {}}
-    repaired = {"group": set(), "member": set()}
+    watches = {name: AgedScrubWatch(name, bounds[name], planted[name], reach[name] - 1) for name in planted}
     aged = {"group": 0, "member": 0}
-    done = {"group": False, "member": False}
     limit = (AGED_WAIT_SLOTS * (bubble + 1) + MEMBER_STAGE + 4) * (max(reach.values()) + 12) + 400
     for _ in range(limit):
         await bench.step()
@@ -892,34 +884,17 @@ async def scrub_aged_under_posted_stream(dut):
         seen = bench.probed
         held += bool(bench.group_port) and not int(dut.ecmp_grp_wr_ready.value) and \
             len(bench.model.group_commits) < COMMIT_QUEUE
-        for name in ("group", "member"):
-            request, grant, write, address, is_aged = seen[name]
-            if request and pending[name] is None:
-                pending[name] = number
-            if not request:
-                pending[name] = None
-            if not grant:
-                assert pending[name] is None or number - pending[name] < bounds[name], \
-                    f"{name} scrub access waiting {number - pending[name]} cycles, bound {bounds[name]}"
-                continue
-            wait = number - pending[name]
-            longest[name] = max(longest[name], wait)
-            aged[name] += is_aged
-            pending[name] = None
-            if write:
-                assert address in planted[name] and address in read_at[name], f"{name} write-back of {address}"
-                delay = number - read_at[name][address]
-                assert delay <= bounds[name] + 4, f"{name} {address}: write-back {delay} cycles after its read"
-                repaired[name].add(address)
-            elif address in planted[name] and address not in repaired[name]:
-                read_at[name][address] = number
-            done[name] = done[name] or (not write and address == reach[name] - 1)
-        if all(done.values()):
+        for name, watch in watches.items():
+            *access, is_aged = seen[name]
+            if watch.observe(number, *access):
+                aged[name] += is_aged
+        if all(watch.done for watch in watches.values()):
             break
     bench.probe = None
+    done = {name: watch.done for name, watch in watches.items()}
     assert all(done.values()), f"the scrubbers did not reach the end of the range: {done}"
-    for name in planted:
-        assert repaired[name] == set(planted[name]), f"{name}: repaired {repaired[name]} of {set(planted[name])}"
+    for name, watch in watches.items():
+        assert watch.repaired == set(planted[name]), f"{name}: repaired {watch.repaired} of {set(planted[name])}"
     assert aged["member"] > 0 and aged["group"] > 0, f"aged accesses {aged}"
     dut.ecmp_scrub_interval.value = 0
     await bench.drain()
@@ -928,8 +903,8 @@ async def scrub_aged_under_posted_stream(dut):
     for address in planted["member"]:
         bench.model.write_member(address, scrubbed(bench.model.member[address]))
     bench.compare_images()
-    dut._log.info("longest waits %s, aged accesses %s, posted words landed %d", longest, aged,
-                  bench.stats["posted_landed"])
+    dut._log.info("longest waits %s, aged accesses %s, posted words landed %d",
+                  {name: watch.longest for name, watch in watches.items()}, aged, bench.stats["posted_landed"])
     assert bench.stats["posted_landed"] > 500, bench.stats
     assert held > 0, "the group port never held a commit back for the scrubber"
     bench.finish()
