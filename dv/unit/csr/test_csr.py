@@ -322,6 +322,28 @@ class CsrBench:
         self.check_quiet_pulses()
         return expected
 
+    async def read_counter(self, index):
+        await self.read(regs.COUNTER_BASE + 8 * index)
+        await self.read(regs.COUNTER_BASE + 8 * index + 4)
+
+    async def read_counters(self):
+        for index in range(regs.COUNTERS):
+            await self.read_counter(index)
+
+    def offer_write(self, offset, data, read_offset, read):
+        """Offer a write of all four bytes with both responses ready, and a read of read_offset beside it when
+        read is set."""
+        dut = self.dut
+        dut.s_axil_awaddr.value = offset
+        dut.s_axil_wdata.value = data
+        dut.s_axil_wstrb.value = 0xF
+        dut.s_axil_awvalid.value = 1
+        dut.s_axil_wvalid.value = 1
+        dut.s_axil_bready.value = 1
+        dut.s_axil_rready.value = 1
+        dut.s_axil_araddr.value = read_offset
+        dut.s_axil_arvalid.value = int(read)
+
     async def read_all(self):
         for offset in sorted(regs.STORED) + sorted(regs.READ_ONLY) + [regs.CMD_CONS, regs.INT_STATUS,
                                                                        regs.UELOG_PENDING]:
@@ -355,15 +377,75 @@ def legal_value(rng, offset):
     return rng.getrandbits(32) & regs.STORED[offset][1]
 
 
+def random_strobes(rng):
+    # strobe 12 is driven too, and must not count: scrub passes come from their own port
+    return rng.getrandbits(regs.COUNTERS) & ~(1 << regs.CNT_CORRECTED | 1 << regs.CNT_UNCORRECTABLE)
+
+
+async def count_own_strobes(bench, index):
+    """A random pattern of one counter's strobe adds to that counter alone."""
+    rng = bench.rng
+    model = bench.model
+    pattern = [True] + [rng.random() < 0.5 for _ in range(rng.randint(20, 60))]
+    before = list(model.counters)
+    strobes = iter(pattern)
+    bench.count_source = lambda: (1 << index) if next(strobes, False) else 0
+    await bench.idle(len(pattern) + 1)
+    bench.count_source = None
+    await bench.idle(2)
+    expected = [value + (sum(pattern) if counter == index else 0) for counter, value in enumerate(before)]
+    assert model.counters == expected, f"counter {index}: model holds {model.counters}, expected {expected}"
+    await bench.read_counters()
+
+
+async def wrap_counter(bench, index):
+    """The top of 64 bits wraps to zero."""
+    bench.set_counter(index, (1 << 64) - 3)
+    bench.model.counters[index] = (1 << 64) - 3
+    bench.count_source = lambda: 1 << index
+    await bench.idle(5)
+    bench.count_source = None
+    await bench.idle(2)
+    assert bench.model.counters[index] == 2
+    await bench.read_counter(index)
+
+
+async def carry_into_high(bench, index):
+    """A carry into HI while strobing every cycle; LO and HI of one read pair form one value."""
+    rng = bench.rng
+    start_value = (rng.getrandbits(31) << 32) | (0xFFFFFFFF - rng.randint(8, 40))
+    bench.set_counter(index, start_value)
+    bench.model.counters[index] = start_value
+    bench.count_source = lambda: 1 << index
+    if index == regs.CNT_SCRUB_PASSES:
+        bench.pass_source = lambda: (1 << regs.RAMS) - 1
+    for _ in range(4):
+        low, _ = await bench.read(regs.COUNTER_BASE + 8 * index)
+        await bench.idle(rng.randint(0, 30))
+        high, _ = await bench.read(regs.COUNTER_BASE + 8 * index + 4)
+        assert (high << 32 | low) <= bench.model.counters[index]
+    bench.count_source = None
+    bench.pass_source = None
+    await bench.idle(2)
+
+
+async def set_random_counters(bench):
+    values = {}
+    for index in range(regs.COUNTERS):
+        values[index] = bench.rng.getrandbits(64)
+        bench.set_counter(index, values[index])
+        bench.model.counters[index] = values[index]
+    await bench.idle(1)
+    return values
+
+
 @cocotb.test()
 async def reset_values_and_access(dut):
     """Reset value of every register, read-back of every stored bit, byte strobes, read-only writes."""
     bench = await start(dut, 1)
     rng = bench.rng
     await bench.read_all()
-    for index in range(regs.COUNTERS):
-        await bench.read(regs.COUNTER_BASE + 8 * index)
-        await bench.read(regs.COUNTER_BASE + 8 * index + 4)
+    await bench.read_counters()
     for ram in range(regs.RAMS):
         await bench.read(regs.UELOG_BASE + 4 * ram)
     await bench.check_ports()
@@ -642,9 +724,7 @@ async def counters(dut):
     """64-bit counters from their strobes; reading LO captures HI for the next read of HI."""
     bench = await start(dut, 7)
     rng = bench.rng
-    # strobe 12 is driven too, and must not count: scrub passes come from their own port
-    bench.count_source = lambda: rng.getrandbits(regs.COUNTERS) & ~(1 << regs.CNT_CORRECTED
-                                                                    | 1 << regs.CNT_UNCORRECTABLE)
+    bench.count_source = lambda: random_strobes(rng)
     bench.pass_source = lambda: rng.getrandbits(regs.RAMS) if rng.random() < 0.3 else 0
     await bench.idle(300)
     bench.count_source = None
@@ -657,30 +737,14 @@ async def counters(dut):
                                         for ram in rng.sample(range(regs.RAMS), rng.randint(1, 3))]}
         await bench.idle(1)
     await bench.idle(2)
-    for index in range(regs.COUNTERS):
-        await bench.read(regs.COUNTER_BASE + 8 * index)
-        await bench.read(regs.COUNTER_BASE + 8 * index + 4)
+    await bench.read_counters()
     for index in (regs.CNT_CORRECTED, regs.CNT_UNCORRECTABLE, regs.CNT_SCRUB_PASSES):
         assert bench.model.counters[index] > 0
 
-    # carry into HI while strobing every cycle; LO and HI of one read pair form one value
+    # carry into HI while strobing
     for index in range(regs.COUNTERS):
-        if not (COUNT_MASK | 1 << regs.CNT_SCRUB_PASSES) >> index & 1:
-            continue
-        start_value = (rng.getrandbits(31) << 32) | (0xFFFFFFFF - rng.randint(8, 40))
-        bench.set_counter(index, start_value)
-        bench.model.counters[index] = start_value
-        bench.count_source = lambda index=index: 1 << index
-        if index == regs.CNT_SCRUB_PASSES:
-            bench.pass_source = lambda: (1 << regs.RAMS) - 1
-        for _ in range(4):
-            low, _ = await bench.read(regs.COUNTER_BASE + 8 * index)
-            await bench.idle(rng.randint(0, 30))
-            high, _ = await bench.read(regs.COUNTER_BASE + 8 * index + 4)
-            assert (high << 32 | low) <= bench.model.counters[index]
-        bench.count_source = None
-        bench.pass_source = None
-        await bench.idle(2)
+        if (COUNT_MASK | 1 << regs.CNT_SCRUB_PASSES) >> index & 1:
+            await carry_into_high(bench, index)
 
     # HI wraps into zero at the top
     bench.set_counter(0, (1 << 64) - 3)
@@ -689,8 +753,7 @@ async def counters(dut):
     await bench.idle(5)
     bench.count_source = None
     bench.model.counters[0] &= (1 << 64) - 1
-    await bench.read(regs.COUNTER_BASE)
-    await bench.read(regs.COUNTER_BASE + 4)
+    await bench.read_counter(0)
 
 
 @cocotb.test()
@@ -698,54 +761,24 @@ async def urpf_counters(dut):
     """Counters 13 to 16 count their own strobes only, wrap at 64 bits, and a read of LO latches their HI."""
     bench = await start(dut, 16)
     rng = bench.rng
-    model = bench.model
     urpf = (regs.CNT_URPF_CHECKED, regs.CNT_URPF_FAILS, regs.CNT_URPF_UNKNOWN, regs.CNT_STALL_SECOND_SLOT)
-
-    async def read_counters():
-        for index in range(regs.COUNTERS):
-            await bench.read(regs.COUNTER_BASE + 8 * index)
-            await bench.read(regs.COUNTER_BASE + 8 * index + 4)
 
     # one strobe at a time, in a random pattern
     for index in urpf:
-        pattern = [True] + [rng.random() < 0.5 for _ in range(rng.randint(20, 60))]
-        before = list(model.counters)
-        strobes = iter(pattern)
-        bench.count_source = lambda index=index, strobes=strobes: (1 << index) if next(strobes, False) else 0
-        await bench.idle(len(pattern) + 1)
-        bench.count_source = None
-        await bench.idle(2)
-        expected = [value + (sum(pattern) if counter == index else 0) for counter, value in enumerate(before)]
-        assert model.counters == expected, f"counter {index}: model holds {model.counters}, expected {expected}"
-        await read_counters()
+        await count_own_strobes(bench, index)
 
     # all four together, with the other strobes
-    bench.count_source = lambda: rng.getrandbits(regs.COUNTERS) & ~(1 << regs.CNT_CORRECTED
-                                                                    | 1 << regs.CNT_UNCORRECTABLE)
+    bench.count_source = lambda: random_strobes(rng)
     await bench.idle(100)
     bench.count_source = None
     await bench.idle(2)
-    await read_counters()
+    await bench.read_counters()
 
-    # the top of 64 bits wraps to zero
     for index in urpf:
-        bench.set_counter(index, (1 << 64) - 3)
-        model.counters[index] = (1 << 64) - 3
-        bench.count_source = lambda index=index: 1 << index
-        await bench.idle(5)
-        bench.count_source = None
-        await bench.idle(2)
-        assert model.counters[index] == 2
-        await bench.read(regs.COUNTER_BASE + 8 * index)
-        await bench.read(regs.COUNTER_BASE + 8 * index + 4)
+        await wrap_counter(bench, index)
 
     # HI reads the high half latched by the last read of a LO, whichever HI is read
-    values = {}
-    for index in range(regs.COUNTERS):
-        values[index] = rng.getrandbits(64)
-        bench.set_counter(index, values[index])
-        model.counters[index] = values[index]
-    await bench.idle(1)
+    values = await set_random_counters(bench)
     for _ in range(40):
         index = rng.choice(list(urpf) + [rng.randrange(regs.COUNTERS)])
         await bench.read(regs.COUNTER_BASE + 8 * index)
@@ -902,15 +935,7 @@ async def pop_then_read(dut):
     assert len(model.log) == 4
 
     for together in (True, False, True, False):
-        dut.s_axil_awaddr.value = regs.ERRLOG_POP
-        dut.s_axil_wdata.value = 1
-        dut.s_axil_wstrb.value = 0xF
-        dut.s_axil_awvalid.value = 1
-        dut.s_axil_wvalid.value = 1
-        dut.s_axil_bready.value = 1
-        dut.s_axil_rready.value = 1
-        dut.s_axil_araddr.value = regs.ERRLOG_DATA0 if together else regs.ERRLOG_STATUS
-        dut.s_axil_arvalid.value = int(together)
+        bench.offer_write(regs.ERRLOG_POP, 1, regs.ERRLOG_DATA0 if together else regs.ERRLOG_STATUS, together)
         sample = await bench.tick()
         assert sample["awready"] and sample["wready"], "ERRLOG_POP write not taken at once"
         head_before = model.data0(model.log[0])
@@ -951,14 +976,7 @@ async def cons_then_read(dut):
     model = bench.model
     await bench.idle(1)
     for data in (0x00077, 0xABCDE, 0x00000):
-        dut.s_axil_awaddr.value = regs.CMD_CONS
-        dut.s_axil_wdata.value = data
-        dut.s_axil_wstrb.value = 0xF
-        dut.s_axil_awvalid.value = 1
-        dut.s_axil_wvalid.value = 1
-        dut.s_axil_bready.value = 1
-        dut.s_axil_rready.value = 1
-        dut.s_axil_araddr.value = regs.CMD_CONS
+        bench.offer_write(regs.CMD_CONS, data, regs.CMD_CONS, False)
         sample = await bench.tick()
         assert sample["awready"] and sample["wready"], "CMD_CONS write not taken at once"
         assert model.write(regs.CMD_CONS, data) == OKAY
@@ -1152,15 +1170,7 @@ async def ecmp_registers(dut):
     for offset in (regs.ECMP_WINDOW, regs.ECMP_SEED, regs.ECMP_WINDOW, regs.ECMP_SEED):
         old = model.stored[offset]
         data = rng.getrandbits(32) | 1
-        dut.s_axil_awaddr.value = offset
-        dut.s_axil_wdata.value = data
-        dut.s_axil_wstrb.value = 0xF
-        dut.s_axil_araddr.value = offset
-        dut.s_axil_awvalid.value = 1
-        dut.s_axil_wvalid.value = 1
-        dut.s_axil_arvalid.value = 1
-        dut.s_axil_bready.value = 1
-        dut.s_axil_rready.value = 1
+        bench.offer_write(offset, data, offset, True)
         sample = await bench.tick()
         assert sample["awready"] and sample["wready"] and sample["arready"], "write and read not taken together"
         assert model.write(offset, data) == OKAY
@@ -1185,23 +1195,8 @@ async def ecmp_counters(dut):
     rng = bench.rng
     model = bench.model
     ecmp = (regs.CNT_ECMP_RESOLVED, regs.CNT_ECMP_EMPTY)
-
-    async def read_counters():
-        for index in range(regs.COUNTERS):
-            await bench.read(regs.COUNTER_BASE + 8 * index)
-            await bench.read(regs.COUNTER_BASE + 8 * index + 4)
-
     for index in ecmp:
-        pattern = [True] + [rng.random() < 0.5 for _ in range(rng.randint(20, 60))]
-        before = list(model.counters)
-        strobes = iter(pattern)
-        bench.count_source = lambda index=index, strobes=strobes: (1 << index) if next(strobes, False) else 0
-        await bench.idle(len(pattern) + 1)
-        bench.count_source = None
-        await bench.idle(2)
-        expected = [value + (sum(pattern) if counter == index else 0) for counter, value in enumerate(before)]
-        assert model.counters == expected, f"counter {index}: model holds {model.counters}, expected {expected}"
-        await read_counters()
+        await count_own_strobes(bench, index)
 
     # passes of the two ECMP scrubbers, alone, together and with the others
     before = model.counters[regs.CNT_SCRUB_PASSES]
@@ -1212,52 +1207,24 @@ async def ecmp_counters(dut):
     bench.pass_source = None
     await bench.idle(2)
     assert model.counters[regs.CNT_SCRUB_PASSES] == before + 1 + 1 + 2 + 1 + regs.RAMS + 1
-    await bench.read(regs.COUNTER_BASE + 8 * regs.CNT_SCRUB_PASSES)
-    await bench.read(regs.COUNTER_BASE + 8 * regs.CNT_SCRUB_PASSES + 4)
+    await bench.read_counter(regs.CNT_SCRUB_PASSES)
 
     # all strobes at once
-    bench.count_source = lambda: rng.getrandbits(regs.COUNTERS) & ~(1 << regs.CNT_CORRECTED
-                                                                    | 1 << regs.CNT_UNCORRECTABLE)
+    bench.count_source = lambda: random_strobes(rng)
     bench.pass_source = lambda: rng.getrandbits(regs.RAMS) if rng.random() < 0.2 else 0
     await bench.idle(100)
     bench.count_source = None
     bench.pass_source = None
     await bench.idle(2)
-    await read_counters()
+    await bench.read_counters()
 
-    # the top of 64 bits wraps to zero
     for index in ecmp:
-        bench.set_counter(index, (1 << 64) - 3)
-        model.counters[index] = (1 << 64) - 3
-        bench.count_source = lambda index=index: 1 << index
-        await bench.idle(5)
-        bench.count_source = None
-        await bench.idle(2)
-        assert model.counters[index] == 2
-        await bench.read(regs.COUNTER_BASE + 8 * index)
-        await bench.read(regs.COUNTER_BASE + 8 * index + 4)
-
-    # a carry into HI while strobing, read as one value
+        await wrap_counter(bench, index)
     for index in ecmp:
-        start_value = (rng.getrandbits(31) << 32) | (0xFFFFFFFF - rng.randint(8, 40))
-        bench.set_counter(index, start_value)
-        model.counters[index] = start_value
-        bench.count_source = lambda index=index: 1 << index
-        for _ in range(4):
-            low, _ = await bench.read(regs.COUNTER_BASE + 8 * index)
-            await bench.idle(rng.randint(0, 30))
-            high, _ = await bench.read(regs.COUNTER_BASE + 8 * index + 4)
-            assert (high << 32 | low) <= model.counters[index]
-        bench.count_source = None
-        await bench.idle(2)
+        await carry_into_high(bench, index)
 
     # HI holds the high half latched by the last LO read, across the two counter groups
-    values = {}
-    for index in range(regs.COUNTERS):
-        values[index] = rng.getrandbits(64)
-        bench.set_counter(index, values[index])
-        model.counters[index] = values[index]
-    await bench.idle(1)
+    values = await set_random_counters(bench)
     for index in (17, 0, 18, 16, 15, 18, 17, 3):
         await bench.read(regs.COUNTER_BASE + 8 * index)
         other = rng.choice((0, 15, 16, 17, 18))
