@@ -83,6 +83,11 @@ def random_command(rng, geometry, weights=(6, 2, 2, 1, 1, 1, 2, 2)):
     return model.fence_command(rng.getrandbits(64))
 
 
+async def post_random(sw, rng, count):
+    for _ in range(count):
+        await sw.post(random_command(rng, GEOMETRY))
+
+
 def check_counters(env):
     check(env.counts["cpl_event"] == env.counts["b_okay"],
           f"{env.counts['cpl_event']} completion events for {env.counts['b_okay']} records posted")
@@ -787,20 +792,46 @@ async def take_one(env, wait):
     await env.cycles(wait + 2)
 
 
-@cocotb.test()
-async def test_group_close(dut):
-    """Groups close before a second commit to one RAM and before a commit behind unlanded writes."""
-    env = await start_env(dut, 15, cmd_size=7, cpl_size=3)
-    rng = random.Random(SEED + 15)
+async def start_settled(dut, seed_offset, cmd_size, **knobs):
+    """A ring with short reads and no slow landings, which has completed one fence."""
+    env = await start_env(dut, seed_offset, cmd_size=cmd_size, cpl_size=3)
+    rng = random.Random(SEED + seed_offset)
     sw = Software(env)
     env.knobs.read_latency = (1, 20)
     env.knobs.land_slow = 0.0
+    for name, value in knobs.items():
+        setattr(env.knobs, name, value)
     await sw.post(model.fence_command(0x1))
     await env.settle()
+    return env, rng, sw
+
+
+def hold_groups(env):
+    """Offer intake no group until offer_groups; the number of groups in force so far."""
+    env.tok_until = 0
+    return len(env.groups)
+
+
+async def offer_groups(env, sw, first_group, offers, wait, **knobs):
+    """Once every command is fetched, intake takes the group on offer offers times, wait cycles apart, then the
+    knobs are set and the ring drains. Returns the kinds in each group that went into force since first_group."""
+    await env.wait_for(lambda: env.cmd_cons == sw.prod, 5000, "the commands")
+    for _ in range(offers):
+        await take_one(env, wait)
+    env.tok_until = None
+    for name, value in knobs.items():
+        setattr(env.knobs, name, value)
+    await env.settle()
+    return [group_kinds(env, sw, group) for group in env.groups[first_group:]]
+
+
+@cocotb.test()
+async def test_group_close(dut):
+    """Groups close before a second commit to one RAM and before a commit behind unlanded writes."""
+    env, rng, sw = await start_settled(dut, 15, 7)
 
     # a repeated RAM: the record, and the short-prefix and VRF-default entries that share a queue
-    first_group = len(env.groups)
-    env.tok_until = 0
+    first_group = hold_groups(env)
     await sw.post(model.record_command(1, 1 << 64))
     await sw.post(model.entry_command(0, 3, model.spt_entry(1, 2, 0, 8, 5, 9)))
     await sw.post(model.entry_command(1, 77, model.vdef_entry(1, 5)))
@@ -809,33 +840,21 @@ async def test_group_close(dut):
     await sw.post(model.node_command([(3, 1, 1, 1, 1)], [random_beat(rng)]))
     await sw.post(model.reassign_command(4, 2, 1))
     await sw.post(model.record_command(3, 1 << 66))
-    await env.wait_for(lambda: env.cmd_cons == sw.prod, 5000, "the commands")
-    for _ in range(3):
-        await take_one(env, 200)
-    env.tok_until = None
-    await env.settle()
-    seen = [group_kinds(env, sw, group) for group in env.groups[first_group:]]
+    seen = await offer_groups(env, sw, first_group, 3, 200)
     dut._log.info("groups: %s", seen)
     check(seen == [["rec", "spts"], ["sptv", "mem2", "rec", "mem3", "map"], ["rec"]],
           f"groups {seen}, expected a close at the VRF default and at the third record")
 
     # a commit behind a posted write that has not landed closes the group
-    first_group = len(env.groups)
     env.knobs.land_delay = (250, 250)
-    env.tok_until = 0
+    first_group = hold_groups(env)
     await sw.post(model.node_command([(1, 2, 3, 1, 1)], [random_beat(rng)]))
     await sw.post(model.node_command([(4, 2, 30, 2, 0)], [random_beat(rng), random_beat(rng)]))
     await sw.post(model.node_command([(2, 2, 3, 1, 1)], [random_beat(rng)]))
     await sw.post(model.record_command(3, 1 << 66))
     await sw.post(model.fence_command(0x2))
     await sw.post(model.record_command(4, 1 << 67))
-    await env.wait_for(lambda: env.cmd_cons == sw.prod, 5000, "the commands")
-    for _ in range(3):
-        await take_one(env, 400)
-    env.tok_until = None
-    env.knobs.land_delay = (1, 40)
-    await env.settle()
-    seen = [group_kinds(env, sw, group) for group in env.groups[first_group:]]
+    seen = await offer_groups(env, sw, first_group, 3, 400, land_delay=(1, 40))
     dut._log.info("groups: %s", seen)
     check(seen == [["mem1"], ["mem2", "rec", "fence"], ["rec"]],
           f"groups {seen}, expected a close at the unlanded write and after the fence")
@@ -846,19 +865,12 @@ async def test_group_close(dut):
 async def test_command_one_group(dut):
     """Node commands of two, three and four commits go into force in one token, behind an open group and while
     intake takes every group it is offered, with their commits reaching the sequencer one by one."""
-    env = await start_env(dut, 17, cmd_size=7, cpl_size=3)
-    rng = random.Random(SEED + 17)
-    sw = Software(env)
-    env.knobs.read_latency = (1, 20)
-    env.knobs.land_slow = 0.0
-    await sw.post(model.fence_command(0x1))
-    await env.settle()
+    env, rng, sw = await start_settled(dut, 17, 7)
 
     # behind an open group that holds none of the command's levels, and one that holds one of them
     for size in (2, 3, 4):
         for overlap in (False, True):
-            first_group = len(env.groups)
-            env.tok_until = 0
+            first_group = hold_groups(env)
             levels = rng.sample(range(model.LEVELS), size)
             before = levels[0] if overlap else next(level for level in range(model.LEVELS) if level not in levels)
             await sw.post(model.record_command(size, 1 << 70))
@@ -867,12 +879,7 @@ async def test_command_one_group(dut):
                        for level in levels]
             command = await sw.post(model.node_command(targets, [random_beat(rng) for _ in targets]))
             await sw.post(model.entry_command(0, size, model.spt_entry(1, 2, 0, 8, 5, 9)))
-            await env.wait_for(lambda: env.cmd_cons == sw.prod, 5000, "the commands")
-            for _ in range(2):
-                await take_one(env, 200)
-            env.tok_until = None
-            await env.settle()
-            seen = [group_kinds(env, sw, group) for group in env.groups[first_group:]]
+            seen = await offer_groups(env, sw, first_group, 2, 200)
             dut._log.info("%d commits, overlap %s: groups %s", size, overlap, seen)
             expected = [["rec", f"mem{before}"], [f"mem{level}" for level in levels] + ["spts"]]
             check(seen == expected, f"groups {seen}, expected {expected}")
@@ -948,8 +955,7 @@ async def test_ring_reset(dut):
         def in_flight():
             return env.write_responses and len(env.read_bursts) >= 2
 
-        for number in range(20):
-            await sw.post(random_command(rng, GEOMETRY))
+        await post_random(sw, rng, 20)
         await env.settle()
         await sw.post(model.fence_command(0x4444 + attempt))
         for number in range(600):
@@ -974,8 +980,7 @@ async def test_ring_reset(dut):
         env.knobs.read_latency = (1, 500)
         env.knobs.write_latency = (1, 100)
         sw = Software(env)
-        for number in range(30):
-            await sw.post(random_command(rng, GEOMETRY))
+        await post_random(sw, rng, 30)
         if attempt == 1:
             first = await sw.post(model.node_command([(9, 0, 0, 1, 0)], [0]))
             await expect_halt(env, model.ERR_LEVEL, model.OP_NODE, sw.index_of(first))
@@ -985,8 +990,7 @@ async def test_ring_reset(dut):
             check(env.counts["reset_event"] == resets, "no single RING_RESET_DONE event")
             follow_reset(env)
             sw = Software(env)
-            for number in range(10):
-                await sw.post(random_command(rng, GEOMETRY))
+            await post_random(sw, rng, 10)
         await sw.post(model.fence_command(0x5555))
         await env.settle()
         check_consumed(env, sw)
@@ -1002,8 +1006,7 @@ async def test_ring_reset(dut):
     check(not env.halted and env.cmd_cons == 0, "the ring reset left the halt of its own drain")
     follow_reset(env)
     sw = Software(env)
-    for number in range(10):
-        await sw.post(random_command(rng, GEOMETRY))
+    await post_random(sw, rng, 10)
     await sw.post(model.fence_command(0x6666))
     await env.settle()
     check_counters(env)
@@ -1073,8 +1076,7 @@ async def test_reset_in_traffic(dut):
     env = await start_env(dut, 9, cmd_size=6, cpl_size=3)
     rng = random.Random(SEED + 9)
     sw = Software(env)
-    for number in range(25):
-        await sw.post(random_command(rng, GEOMETRY))
+    await post_random(sw, rng, 25)
     await env.wait_for(lambda: len(env.read_bursts) >= 1 and env.log, 20000, "traffic")
     env.rst_n = 0
     env.init_done = 0
@@ -1092,8 +1094,7 @@ async def test_reset_in_traffic(dut):
     await env.cycles(20)
     env.init_done = 1
     sw = Software(env)
-    for number in range(20):
-        await sw.post(random_command(rng, GEOMETRY))
+    await post_random(sw, rng, 20)
     await sw.post(model.fence_command(0x1234))
     await env.settle()
     check(env.cmd_cons == sw.prod, f"CMD_CONS {env.cmd_cons}, expected {sw.prod}")
@@ -1153,8 +1154,7 @@ async def test_ring_reset_storm(dut):
         env.auto_consume = True
         await env.wait_for(lambda: env.units_empty(), 5000, "handed-over commands to finish")
         sw = Software(env)
-    for number in range(20):
-        await sw.post(random_command(rng, GEOMETRY))
+    await post_random(sw, rng, 20)
     await sw.post(model.fence_command(0x7777))
     await env.settle()
     check(env.counts["reset_event"] == 30, "a ring reset without its event")
@@ -1225,14 +1225,7 @@ async def test_member_cut(dut):
 async def test_member_order(dut):
     """Posted member words land before the token of any later commit; group and member commits take their own
     token bits under the group-closing rules."""
-    env = await start_env(dut, 19, cmd_size=8, cpl_size=3)
-    rng = random.Random(SEED + 19)
-    sw = Software(env)
-    env.knobs.read_latency = (1, 20)
-    env.knobs.land_slow = 0.0
-    env.knobs.member_land_slow = 0.0
-    await sw.post(model.fence_command(0x1))
-    await env.settle()
+    env, rng, sw = await start_settled(dut, 19, 8, member_land_slow=0.0)
 
     # the longest member write, to the last word
     count = min(model.MEMBER_WORDS_MAX, GEOMETRY.member_words)
@@ -1241,41 +1234,28 @@ async def test_member_order(dut):
     await env.settle()
 
     # one commit per table in a group
-    first_group = len(env.groups)
-    env.tok_until = 0
+    first_group = hold_groups(env)
     await sw.post(model.group_command(5, 0, 8))
     await sw.post(model.member_command(3, member_words(1, 1), 1))
     await sw.post(model.group_command(6, 8, 4))
     await sw.post(model.member_command(9, member_words(1, 2), 1))
     await sw.post(model.record_command(3, 1 << 66))
     await sw.post(model.member_command(10, member_words(1, 3), 1))
-    await env.wait_for(lambda: env.cmd_cons == sw.prod, 5000, "the commands")
-    for _ in range(3):
-        await take_one(env, 200)
-    env.tok_until = None
-    await env.settle()
-    seen = [group_kinds(env, sw, group) for group in env.groups[first_group:]]
+    seen = await offer_groups(env, sw, first_group, 3, 200)
     dut._log.info("groups: %s", seen)
     check(seen == [["grp", "mbr"], ["grp", "mbr", "rec"], ["mbr"]],
           f"groups {seen}, expected a close at the second group entry and at the third member word")
 
     # posted member words that have not landed hold every later commit, of any table
-    first_group = len(env.groups)
     env.knobs.member_land_delay = (250, 250)
-    env.tok_until = 0
+    first_group = hold_groups(env)
     await sw.post(model.node_command([(1, 2, 3, 1, 1)], [random_beat(rng)]))
     block = await sw.post(model.member_command(40, member_words(9, 7)))
     await sw.post(model.group_command(7, 80, 18))
     await sw.post(model.node_command([(2, 2, 3, 1, 1)], [random_beat(rng)]))
     await sw.post(model.fence_command(0x2))
     await sw.post(model.record_command(4, 1 << 67))
-    await env.wait_for(lambda: env.cmd_cons == sw.prod, 5000, "the commands")
-    for _ in range(3):
-        await take_one(env, 400)
-    env.tok_until = None
-    env.knobs.member_land_delay = (1, 12)
-    await env.settle()
-    seen = [group_kinds(env, sw, group) for group in env.groups[first_group:]]
+    seen = await offer_groups(env, sw, first_group, 3, 400, member_land_delay=(1, 12))
     dut._log.info("groups: %s", seen)
     check(seen == [["mem1"], ["grp", "mem2", "fence"], ["rec"]],
           f"groups {seen}, expected a close at the group entry behind unlanded member words")
