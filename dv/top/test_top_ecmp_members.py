@@ -42,6 +42,21 @@ def fresh(rng, used, count):
     return values
 
 
+async def start_keys(top, tables, fib, routes, warm_up, keep=False):
+    """History and checker of the loaded tables, window and seed set, then keys of the routes in every cycle."""
+    history = History(top, tables)
+    check = Check(top, history=history)
+    if keep:
+        check.keep = True
+    await set_seed(top, SEED)
+    await set_window(top, WINDOW)
+    traffic = Traffic(top, check, fib, top.rng, routes)
+    top.keys.rate = 1.0
+    top.keys.source = traffic.lookup
+    await top.bench.cycles(warm_up)
+    return history, check
+
+
 async def settle(top, history, commands, limit=40_000):
     entries = await history.post(commands)
     await top.ring.wait_done(entries[-1], limit)
@@ -73,14 +88,7 @@ async def committed_words_beside_live_groups(dut):
               for group, prefix in text.items()]
     routes.append(route(vrf, IPV6, "2001:db8::/32", 0x00321))
     fib, tables, used = await start_tables(top, routes, layout, rng, bubble=6)
-    history = History(top, tables)
-    check = Check(top, history=history)
-    await set_seed(top, SEED)
-    await set_window(top, WINDOW)
-    traffic = Traffic(top, check, fib, rng, routes)
-    top.keys.rate = 1.0
-    top.keys.source = traffic.lookup
-    await bench.cycles(150)
+    history, check = await start_keys(top, tables, fib, routes, 150)
 
     def committed(word, values, note):
         return committed_word(top, word, member_word(*values), note)
@@ -151,14 +159,7 @@ async def make_before_break(dut):
     fib, tables, used = await start_tables(top, routes, layout, rng, bubble=8)
     fill_block(tables, rng, BLOCK_SLOTS, BLOCK_SLOTS, used)
     await load_tables(top, tables)
-    history = History(top, tables)
-    check = Check(top, history=history)
-    await set_seed(top, SEED)
-    await set_window(top, WINDOW)
-    traffic = Traffic(top, check, fib, rng, routes)
-    top.keys.rate = 1.0
-    top.keys.source = traffic.lookup
-    await bench.cycles(200)
+    history, check = await start_keys(top, tables, fib, routes, 200)
 
     current = 0
     for size in SIZES:
@@ -204,15 +205,7 @@ async def member_moved_in_place(dut):
     tables.set_slots(base, [members[next(number for number, (low, high) in enumerate(spans) if low <= offset < high)]
                             for offset in range(size)])
     await load_tables(top, tables)
-    history = History(top, tables)
-    check = Check(top, history=history)
-    check.keep = True
-    await set_seed(top, SEED)
-    await set_window(top, WINDOW)
-    traffic = Traffic(top, check, fib, rng, routes)
-    top.keys.rate = 1.0
-    top.keys.source = traffic.lookup
-    await bench.cycles(200)
+    history, check = await start_keys(top, tables, fib, routes, 200, keep=True)
 
     rewritten = []
     for member in (1, 3, 0, 1, 2):
