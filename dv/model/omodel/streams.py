@@ -9,9 +9,9 @@ from .trie import BuildError, Leaf, Node
 COMMITS_PER_COMMAND = 4
 
 
-def incremental_stream(planner, lpm, rng, count, routes, fence_every=16):
-    """Route inserts and withdrawals as software issues them: new parts posted, in-place commits, records, and a
-    fence every fence_every changes. Returns the new batches and the changes."""
+def incremental_changes(planner, lpm, rng, count, routes, result=None):
+    """count route inserts and withdrawals against the latest version, one change per route, as software issues
+    them. result, when given, draws the result index of every added or changed route."""
     updates = []
     planned = set()
     while len(updates) < count:
@@ -23,20 +23,44 @@ def incremental_stream(planner, lpm, rng, count, routes, fence_every=16):
                 updates.append((add, route))
                 planned.add(ident)
     updates = _distinct(updates)
-    made = len(planner.batches)
-    planner.apply(updates, lpm, fence_every=fence_every)
-    return planner.batches[made:], updates
+    if result is not None:
+        updates = [(add, route._replace(result=result()) if add else route) for add, route in updates]
+    return updates
 
 
 def _distinct(updates):
     """One change per route, so that no change depends on another planned with it."""
     seen = set()
-    result = []
+    distinct = []
     for add, route in updates:
         if route.ident not in seen:
             seen.add(route.ident)
-            result.append((add, route))
-    return result
+            distinct.append((add, route))
+    return distinct
+
+
+def planned_batches(planner, lpm, changes, fence_every, before=None):
+    """Plan changes one batch of fence_every at a time, as the caller asks for them. before(planner), when given,
+    runs ahead of each batch's changes, so that it can put commands of its own into the open batch. Yields the
+    batches closed, the batch's changes and the version of its first change."""
+    for start in range(0, len(changes), fence_every):
+        part = changes[start:start + fence_every]
+        if before is not None:
+            before(planner)
+        first = lpm.latest + 1
+        made = len(planner.batches)
+        planner.apply(part, lpm, fence_every=fence_every)
+        yield planner.batches[made:], part, first
+
+
+def incremental_stream(planner, lpm, rng, count, routes, fence_every=16, result=None, before=None):
+    """Route inserts and withdrawals as software issues them: new parts posted, in-place commits, records, and a
+    fence every fence_every changes. Returns the new batches and the changes."""
+    updates = incremental_changes(planner, lpm, rng, count, routes, result)
+    batches = []
+    for made, _, _ in planned_batches(planner, lpm, updates, fence_every, before):
+        batches += made
+    return batches, updates
 
 
 def leaf_sites(fib):
@@ -69,11 +93,9 @@ def leaf_sites(fib):
     return sites
 
 
-def leaf_commit_stream(planner, lpm, rng, count, fence_every=64):
-    """Result changes of routes in single-word leaves, spread round robin over levels and engines. Each change is
-    one in-place commit, and consecutive commits at different levels share a node command of up to four commit
-    targets, each with its own version. Returns the batches, the changes and the number of commits merged."""
-    fib = planner.fib
+def leaf_commit_changes(fib, rng, count, result=None):
+    """Result changes of count routes in single-word leaves, round robin over levels and over the engines of each
+    level. result, when given, draws each new result index."""
     by_place = {}
     for level, engine, item, leaf in leaf_sites(fib):
         width = FAMILY_WIDTH[item.family]
@@ -102,14 +124,33 @@ def leaf_commit_stream(planner, lpm, rng, count, fence_every=64):
         if ident in touched:
             continue
         touched.add(ident)
-        order.append((True, Route(*ident[:4], rng.randrange(1 << 20))))
+        order.append((True, Route(*ident[:4], result() if result is not None else rng.randrange(1 << 20))))
+    return order
+
+
+def leaf_commit_batches(planner, lpm, changes, fence_every, before=None):
+    """planned_batches for leaf commits: consecutive commits at different levels of each batch share a node
+    command of up to four commit targets, each with its own version. Also yields the commits merged."""
+    for made, part, first in planned_batches(planner, lpm, changes, fence_every, before):
+        merged = sum(_merge_commits(batch) for batch in made)
+        yield made, part, first, merged
+
+
+def leaf_commit_stream(planner, lpm, rng, count, fence_every=64, result=None, before=None):
+    """Result changes of routes in single-word leaves, spread round robin over levels and engines. Each change is
+    one in-place commit, and consecutive commits at different levels share a node command of up to four commit
+    targets, each with its own version. Returns the batches, the changes, the number of commits merged and the
+    version of the first change."""
+    order = leaf_commit_changes(planner.fib, rng, count, result)
     first_version = lpm.latest + 1
-    made = len(planner.batches)
-    planner.apply(order, lpm, fence_every=fence_every)
-    batches = planner.batches[made:]
+    batches = []
     merged = 0
-    for batch in batches:
-        merged += _merge_commits(batch)
+    for number, (made, _, first, folded) in enumerate(leaf_commit_batches(planner, lpm, order, fence_every,
+                                                                           before)):
+        if number == 0:
+            first_version = first
+        batches += made
+        merged += folded
     return batches, order, merged, first_version
 
 

@@ -1,6 +1,8 @@
 import copy
 import random
 
+import pytest
+
 from omodel import commands as cmd
 from omodel import image
 from omodel.check import compare, device_for, route_keys, run_batches, sample_keys
@@ -8,7 +10,8 @@ from omodel.fib import Fib
 from omodel.lpm import VersionedLpm
 from omodel.routes import FAMILY_WIDTH
 from omodel.shape import SIM
-from omodel.streams import incremental_stream, leaf_commit_stream, relink_stream
+from omodel.streams import (incremental_stream, leaf_commit_batches, leaf_commit_changes, leaf_commit_stream,
+                            relink_stream)
 from omodel.tablegen import generate_table
 from omodel.trie import Node
 from omodel.updates import Planner, initial_load
@@ -107,17 +110,62 @@ def test_incremental_stream_is_hitless():
     assert compare(Walker(device.image), lpm, sample_keys(routes, rng, 500) + watched, [lpm.latest]) == []
 
 
-def test_lagged_frees_wait_a_batch():
+@pytest.mark.parametrize("lag", [1, 8])
+def test_lagged_frees_wait_their_batches(lag):
     routes, fib, lpm, device, keys = loaded(33)
     rng = random.Random(33)
-    planner = Planner(fib, lag=1)
-    batches, updates = incremental_stream(planner, lpm, rng, 120, routes, fence_every=8)
+    planner = Planner(fib, lag=lag)
+    batches, updates = incremental_stream(planner, lpm, rng, 160, routes, fence_every=8)
     released = planner.released[-len(batches):]
     assert any(released)
-    for number in range(len(batches) - 1):
-        assert not written_words(batches[number + 1]) & set(released[number])
+    for number in range(len(batches)):
+        freed = set(released[number])
+        for later in range(number + 1, min(number + lag + 1, len(batches))):
+            assert not written_words(batches[later]) & freed
     assert run_batches(device, batches, lpm, keys[:60]) == ([], [])
     assert compare(Walker(device.image), lpm, keys, [lpm.latest]) == []
+
+
+def test_streams_take_results_and_a_step_ahead_of_each_batch():
+    routes, fib, lpm, device, keys = loaded(35)
+    rng = random.Random(35)
+    planner = Planner(fib)
+    results = (0x12345, 0x54321, 0xABCDE)
+    opened = []
+
+    def before(planner):
+        opened.append((len(planner.batches), lpm.latest))
+
+    closed = len(planner.batches)
+    start = lpm.latest
+    batches, updates = incremental_stream(planner, lpm, rng, 40, routes, fence_every=16,
+                                          result=lambda: results[rng.randrange(3)], before=before)
+    assert opened == [(closed, start), (closed + 1, start + 16), (closed + 2, start + 32)] and len(batches) == 3
+    assert all(route.result in results for add, route in updates if add)
+    assert any(not add for add, _ in updates)
+    watched = keys[:40]
+    for _, route in updates:
+        watched += route_keys(route, rng, 1)
+    assert run_batches(device, batches, lpm, watched) == ([], [])
+
+    # leaf commits planned a batch at a time, each batch only when it is asked for
+    changes = leaf_commit_changes(fib, rng, 40, result=lambda: results[rng.randrange(3)])
+    assert len(changes) == 40 and all(route.result in results for _, route in changes)
+    taken = 0
+    folded = 0
+    closed = len(planner.batches)
+    for made, part, first, merged in leaf_commit_batches(planner, lpm, changes, 16):
+        assert len(made) == 1 and planner.batches[closed:] == made
+        closed += 1
+        assert part == changes[taken:taken + 16] and first + len(part) - 1 == lpm.latest
+        taken += len(part)
+        folded += merged
+        versions = set()
+        for command in made[0].commands:
+            versions.update(getattr(command, "versions", None) or [command.version])
+        assert set(range(first, first + len(part))) <= versions
+        assert run_batches(device, made, lpm, watched) == ([], [])
+    assert taken == 40 and folded > 0
 
 
 def test_leaf_commit_stream_spreads_in_place_commits():
