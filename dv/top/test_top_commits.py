@@ -8,9 +8,8 @@ from model.omodel import ecmp
 from model.omodel import image
 from model.omodel.commands import Command
 from model.omodel.hashing import hash_key
-from model.omodel.routes import FAMILY_WIDTH, KEY_BITS, Route
-from model.omodel.streams import _merge_commits as merge_commits
-from model.omodel.streams import leaf_sites, relink_stream, single_commit
+from model.omodel.streams import (incremental_changes, leaf_commit_batches, leaf_commit_changes, leaf_sites,
+                                  planned_batches, relink_stream, single_commit)
 from model.omodel.trie import Node
 
 from tb import defs
@@ -522,6 +521,10 @@ MEMBER_SIZE_MOST = 64
 IN_PLACE_SHARE = 0.5
 # group and member changes spliced into each batch of the route stream
 MEMBER_CHANGES = 2
+# Software posts batch n of a rate row's stream once the fence of batch n - RATE_LAG - 1 has completed, and the
+# planners reuse what a fence frees only RATE_LAG batches after it. With up to nine batches in flight the command
+# ring still holds unread work when a fence's completion lets the next batch in.
+RATE_LAG = 8
 # groups that the stream never changes, for the spread report, and the share of routes that name them
 STEADY_GROUPS = 3
 STEADY_SHARE = 0.3
@@ -538,21 +541,6 @@ def member_changes(groups, rng, count, numbers):
             if groups.place(number, ecmp.random_members(rng, size), note="group change") is not None:
                 continue
         groups.move_member(number)
-
-
-def member_count(commands):
-    """Posted and committed member words and group commits of commands."""
-    posted = committed = commits = 0
-    for command in commands:
-        if command.opcode == cmd.OP_GROUP:
-            commits += 1
-        elif command.opcode == cmd.OP_MEMBER:
-            words = ((command.beats[0] >> defs.OM_MBRW_CNTM1_LSB) & 0x1FF) + 1
-            if (command.beats[0] >> defs.OM_MBRW_COMMIT_BIT) & 1:
-                committed += words
-            else:
-                posted += words
-    return posted, committed, commits
 
 
 class MemberStream:
@@ -583,7 +571,6 @@ class MemberStream:
         self.numbers = self.changing + self.steady * repeat
         self.window = ecmp.Window(True, rng.randrange(1, 1 << defs.OM_WINDOW_BASE_BITS))
         self.seed = rng.getrandbits(defs.OM_FLOW_HASH_BITS)
-        self.posted = self.committed = self.commits = 0
         self.start_counts = None
 
     def index(self):
@@ -614,21 +601,14 @@ class MemberStream:
         batch.last_version = groups.version
         planner.version = groups.version
 
-    def count(self, commands):
-        posted, committed, commits = member_count(commands)
-        self.posted += posted
-        self.committed += committed
-        self.commits += commits
-
     def mark(self):
-        """Start the measured interval: the results and resolutions seen so far."""
+        """Start the measured window: the results and resolutions seen so far."""
         board = self.top.scoreboard
         self.start_counts = (self.top.sink.received, board.resolved, list(board.statuses))
-        self.posted = self.committed = self.commits = 0
 
-    def report(self, name, cycles):
-        """The member stream's landed rate over the measured interval. Every member word of the run was posted
-        before the last fence of the run, whose completion shows that it landed."""
+    def report(self, name, cycles, offered, executed):
+        """The member stream over the measured window: offered, the Tally of the commands posted in it, and
+        executed, that of the commands executed in it (counter 8)."""
         top = self.top
         bench = top.bench
         board = top.scoreboard
@@ -636,152 +616,262 @@ class MemberStream:
         results = top.sink.received - received
         resolved = board.resolved - resolved
         statuses = [now - before for now, before in zip(board.statuses, statuses)]
-        words = self.posted + self.committed
-        bench.notes.append(f"{name}: member stream landed {words / cycles:.4f} member words per cycle ({words} "
-                           f"words in {cycles} cycles, {self.posted} posted in blocks and {self.committed} "
-                           f"committed one-word writes), {self.commits} group commits "
-                           f"({1000 * self.commits / cycles:.2f} per 1,000 cycles); {resolved} of {results} "
+        posted, committed = offered.posted_members, offered.committed_members
+        landed = executed.posted_members + executed.committed_members
+        bench.notes.append(f"{name}: member words offered {(posted + committed) / cycles:.4f} per cycle ({posted} "
+                           f"posted in blocks and {committed} committed one-word writes in {cycles} cycles), "
+                           f"executed {landed / cycles:.4f} per cycle ({landed}); group commits offered "
+                           f"{1000 * offered.group_commits / cycles:.2f} and executed "
+                           f"{1000 * executed.group_commits / cycles:.2f} per 1,000 cycles; {resolved} of {results} "
                            f"results resolved ({resolved / max(1, results):.2%}), statuses hit {statuses[1]} miss "
                            f"{statuses[0]} poison {statuses[2]} empty group {statuses[3]}; window base "
                            f"{self.window.base:#x}, seed {self.seed:#06x}")
-        bench.check(self.posted > 0 and self.committed > 0 and self.commits > 0,
-                    f"{name}: the member stream posted {self.posted} words, committed {self.committed} words and "
-                    f"{self.commits} group entries in the measured run")
+        bench.check(posted > 0 and committed > 0 and offered.group_commits > 0,
+                    f"{name}: the member stream posted {posted} words, committed {committed} words and "
+                    f"{offered.group_commits} group entries in the measured window")
         bench.check(resolved > 0 and resolved == statuses[1],
                     f"{name}: {resolved} results resolved of {statuses[1]} hits, every hit should name a group")
 
 
-def incremental_chunks(planner, lpm, versions, rng, count, routes, members, fence_every=16):
-    """The builder's incremental stream of inserts and withdrawals (as incremental_stream makes it) with every
-    added or changed route naming a group, planned one batch of fence_every changes at a time with group and
-    member changes spliced in front of each batch's route changes. Returns the new batches and the changes."""
-    updates = []
-    planned = set()
-    while len(updates) < count:
-        for add, item in random_updates(lpm, rng, count - len(updates), routes):
-            if add and item.ident in planned:
-                continue
-            if not add or item.ident not in planner.fib.routes:
-                updates.append((add, item))
-                planned.add(item.ident)
-    seen = set()
-    distinct = []
-    for add, item in updates:
-        if item.ident not in seen:
-            seen.add(item.ident)
-            distinct.append((add, item))
-    updates = members.grouped(distinct)
-    made = len(planner.batches)
-    for start in range(0, len(updates), fence_every):
-        part = updates[start:start + fence_every]
-        members.splice(planner)
-        first = lpm.latest + 1
-        planner.apply(part, lpm, fence_every=fence_every)
-        versions.planned(part, first)
-    return planner.batches[made:], updates
+def incremental_source(top, planner, routes, stream, members, count=256, fence_every=16):
+    """The builder's incremental stream without end, every added or changed route naming a group: count changes
+    drawn at a time, planned one batch of fence_every as the batches are taken, with group and member changes
+    spliced in front of each batch's route changes."""
+    lpm = top.versions.lpm
+    while True:
+        updates = incremental_changes(planner, lpm, top.rng, count, routes, result=members.index)
+        stream.add_focus([item for _, item in updates], per_route=1)
+        for made, part, first in planned_batches(planner, lpm, updates, fence_every, before=members.splice):
+            top.versions.planned(part, first)
+            yield from made
 
 
-def leaf_commit_chunks(planner, lpm, versions, rng, count, members, fence_every=64):
-    """Result changes of routes in single-word leaves, round robin over levels and engines (as leaf_commit_stream
-    makes them), each new result naming a group, planned one batch at a time with group and member changes spliced
-    in front of each batch's commits; consecutive commits at different levels share a node command. Returns the
-    batches, the changes and the number of commits merged."""
-    fib = planner.fib
-    by_place = {}
-    for level, engine, item, leaf in leaf_sites(fib):
-        width = FAMILY_WIDTH[item.family]
-        for value, length, _ in leaf.entries:
-            ident = (item.vrf, item.family, length, value >> (KEY_BITS - width))
-            if ident in fib.routes:
-                by_place.setdefault((level, engine), []).append(ident)
-    places = sorted(by_place)
-    rng.shuffle(places)
-    places.sort(key=lambda place: place[0])
-    queues = {place: list(by_place[place]) for place in places}
-    for queue in queues.values():
-        rng.shuffle(queue)
-    levels = sorted({level for level, _ in places})
-    order = []
-    touched = set()
-    turn = 0
-    while len(order) < count and any(queues.values()):
-        level = levels[turn % len(levels)]
-        turn += 1
-        candidates = [place for place in places if place[0] == level and queues[place]]
-        if not candidates:
-            continue
-        place = candidates[rng.randrange(len(candidates))]
-        ident = queues[place].pop()
-        if ident in touched:
-            continue
-        touched.add(ident)
-        order.append((True, Route(*ident[:4], members.index())))
-    made = len(planner.batches)
-    for start in range(0, len(order), fence_every):
-        part = order[start:start + fence_every]
-        members.splice(planner)
-        first = lpm.latest + 1
-        planner.apply(part, lpm, fence_every=fence_every)
-        versions.planned(part, first)
-    batches = planner.batches[made:]
-    merged = sum(merge_commits(batch) for batch in batches)
-    return batches, order, merged
+def leaf_commit_source(top, planner, stream, members, count=512, fence_every=64, levels=None):
+    """In-place leaf commits without end, round robin over levels and engines, each new result naming a group:
+    count changes drawn at a time, planned one batch of fence_every as the batches are taken, with group and
+    member changes spliced in front of each batch's commits. levels, a set, collects the levels written."""
+    lpm = top.versions.lpm
+    while True:
+        changes = leaf_commit_changes(planner.fib, top.rng, count, result=members.index)
+        stream.add_focus([item for _, item in changes], per_route=1)
+        for made, part, first, _ in leaf_commit_batches(planner, lpm, changes, fence_every, before=members.splice):
+            top.versions.planned(part, first)
+            for batch in made:
+                for command in batch.commands:
+                    if command.opcode != cmd.OP_NODE:
+                        continue
+                    header = command.beats[0]
+                    for index in range((header >> 8) & 0xF):
+                        if levels is not None:
+                            levels.add((header >> (24 + 29 * index)) & 0xF)
+                        if not (header >> (24 + 29 * index + 28)) & 1:
+                            top.bench.error(f"a posted target in the leaf-commit stream ({command.note})")
+            yield from made
 
 
-async def rate_run(top, make_batches, lag, min_cycles=20_000, members=None):
-    """Post the stream batch by batch under 75% offered load until min_cycles have passed, and measure. members,
-    a MemberStream, counts the member words and group commits of every batch posted."""
+class Tally:
+    """Node words, posted and committed member words, and group commits of commands."""
+
+    __slots__ = ("node_words", "posted_members", "committed_members", "group_commits")
+
+    def __init__(self, node_words=0, posted_members=0, committed_members=0, group_commits=0):
+        self.node_words = node_words
+        self.posted_members = posted_members
+        self.committed_members = committed_members
+        self.group_commits = group_commits
+
+    def add(self, command):
+        """The tally with command added."""
+        tally = Tally(self.node_words, self.posted_members, self.committed_members, self.group_commits)
+        if command.opcode == cmd.OP_NODE:
+            tally.node_words += len(command.beats) - 1
+        elif command.opcode == cmd.OP_GROUP:
+            tally.group_commits += 1
+        elif command.opcode == cmd.OP_MEMBER:
+            words = ((command.beats[0] >> defs.OM_MBRW_CNTM1_LSB) & 0x1FF) + 1
+            if (command.beats[0] >> defs.OM_MBRW_COMMIT_BIT) & 1:
+                tally.committed_members += words
+            else:
+                tally.posted_members += words
+        return tally
+
+    def __sub__(self, other):
+        return Tally(self.node_words - other.node_words, self.posted_members - other.posted_members,
+                     self.committed_members - other.committed_members, self.group_commits - other.group_commits)
+
+
+class Poster:
+    """Posts batches as software keeps a ring fed: batch n once the fence of batch n - lag - 1 has completed, which
+    is when the planners, built with the same lag, let it reuse what that fence freed. Keeps the running Tally after
+    every command posted, in ring order, and the cycles spent waiting for fences and for ring space."""
+
+    def __init__(self, top, batches, lag):
+        self.top = top
+        self.batches = batches
+        self.lag = lag
+        self.fences = []
+        self.totals = [Tally()]
+        self.fence_wait = 0
+        self.space_wait = 0
+        self.stopping = False
+
+    async def run(self):
+        bench = self.top.bench
+        ring = self.top.ring
+        while not self.stopping:
+            batch = next(self.batches)
+            if len(self.fences) > self.lag:
+                edge = bench.edge
+                await ring.wait_done(self.fences[-self.lag - 1])
+                self.fence_wait += bench.edge - edge
+            edge = bench.edge
+            entries = await ring.post(batch.commands)
+            self.space_wait += bench.edge - edge
+            self.fences.append(entries[-1])
+            for command in batch.commands:
+                self.totals.append(self.totals[-1].add(command))
+
+
+class RingWatch:
+    """Beats of the command ring that software has announced through CMD_PROD and the block has not read yet,
+    sampled every cycle of the measured window."""
+
+    def __init__(self, top):
+        self.ring = top.ring
+        self.host = top.host
+        self.announced = self.host.beats_read
+        self.prod = self.ring.prod_written
+        self.measuring = False
+        self.cycles = self.dry = self.backlog = self.fetched = 0
+        self.least = None
+
+    def start(self):
+        self.measuring = True
+        self.cycles = self.dry = self.backlog = 0
+        self.least = None
+        self.fetched = self.host.beats_read
+
+    def stop(self):
+        self.measuring = False
+        self.fetched = self.host.beats_read - self.fetched
+
+    def drive(self):
+        pass
+
+    def sample(self, edge):
+        ring = self.ring
+        if ring.prod_written != self.prod:
+            self.announced += (ring.prod_written - self.prod) % ring.cmd_beats
+            self.prod = ring.prod_written
+        if not self.measuring:
+            return
+        backlog = self.announced - self.host.beats_read
+        self.cycles += 1
+        self.backlog += backlog
+        if backlog == 0:
+            self.dry += 1
+        if self.least is None or backlog < self.least:
+            self.least = backlog
+
+
+class RateResult:
+    __slots__ = ("cycles", "landed", "offered", "executed", "words", "posted", "commands", "stalls", "ready_low",
+                 "load", "ring", "poster", "lag")
+
+
+async def rate_run(top, batches, lag, min_cycles=20_000, members=None):
+    """Post the batches of an endless iterator under the key load with up to lag + 1 batches in flight, and
+    measure over min_cycles. The window opens at the completion of the first fence, once the ring has filled,
+    and closes while the ring still holds work; the stream is then let drain, and counter 9 over the whole run
+    is held against every node word posted. members, a MemberStream, is marked at the window's start."""
     bench = top.bench
     ring = top.ring
+    watch = bench.add(RingWatch(top))
     await bench.cycles(300)
     counters = (defs.OM_CNT_STALL_CREDIT, defs.OM_CNT_STALL_BUBBLE, defs.OM_CNT_STALL_DISABLED)
     stalls_before = [await top.counter(index) for index in counters]
     words_before = await top.counter(defs.OM_CNT_NODE_WORDS)
+    commands_before = await top.counter(defs.OM_CNT_COMMANDS)
     ready_low_before = top.keys.ready_low_with_valid
     sent_before = top.keys.sent
+    run_start = bench.edge
+    poster = Poster(top, batches, lag)
+    posting = cocotb.start_soon(poster.run())
+    await bench.until(lambda: poster.fences, 10_000, "the first batch posted")
+    await ring.wait_done(poster.fences[0])
+
+    # measured window
     if members is not None:
         members.mark()
     start = bench.edge
-    fences = []
-    offered = 0
-    queue = []
-    while bench.edge - start < min_cycles:
-        if not queue:
-            queue = make_batches()
-        batch = queue.pop(0)
-        if len(fences) > lag:
-            await ring.wait_done(fences[-lag - 1])
-        entries = await ring.post(batch.commands)
-        fences.append(entries[-1])
-        offered += sum(len(command.beats) - 1 for command in batch.commands if command.opcode == cmd.OP_NODE)
-        if members is not None:
-            members.count(batch.commands)
-    await ring.wait_done(fences[-1])
-    cycles = bench.edge - start
-    words = await top.counter(defs.OM_CNT_NODE_WORDS) - words_before
-    stalls = [await top.counter(index) - before for index, before in zip(counters, stalls_before)]
-    ready_low = top.keys.ready_low_with_valid - ready_low_before
-    load = (top.keys.sent - sent_before) / cycles
-    return cycles, words, offered, stalls, ready_low, load
+    words_start = await top.counter(defs.OM_CNT_NODE_WORDS)
+    executed_start = await top.counter(defs.OM_CNT_COMMANDS) - commands_before
+    watch.start()
+    posted_start = len(poster.totals) - 1
+    waits_start = (poster.fence_wait, poster.space_wait)
+    await bench.until(lambda: bench.edge - start >= min_cycles, min_cycles + 1, f"{min_cycles} cycles")
+    end = bench.edge
+    words_end = await top.counter(defs.OM_CNT_NODE_WORDS)
+    executed_end = await top.counter(defs.OM_CNT_COMMANDS) - commands_before
+    watch.stop()
+    posted_end = len(poster.totals) - 1
+    waits = (poster.fence_wait - waits_start[0], poster.space_wait - waits_start[1])
+    poster.stopping = True
+    await posting
+    await ring.wait_done(poster.fences[-1])
+
+    result = RateResult()
+    result.cycles = end - start
+    result.landed = words_end - words_start
+    result.offered = poster.totals[posted_end] - poster.totals[posted_start]
+    result.executed = poster.totals[executed_end] - poster.totals[executed_start]
+    result.words = await top.counter(defs.OM_CNT_NODE_WORDS) - words_before
+    result.posted = poster.totals[-1]
+    result.commands = (await top.counter(defs.OM_CNT_COMMANDS) - commands_before, len(poster.totals) - 1)
+    result.stalls = [await top.counter(index) - before for index, before in zip(counters, stalls_before)]
+    result.ready_low = top.keys.ready_low_with_valid - ready_low_before
+    result.load = (top.keys.sent - sent_before) / (bench.edge - run_start)
+    result.ring = watch
+    result.poster = waits
+    result.lag = lag
+    return result
 
 
-def report_rate(top, name, result):
+def report_rate(top, name, result, min_cycles=20_000, intake=True):
+    """Notes and checks of a rate run; with intake, also that the key port never stalled."""
     bench = top.bench
-    cycles, words, offered, stalls, ready_low, load = result
-    rate = words / cycles
-    line = (f"{name}: node words per cycle {rate:.3f} ({words} words in {cycles} cycles, one every "
-            f"{cycles / max(1, words):.2f} cycles, {offered} offered), key load {load:.3f}")
-    stall_line = (f"{name}: intake stalls credit {stalls[0]} bubble {stalls[1]} disabled {stalls[2]}, "
-                  f"tready low with a key waiting {ready_low} cycles")
-    bench.notes.append(line)
-    bench.notes.append(stall_line)
-    bench.check(cycles >= 20_000, f"{name}: measured over {cycles} cycles, fewer than 20,000")
-    bench.check(words >= offered, f"{name}: counter 9 moved by {words}, {offered} words were written")
-    bench.check(not any(stalls) and ready_low == 0, f"{name}: intake stalled at 75% load")
+    cycles = result.cycles
+    rate = result.landed / cycles
+    ring = result.ring
+    fence_wait, space_wait = result.poster
+    executed, posted = result.commands
+    bench.notes.append(f"{name}: node words per cycle {rate:.3f} landed (counter 9 moved by {result.landed} in "
+                       f"{cycles} cycles, one every {cycles / max(1, result.landed):.2f} cycles), "
+                       f"{result.offered.node_words / cycles:.3f} offered ({result.offered.node_words} posted in "
+                       f"the window), {result.executed.node_words} in the commands executed (counter 8); key load "
+                       f"{result.load:.3f}")
+    bench.notes.append(f"{name}: command ring held no unread beat in {ring.dry} of {ring.cycles} cycles, unread "
+                       f"beats mean {ring.backlog / max(1, ring.cycles):.1f} least {ring.least}, "
+                       f"{ring.fetched / cycles:.3f} beats read per cycle; up to {result.lag + 1} batches in "
+                       f"flight, software waited {fence_wait} cycles for a fence and {space_wait} for ring space")
+    bench.notes.append(f"{name}: whole run counter 9 moved by {result.words} for {result.posted.node_words} node "
+                       f"words posted, counter 8 by {executed} for {posted} commands posted; intake stalls credit "
+                       f"{result.stalls[0]} bubble {result.stalls[1]} disabled {result.stalls[2]}, tready low with a "
+                       f"key waiting {result.ready_low} cycles")
+    bench.check(cycles >= min_cycles, f"{name}: measured over {cycles} cycles, fewer than {min_cycles:,}")
+    bench.check(ring.dry == 0, f"{name}: the command ring held no unread beat in {ring.dry} cycles of the window, "
+                               "so the stream and not the block set part of the figure")
+    bench.check(result.words >= result.posted.node_words,
+                f"{name}: counter 9 moved by {result.words}, {result.posted.node_words} words were written")
+    bench.check(executed == posted, f"{name}: counter 8 moved by {executed}, {posted} commands were posted")
+    if intake:
+        bench.check(not any(result.stalls) and result.ready_low == 0, f"{name}: intake stalled at 75% load")
     bench.check(rate >= 0.25, f"{name}: {rate:.3f} node words per cycle, the target is at least 0.25")
 
 
 async def rate_table(top, lag, changes):
+    """The 58k table of a rate row, every route naming a group, with the member stream and a route planner whose
+    frees wait lag batches."""
     # The starting table's node words go in by the backdoor, since through the ring they take about twice the
     # cycles of the measured stream. The stream itself and its lookups run as usual.
     members = MemberStream(top, lag, changes)
@@ -794,31 +884,22 @@ async def rate_table(top, lag, changes):
     top.host.rvalid_chance = 1.0
     top.keys.rate = 0.75
     top.keys.source = stream.lookup
-    return routes, fib, stream, members
+    return routes, Planner(fib, lag=lag), stream, members
 
 
 @cocotb.test()
 async def rate_incremental_stream(dut):
     """75% offered load on a 58k table whose every route names a weighted ECMP group, with the builder's
     incremental stream of inserts and withdrawals (a fence every 16 changes) and group and member changes in every
-    batch: no intake stall, at least one node word written every 4 cycles, the member stream's landed rate and
-    the member shares of the unchanged groups against their weights."""
+    batch, offered faster than the block takes it: no intake stall, at least one node word written every 4 cycles,
+    the member stream's rate and the member shares of the unchanged groups against their weights."""
     top = Top(dut, "rate_incremental_stream", 56, cmd_size=13)
-    rng = top.rng
-    lag = 2
-    routes, fib, stream, members = await rate_table(top, lag, MEMBER_CHANGES)
-    planner = Planner(fib, lag=lag)
-
-    def make_batches():
-        batches, updates = incremental_chunks(planner, top.versions.lpm, top.versions, rng, 256, routes, members,
-                                              fence_every=16)
-        stream.add_focus([item for _, item in updates], per_route=1)
-        return batches
-
-    result = await rate_run(top, make_batches, lag, members=members)
+    routes, planner, stream, members = await rate_table(top, RATE_LAG, MEMBER_CHANGES)
+    batches = incremental_source(top, planner, routes, stream, members)
+    result = await rate_run(top, batches, RATE_LAG, members=members)
     await top.quiesce()
     report_rate(top, "incremental stream", result)
-    members.report("incremental stream", result[0])
+    members.report("incremental stream", result.cycles, result.offered, result.executed)
     top.bench.notes.extend(spread_lines(top.scoreboard, members.planner, skip=members.planner.touched))
     await top.report_errors()
     top.finish()
@@ -828,33 +909,16 @@ async def rate_incremental_stream(dut):
 async def rate_leaf_commits(dut):
     """75% offered load on a 58k table whose every route names a weighted ECMP group, with in-place leaf commits as
     the only route changes, spread over levels and engines and up to four to a node command, and group and member
-    changes in every batch: no intake stall, at least one node word written every 4 cycles and the member stream's
-    landed rate."""
+    changes in every batch, offered faster than the block takes them: no intake stall, at least one node word
+    written every 4 cycles and the member stream's rate."""
     top = Top(dut, "rate_leaf_commits", 57, cmd_size=13)
-    rng = top.rng
-    lag = 3
-    routes, fib, stream, members = await rate_table(top, lag, MEMBER_CHANGES)
-    planner = Planner(fib)
+    routes, planner, stream, members = await rate_table(top, RATE_LAG, MEMBER_CHANGES)
     levels = set()
-
-    def make_batches():
-        batches, updates, merged = leaf_commit_chunks(planner, top.versions.lpm, top.versions, rng, 512, members,
-                                                      fence_every=64)
-        for batch in batches:
-            for command in batch.commands:
-                header = command.beats[0]
-                if command.opcode == cmd.OP_NODE:
-                    for index in range((header >> 8) & 0xF):
-                        levels.add((header >> (24 + 29 * index)) & 0xF)
-                        if not (header >> (24 + 29 * index + 28)) & 1:
-                            top.bench.error(f"a posted target in the leaf-commit stream ({command.note})")
-        stream.add_focus([item for _, item in updates], per_route=1)
-        return batches
-
-    result = await rate_run(top, make_batches, lag, members=members)
+    batches = leaf_commit_source(top, planner, stream, members, levels=levels)
+    result = await rate_run(top, batches, RATE_LAG, members=members)
     await top.quiesce()
     top.bench.notes.append(f"leaf commits at levels {sorted(levels)}")
     report_rate(top, "leaf commits", result)
-    members.report("leaf commits", result[0])
+    members.report("leaf commits", result.cycles, result.offered, result.executed)
     await top.report_errors()
     top.finish()

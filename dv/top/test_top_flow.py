@@ -7,11 +7,15 @@ from tb.axil import SLVERR
 from tb.env import LOOKUP_EN, RING_EN, Top
 from tb.tables import Fib, KeyStream, Planner, generate_table, padding, plan, random_updates, snapshot
 
-from test_top_commits import MEMBER_CHANGES, MemberStream
+from test_top_commits import MEMBER_CHANGES, MemberStream, rate_run, report_rate
 
 # group and member changes in each batch; a batch here carries about four times the node words of a batch of the
 # builder's streams, so it carries four times their member changes
 BATCH_MEMBER_CHANGES = 4 * MEMBER_CHANGES
+# Each padded batch holds several hundred cycles of writes, so one batch beyond the one whose fence software waits
+# for keeps the ring fed. The measured window spans about eight batches.
+PADDED_LAG = 1
+PADDED_CYCLES = 7_000
 
 
 async def small_table(top, ipv6, ipv4, bubble=None, members=None):
@@ -111,58 +115,40 @@ async def latency_under_stalls(dut):
     top.finish()
 
 
-@cocotb.test()
-async def update_rate_at_75_percent(dut):
-    """At 75% offered load with continuous updates, every route naming a weighted ECMP group and group and member
-    changes in every batch: no intake stall, a node word written every 4 cycles, and the member stream's landed
-    rate."""
-    top = Top(dut, "update_rate_at_75_percent", 14)
-    bench = top.bench
-    members = MemberStream(top, 0, BATCH_MEMBER_CHANGES)
-    routes, fib = await small_table(top, 6000, 2000, members=members)
-    stream = KeyStream(top.rng, routes)
-    planner = Planner(fib)
-    top.host.read_latency = (20, 120)
-    top.host.arready_chance = 1.0
-    top.host.rvalid_chance = 1.0
-    # route changes alone write too few words to load the write path, so each batch also carries posted writes
-    # of free words, as software staging new subtrees would
-    batches = []
-    for _ in range(8):
+def padded_source(top, fib, planner, routes, stream, members):
+    """Batches of 30 route changes without end, every added or changed route naming a group, group and member
+    changes spliced in front of each. Route changes alone write too few words to load the write path, so each batch
+    also carries posted writes of free words, as software staging new subtrees would."""
+    while True:
         before = snapshot(fib)
         updates = members.grouped(random_updates(top.versions.lpm, top.rng, 30, routes))
         members.splice(planner)
         made = plan(planner, top.versions, updates)
         made[0].commands[0:0] = padding(fib, top.rng, 320, before, top.versions.latest, beats_max=64)
-        batches += made
         stream.add_focus([item for _, item in updates], per_route=2)
-    stream.set_routes(top.versions.lpm.routes_at(top.versions.latest))
-    offered = sum(len(command.beats) - 1 for batch in batches for command in batch.commands if command.opcode == 1)
+        stream.set_routes(top.versions.lpm.routes_at(top.versions.latest))
+        yield from made
 
+
+@cocotb.test()
+async def update_rate_at_75_percent(dut):
+    """At 75% offered load with continuous updates offered faster than the block takes them, every route naming a
+    weighted ECMP group and group and member changes in every batch: no intake stall, a node word written every 4
+    cycles, and the member stream's rate."""
+    top = Top(dut, "update_rate_at_75_percent", 14)
+    members = MemberStream(top, PADDED_LAG, BATCH_MEMBER_CHANGES)
+    routes, fib = await small_table(top, 6000, 2000, members=members)
+    stream = KeyStream(top.rng, routes)
+    planner = Planner(fib, lag=PADDED_LAG)
+    top.host.read_latency = (20, 120)
+    top.host.arready_chance = 1.0
+    top.host.rvalid_chance = 1.0
     top.keys.rate = 0.75
     top.keys.source = stream.lookup
-    await bench.cycles(200)
-    words_before = await top.counter(defs.OM_CNT_NODE_WORDS)
-    stalls_before = top.keys.ready_low_with_valid
-    members.mark()
-    for batch in batches:
-        members.count(batch.commands)
-    start = bench.edge
-    await top.ring.run_batches(batches)
-    words_after = await top.counter(defs.OM_CNT_NODE_WORDS)
-    cycles = bench.edge - start
-    stalls = top.keys.ready_low_with_valid - stalls_before
+    batches = padded_source(top, fib, planner, routes, stream, members)
+    result = await rate_run(top, batches, PADDED_LAG, min_cycles=PADDED_CYCLES, members=members)
     await top.quiesce()
-
-    written = words_after - words_before
-    rate = written / cycles
-    bench.notes.append(f"75% load: {stalls} intake stall cycles, {written} node words written in {cycles} cycles "
-                       f"({rate:.3f} per cycle, one every {cycles / max(1, written):.2f} cycles), "
-                       f"{offered} words offered")
-    bench.check(stalls == 0, f"{stalls} cycles with s_key_tready low while a key waited at 75% load")
-    bench.check(written >= offered, f"node-word counter moved by {written}, {offered} words were written")
-    bench.check(rate >= 0.25, f"{rate:.3f} node words per cycle, the target is at least 0.25 "
-                              f"({offered / cycles:.3f} offered)")
-    members.report("75% load", cycles)
+    report_rate(top, "75% load", result, min_cycles=PADDED_CYCLES)
+    members.report("75% load", result.cycles, result.offered, result.executed)
     await top.report_errors()
     top.finish()

@@ -16,7 +16,8 @@ from tb.stream import Lookup
 from tb.tables import Fib, KeyStream, Planner, generate_table, keys_in, plan, random_updates
 from tb.urpf_arrivals import Arrivals, PortWatch
 
-from test_top_commits import MEMBER_CHANGES, bring_up, incremental_chunks, rate_run, rate_table, report_rate
+from test_top_commits import (MEMBER_CHANGES, RATE_LAG, bring_up, incremental_source, rate_run, rate_table,
+                              report_rate)
 
 CREDITS = defs.OM_RESULT_CREDITS
 STALL_COUNTERS = (defs.OM_CNT_STALL_CREDIT, defs.OM_CNT_STALL_BUBBLE, defs.OM_CNT_STALL_DISABLED,
@@ -25,7 +26,6 @@ STALL_COUNTERS = (defs.OM_CNT_STALL_CREDIT, defs.OM_CNT_STALL_BUBBLE, defs.OM_CN
 KEY_LOAD = 0.375
 # a key in a cycle outside second slots with this chance gives 0.63 / 1.63 = 0.387 keys per cycle
 OFFER_RATE = 0.63
-INCREMENTAL_LAG = 2
 RESULT_TOP = (1 << 20) - 1
 
 
@@ -47,29 +47,16 @@ def check_every_result(top, what):
                     f"{board.urpf_keys} with uRPF")
 
 
-def incremental_batches(top, fib, routes, stream, members):
-    rng = top.rng
-    planner = Planner(fib, lag=INCREMENTAL_LAG)
-
-    def make_batches():
-        batches, updates = incremental_chunks(planner, top.versions.lpm, top.versions, rng, 256, routes, members,
-                                              fence_every=16)
-        stream.add_focus([item for _, item in updates], per_route=1)
-        return batches
-
-    return make_batches
-
-
 @cocotb.test()
 async def rate_pairs_no_second_slot(dut):
     """75% slot load with every key asking for uRPF on a 58k table whose every route names a weighted ECMP group,
-    under the builder's incremental stream with group and member changes in every batch, from a pipe that offers no
-    key in a pair's second slot: no intake stall, counter 16 still, at least one node word written every 4 cycles
-    and the member stream's landed rate."""
+    under the builder's incremental stream with group and member changes in every batch, offered faster than the
+    block takes it, from a pipe that offers no key in a pair's second slot: no intake stall, counter 16 still, at
+    least one node word written every 4 cycles and the member stream's rate."""
     top = Top(dut, "rate_pairs_no_second_slot", 91, cmd_size=13)
     bench = top.bench
     keys = top.keys
-    routes, fib, stream, members = await rate_table(top, INCREMENTAL_LAG, MEMBER_CHANGES)
+    routes, planner, stream, members = await rate_table(top, RATE_LAG, MEMBER_CHANGES)
     keys.source = None
     before = await read_counters(top)
     stream.urpf_share = 1.0
@@ -78,15 +65,15 @@ async def rate_pairs_no_second_slot(dut):
     top.intake.clear()
     sent, pairs, waits = keys.sent, keys.pairs, keys.second_slot_waits
     keys.source = stream.lookup
-    result = await rate_run(top, incremental_batches(top, fib, routes, stream, members), INCREMENTAL_LAG,
-                            members=members)
+    batches = incremental_source(top, planner, routes, stream, members)
+    result = await rate_run(top, batches, RATE_LAG, members=members)
     await top.quiesce()
     counts = moved(before, await read_counters(top))
 
     name = "pairs, no key offered in second slots"
     report_rate(top, name, result)
-    members.report(name, result[0])
-    cycles, words, offered, stalls, ready_low, load = result
+    members.report(name, result.cycles, result.offered, result.executed)
+    load = result.load
     bench.notes.append(f"{name}: slot load {2 * load:.3f} ({load:.3f} keys per cycle, all with uRPF), counters "
                        f"5, 6, 7, 16 moved by {counts[5]}, {counts[6]}, {counts[7]}, {counts[16]} while keys were "
                        f"offered")
@@ -109,12 +96,13 @@ async def rate_pairs_no_second_slot(dut):
 async def rate_pairs_random_arrivals(dut):
     """The same load from arrivals in 3 of every 8 cycles at random places, queued in order and offered whatever
     the slot: the wait of each key from its first offer to its transfer is measured, counter 16 equals the
-    second-slot cycles in which a key waited, and the member stream's landed rate is reported."""
+    second-slot cycles in which a key waited, at least one node word is written every 4 cycles, and the member
+    stream's rate is reported."""
     top = Top(dut, "rate_pairs_random_arrivals", 92, cmd_size=13)
     bench = top.bench
     keys = top.keys
     intake = top.intake
-    routes, fib, stream, members = await rate_table(top, INCREMENTAL_LAG, MEMBER_CHANGES)
+    routes, planner, stream, members = await rate_table(top, RATE_LAG, MEMBER_CHANGES)
     keys.source = None
     stream.urpf_share = 1.0
     keys.rate = 1.0
@@ -125,26 +113,24 @@ async def rate_pairs_random_arrivals(dut):
     watch.clear()
     sent, pairs, waits = keys.sent, keys.pairs, keys.second_slot_waits
     arrivals.start()
-    result = await rate_run(top, incremental_batches(top, fib, routes, stream, members), INCREMENTAL_LAG,
-                            members=members)
+    batches = incremental_source(top, planner, routes, stream, members)
+    result = await rate_run(top, batches, RATE_LAG, members=members)
     arrivals.stop()
     await top.drain()
     counts = moved(before, await read_counters(top))
-    members.report("pairs, random arrivals", result[0])
 
     name = "pairs, random arrivals"
-    cycles, words, offered, stalls, ready_low, load = result
+    report_rate(top, name, result, intake=False)
+    members.report(name, result.cycles, result.offered, result.executed)
     second = keys.second_slot_waits - waits
     total, mean, longest, share = watch.wait_figures()
     delayed, delay_mean, delay_longest = watch.delay_figures()
     bench.notes.append(f"{name}: {total} keys, wait from first offer to transfer mean {mean:.3f} cycles, longest "
                        f"{longest}, {share:.1%} of keys waited; from arrival mean {delay_mean:.3f}, longest "
                        f"{delay_longest}; deepest queue {arrivals.deepest}")
-    bench.notes.append(f"{name}: key load {load:.3f} (slot load {2 * load:.3f}), {second} second-slot cycles with "
-                       f"a key waiting, counters 5, 6, 7, 16 moved by {counts[5]}, {counts[6]}, {counts[7]}, "
-                       f"{counts[16]}; node words per cycle {words / cycles:.3f} ({words} in {cycles} cycles, "
-                       f"{offered} offered)")
-    bench.check(cycles >= 20_000, f"{name}: measured over {cycles} cycles, fewer than 20,000")
+    bench.notes.append(f"{name}: key load {result.load:.3f} (slot load {2 * result.load:.3f}), {second} second-slot "
+                       f"cycles with a key waiting, counters 5, 6, 7, 16 moved by {counts[5]}, {counts[6]}, "
+                       f"{counts[7]}, {counts[16]}")
     bench.check(keys.pairs - pairs == keys.sent - sent == arrivals.total == total == delayed,
                 f"{name}: {keys.pairs - pairs} pairs, {keys.sent - sent} keys, {arrivals.total} arrivals, "
                 f"{total} waits and {delayed} delays measured")
@@ -158,7 +144,6 @@ async def rate_pairs_random_arrivals(dut):
     bench.check(watch.stalls == intake.credit + intake.other,
                 f"{name}: port watch saw {watch.stalls} stalls outside second slots, intake monitor "
                 f"{intake.credit + intake.other}")
-    bench.check(words >= offered, f"{name}: counter 9 moved by {words}, {offered} words were written")
     check_every_result(top, name)
     await top.check_counters()
     await top.report_errors()
