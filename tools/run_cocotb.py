@@ -6,9 +6,11 @@ import json
 import os
 import re
 import shlex
+import shutil
 import signal
 import subprocess
 import sys
+import time
 import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
@@ -100,7 +102,7 @@ def cocotb_config(*words):
     return result.stdout.strip()
 
 
-def test_environment(test, out_dir):
+def test_environment(test, out_dir, coverage=False):
     environment = dict(os.environ)
     for key in ("COCOTB_TESTCASE", "COCOTB_TEST_FILTER", "COCOTB_TEST_MODULES",
                 "COCOTB_TOPLEVEL", "COCOTB_RESULTS_FILE", "COCOTB_RANDOM_SEED"):
@@ -129,6 +131,9 @@ def test_environment(test, out_dir):
     if test["filter"]:
         environment["COCOTB_TEST_FILTER"] = test["filter"]
     environment.update(test["env"])
+    if coverage:
+        # the test-plan cover points are counted from the simulator's runs, so these runs skip them
+        environment["TB_COVER"] = "0"
     return environment
 
 
@@ -176,8 +181,21 @@ def list_sources(item, seen):
             list_sources(word, seen)
 
 
+# Every signal that VPI can read is kept as it stands in the source, which holds back Verilator's optimizations:
+# with every signal of om_top readable, its coverage model took twice the CPU time to build. The top-level
+# tests read the ports, the RAM arrays and the few signals inside that are listed here; the unit tests read any
+# signal of their units, which are small.
+READABLE = {
+    "om_top": {
+        "om_top": ["*"],
+        "om_mem": ["mem_scrub_pass"],
+        "om_dir": ["dir_scrub_pass"],
+        "om_spt": ["spt_scrub_pass"],
+        "om_ecmp": ["ecmp_scrub_pass"],
+        "om_mem_level": ["tile_read", "scrub_grant", "scrub_req_tile", "posted_head_valid", "posted_tile"],
+    },
+}
 PUBLIC_CONFIG = """`verilator_config
-public_flat_rd -module "*" -var "*"
 public_flat_rw -module "om_ram_sp" -var "mem"
 public_flat_rw -module "om_ram_dp" -var "mem"
 public_flat_rw -module "om_csr" -var "cnt_low_q"
@@ -231,26 +249,47 @@ def public_config(test):
                 break
     if not inputs:
         raise OSError(f"no input ports found for {test['toplevel']}")
+    readable = READABLE.get(test["toplevel"], {"*": ["*"]})
     return PUBLIC_CONFIG + "".join(
+        f'public_flat_rd -module "{module}" -var "{name}"\n' for module, names in readable.items()
+        for name in names) + "".join(
         f'public_flat_rw -module "{test["toplevel"]}" -var "{name}"\n' for name in inputs)
+
+
+def jobserver():
+    """True where the caller is make -j with a job server that the model build may join."""
+    flags = os.environ.get("MAKEFLAGS", "")
+    return os.environ.get("MODEL_BUILD_JOBSERVER") == "1" and "--jobserver-auth" in flags
 
 
 def verilator_build(test, coverage, public_config, compiler="verilator"):
     library_dir = cocotb_config("--lib-dir")
-    jobs = len(os.sched_getaffinity(0))
-    if os.environ.get("MODEL_BUILD_JOBS", "").isdigit():
-        jobs = min(jobs, int(os.environ["MODEL_BUILD_JOBS"]))
-    build = [*COMPILERS[compiler], "--cc", "--exe", "--build", "-j", str(jobs), "--vpi", str(public_config),
+    # Under a job server the compile jobs take its slots, so the build sets no count of its own.
+    jobs = []
+    if not jobserver():
+        count = len(os.sched_getaffinity(0))
+        if os.environ.get("MODEL_BUILD_JOBS", "").isdigit():
+            count = min(count, int(os.environ["MODEL_BUILD_JOBS"]))
+        jobs = ["-j", str(count)]
+    build = [*COMPILERS[compiler], "--cc", "--exe", "--build", *jobs, "--vpi", str(public_config),
              "--prefix", "Vtop", "-o", "Vtop",
              "--top-module", test["toplevel"], "--timescale", TIMESCALE,
-             "--timing", "--assert", "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique",
+             "--assert", "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique",
              "-LDFLAGS", f"-Wl,-rpath,{library_dir} -L{library_dir} -lcocotbvpi_verilator"]
     if coverage:
         build += ["--coverage-line", "--coverage-user"]
     if compiler == "verilator":
-        # The hot code of a model is compiled with -O1 rather than Verilator's -Os: it took a quarter less
-        # compile time for the same run time and the same coverage.
-        build += ["-MAKEFLAGS", "OPT_FAST=-O1"]
+        # The RTL has no delays or waits, and the testbench keeps time through VPI, so the model is built
+        # without Verilator's timing scheduler, whose coroutines took five sixths of the build time of om_top.
+        # The hot code is compiled with -O1 rather than Verilator's -Os: it took a quarter less compile time for
+        # the same run time and the same coverage. -O0 took another 40% off the build of om_top but half as long
+        # again to run a test.
+        build += ["--no-timing", "-MAKEFLAGS", "OPT_FAST=-O1"]
+    else:
+        build.append("--timing")
+    if shutil.which("ccache"):
+        # the run-time library is the same in every model, so all but the first build find it in the cache
+        build += ["-MAKEFLAGS", "OBJCACHE=ccache"]
     for parameter in sorted(test["parameters"]):
         build.append("-G" + parameter)
     for define in sorted(test["defines"]):
@@ -265,6 +304,21 @@ def model_key(test, coverage, compiler="verilator"):
     text = json.dumps([test["toplevel"], test["files"], sorted(test["parameters"]),
                        sorted(test["defines"]), coverage] + ([] if compiler == "verilator" else [compiler]))
     return f"{test['toplevel']}-{hashlib.sha1(text.encode()).hexdigest()[:10]}"
+
+
+def stamp_words(command):
+    words = []
+    skip = 0
+    for index, word in enumerate(command):
+        if skip:
+            skip -= 1
+        elif word == "-j":
+            skip = 1
+        elif word == "-MAKEFLAGS" and command[index + 1] == "OBJCACHE=ccache":
+            skip = 1
+        else:
+            words.append(word)
+    return words
 
 
 def model_fingerprint(command, test):
@@ -303,9 +357,9 @@ def build_model(test, model_root, coverage, log, compiler="verilator"):
     with open(model_dir / "lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         config_path.write_text(config_text)
-        # the number of compile jobs does not change the model, so a model built with other jobs is reused
-        jobs = command.index("-j")
-        fingerprint = model_fingerprint(command[:jobs] + command[jobs + 2:] + [config_text], test)
+        # neither the number of compile jobs nor the cache changes the model, so a model built with other jobs
+        # or without the cache is reused
+        fingerprint = model_fingerprint(stamp_words(command) + [config_text], test)
         stamp = model_dir / "stamp"
         binary = model_dir / "obj" / "Vtop"
         log.write(f"model {model_dir.relative_to(ROOT) if model_dir.is_relative_to(ROOT) else model_dir}\n")
@@ -319,10 +373,15 @@ def build_model(test, model_root, coverage, log, compiler="verilator"):
                     return None, "model failed to build (see its build.log)"
         stamp.unlink(missing_ok=True)
         with open(model_dir / "build.log", "w") as build_log:
-            # A build started under make -j would share the caller's job slots, which the waiting tests
-            # hold, and compile one file at a time.
+            # Outside a job server that it is meant to join, a build started under make -j would share the
+            # caller's job slots, which the waiting tests hold, and compile one file at a time.
             environment = {key: value for key, value in os.environ.items()
                            if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
+            if jobserver():
+                # only the job server is passed on, not the caller's other flags (such as -n)
+                environment["MAKEFLAGS"] = " ".join(
+                    word for word in os.environ["MAKEFLAGS"].split()
+                    if word.startswith(("-j", "--jobserver-auth=")))
             status = run_logged(command + ["-Mdir", str(model_dir / "obj")], environment, build_log,
                                 BUILD_TIMEOUT)
         if status is None:
@@ -400,7 +459,7 @@ def run_test(test, out_dir, simulator, coverage, model_root):
     (out_dir / "coverage.dat").unlink(missing_ok=True)
     with open(out_dir / "sim.log", "w") as log:
         try:
-            environment = test_environment(test, out_dir)
+            environment = test_environment(test, out_dir, coverage)
             if simulator == "poppy":
                 commands = poppy_commands(test, out_dir)
             else:
@@ -458,6 +517,8 @@ def main():
     action.add_argument("--list-models", action="store_true",
                         help="print one test name per model that the simulator builds, the largest first")
     action.add_argument("--build", metavar="NAME", help="build the model of one test without running it")
+    action.add_argument("--list-model-of", action="store_true",
+                        help="print each test with the test of --list-models whose model it runs")
     arguments = parser.parse_args()
 
     out_root = Path(arguments.out).resolve()
@@ -480,6 +541,15 @@ def main():
             print(f"error: {arguments.simulator} runs without a model build", file=sys.stderr)
             return 2
         print("\n".join(model_rows(tests, arguments.coverage, arguments.simulator)))
+        return 0
+    if arguments.list_model_of:
+        if arguments.simulator not in COMPILERS:
+            print(f"error: {arguments.simulator} runs without a model build", file=sys.stderr)
+            return 2
+        builders = {model_key(tests[name], arguments.coverage, arguments.simulator): name
+                    for name in model_rows(tests, arguments.coverage, arguments.simulator)}
+        for name, test in tests.items():
+            print(f"{name}={builders[model_key(test, arguments.coverage, arguments.simulator)]}")
         return 0
     if arguments.build:
         test = tests.get(arguments.build)
@@ -504,9 +574,12 @@ def main():
         test["seed"] = arguments.seed
     out_dir = out_root / test["name"]
     (out_dir / "verdict").unlink(missing_ok=True)
+    (out_dir / "seconds").unlink(missing_ok=True)
+    start = time.monotonic()
     problem = run_test(test, out_dir, arguments.simulator, arguments.coverage,
                        model_root)
     verdict = "pass" if problem is None else f"fail {problem}"
+    (out_dir / "seconds").write_text(f"{time.monotonic() - start:.1f}\n")
     (out_dir / "verdict").write_text(verdict + "\n")
     print(("PASS " if problem is None else "FAIL ") + test["name"] + ("" if problem is None else f": {problem}"))
     return 0 if problem is None else 1
