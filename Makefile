@@ -12,6 +12,10 @@ KNOWN_ISSUES := dv/known_issues.txt
 COVERAGE_WAIVERS := dv/coverage_waivers.txt
 JOBS := $(shell nproc)
 MODEL_TIMEOUT := 300
+# -j for a sub-make, unless it runs under a job server that it then shares
+SUBMAKE_JOBS = $(if $(filter --jobserver-auth=%,$(MAKEFLAGS)),,-j $(JOBS))
+# C++ objects of the Verilator models, shared by their builds
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 
 # PDK macros behind the RAM wrappers, and the models that declare them
 MACRO_MODELS := rtl/common/sim/om_ram_models.f
@@ -79,35 +83,39 @@ test-%:
 	@$(SIM_TEST) $(TEST_OPTIONS) --run $* || true
 
 # Every test runs on Verilator with coverage, the top-level tests first because
-# their model takes longest to build. The report fails on a failed test, a
-# missing coverage file or a unit under target.
+# they run longest. Each run waits for its model, which is built once for all
+# the tests that share it. The report fails on a failed test, a missing
+# coverage file or a unit under target.
 coverage:
-	@$(MAKE) --no-print-directory -j $(JOBS) coverage-runs
+	@$(MAKE) --no-print-directory $(SUBMAKE_JOBS) coverage-runs
 	$(PYTHON) dv/coverage.py --manifest $(TEST_MANIFEST) --known-issues $(KNOWN_ISSUES) \
 	  --waivers $(COVERAGE_WAIVERS) --runs $(BUILD)/coverage
 
 coverage-runs: $$(addprefix coverage-,$$(filter top_%,$$(TESTS)) $$(filter-out top_%,$$(TESTS)))
 	@true
 
-# Every Verilator model of the coverage runs, built ahead of them, COVERAGE_BUILDS at a time and the largest
-# first, so that make coverage finds them up to date.
-COVERAGE_BUILDS ?= 2
+# Every Verilator model of the coverage runs, the largest first. Under make -j
+# the compile jobs of the builds share make's job slots.
 COVERAGE_MODELS = $(shell $(COVERAGE_TEST) $(TEST_OPTIONS) --list-models)
+# read once, at its first use
+COVERAGE_MODEL_OF = $(eval COVERAGE_MODEL_OF := $$(shell $(COVERAGE_TEST) $(TEST_OPTIONS) --list-model-of))$(COVERAGE_MODEL_OF)
+# the test whose model build stands for the model of test $(1)
+model_of = $(patsubst $(1)=%,%,$(filter $(1)=%,$(COVERAGE_MODEL_OF)))
 
 coverage-models:
-	@$(MAKE) --no-print-directory -j $(COVERAGE_BUILDS) coverage-model-builds
+	@$(MAKE) --no-print-directory $(SUBMAKE_JOBS) coverage-model-builds
 
 coverage-model-builds: $$(addprefix coverage-model-,$$(COVERAGE_MODELS))
 	@true
 
 coverage-model-%:
-	@$(COVERAGE_TEST) $(TEST_OPTIONS) --build $*
+	@MODEL_BUILD_JOBSERVER=1 $(COVERAGE_TEST) $(TEST_OPTIONS) --build $*
 
 # test-plan cover points, merged from the reports of the top-level tests
 cover:
 	$(PYTHON) dv/cover_merge.py --manifest $(TEST_MANIFEST) --out $(BUILD)/test
 
-coverage-%:
+coverage-%: coverage-model-$$(call model_of,$$*)
 	@rm -f $(BUILD)/coverage/$*/verdict
 	@$(COVERAGE_TEST) $(TEST_OPTIONS) --out $(BUILD)/coverage --run $* || true
 
@@ -285,9 +293,12 @@ fit:
 	cd dv/model && $(PYTHON) -m omodel.fit | tee ../../$(BUILD)/fit/fit.txt
 	@grep -q "^result: fits" $(BUILD)/fit/fit.txt
 
+# MUTANT_CLEAN_FROM names make test's folder of this tree, whose passing runs
+# then stand for the mutants' clean runs.
 mutants:
 	$(if $(wildcard dv/mutants/run.py),,$(error dv/mutants/run.py is missing))
-	$(PYTHON) dv/mutants/run.py --out $(BUILD)/mutants $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS))
+	$(PYTHON) dv/mutants/run.py --out $(BUILD)/mutants $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS)) \
+	  $(if $(MUTANT_CLEAN_FROM),--clean-from $(MUTANT_CLEAN_FROM))
 
 versions:
 	@$(TOOL_VERSIONS); verilator --version; slang --version; rumur --version; openroad -version

@@ -70,7 +70,7 @@ def main():
     if not todo:
         print("no proof found in formal/")
         return 1
-    with concurrent.futures.ThreadPoolExecutor(os.cpu_count()) as pool:
+    with concurrent.futures.ThreadPoolExecutor(len(os.sched_getaffinity(0))) as pool:
         results = list(pool.map(lambda job: run(*job, out, args.timeout), todo))
     proved = bounded = failed = 0
     for name, verdict, ok in results:

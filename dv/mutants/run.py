@@ -59,10 +59,27 @@ def run_test(copy, test, seconds=None):
         limit_test_time(copy, test, seconds)
     command = [sys.executable, "tools/run_cocotb.py", "--manifest", "dv/tests.txt",
                "--known-issues", "dv/known_issues.txt", "--out", "out", "--run", test]
+    # A mutant is killed by its first failing test function, so the run stops there, and the test-plan cover
+    # points, which only the clean runs of make test report, are not counted.
+    environment = dict(os.environ, COCOTB_MAX_FAILURES="1", TB_COVER="0")
     start = time.monotonic()
     with open(copy / "run.log", "w") as log:
-        subprocess.run(command, cwd=copy, stdout=log, stderr=subprocess.STDOUT)
+        subprocess.run(command, cwd=copy, env=environment, stdout=log, stderr=subprocess.STDOUT)
     return judge(copy / "out" / test), time.monotonic() - start
+
+
+def earlier_clean_run(folder, test):
+    """The verdict and time of a run of the test on this tree by make test, or None."""
+    if folder is None:
+        return None
+    verdict = folder / test / "verdict"
+    seconds = folder / test / "seconds"
+    if not (verdict.is_file() and seconds.is_file()) or verdict.read_text().strip() != "pass":
+        return None
+    try:
+        return ("survived", "test passed"), float(seconds.read_text())
+    except ValueError:
+        return None
 
 
 def judge(out):
@@ -85,8 +102,10 @@ def judge(out):
             cases = list(ElementTree.parse(results).getroot().iter("testcase"))
         except ElementTree.ParseError:
             cases = []
+        # the test functions after the first failure are not run, and say so
         failed = [case.get("name") for case in cases
-                  if case.find("failure") is not None or case.find("error") is not None]
+                  if any(mark is not None and mark.get("type") != "RegressionTerminated"
+                         for mark in (case.find("failure"), case.find("error")))]
         if failed:
             return "killed", "failed " + ", ".join(failed)
         if cases:
@@ -146,6 +165,26 @@ def prove(row, out_root, jobs):
     return False, f"eqy exited with {status}, see {folder / 'eqy.log'}"
 
 
+class JobServer:
+    """The slots of make's job server where make -j started this run: every worker but the first holds one of
+    them while it runs a job, so that the mutants share the machine with the other jobs of that make."""
+
+    def __init__(self):
+        self.fifo = None
+        for word in os.environ.get("MAKEFLAGS", "").split():
+            if word.startswith("--jobserver-auth=fifo:"):
+                self.fifo = os.open(word.split(":", 1)[1], os.O_RDWR)
+
+    def take(self, worker):
+        if self.fifo is None or worker == 0:
+            return None
+        return os.read(self.fifo, 1)
+
+    def give(self, token):
+        if token is not None:
+            os.write(self.fifo, token)
+
+
 def run_jobs(jobs, first, work):
     """Run work(job) on jobs threads, the waiting job of lowest key first, where work returns further
     (key, job) pairs to wait. Returns {job: the error} of every job that raised one."""
@@ -154,8 +193,9 @@ def run_jobs(jobs, first, work):
     failures = {}
     busy = [0]
     condition = threading.Condition()
+    server = JobServer()
 
-    def worker():
+    def worker(number):
         while True:
             with condition:
                 while not waiting and busy[0]:
@@ -163,20 +203,25 @@ def run_jobs(jobs, first, work):
                 if not waiting:
                     condition.notify_all()
                     return
-                _, job = heapq.heappop(waiting)
                 busy[0] += 1
+            token = server.take(number)
+            with condition:
+                job = heapq.heappop(waiting)[1] if waiting else None
             more = []
             try:
-                more = work(job)
+                if job is not None:
+                    more = work(job)
             except Exception:
                 failures[job] = traceback.format_exc().strip().splitlines()[-1]
+            finally:
+                server.give(token)
             with condition:
                 for item in more:
                     heapq.heappush(waiting, item)
                 busy[0] -= 1
                 condition.notify_all()
 
-    threads = [threading.Thread(target=worker) for _ in range(max(1, jobs))]
+    threads = [threading.Thread(target=worker, args=(number,)) for number in range(max(1, jobs))]
     for thread in threads:
         thread.start()
     for thread in threads:
@@ -203,12 +248,15 @@ def record(results):
 
 def main():
     parser = argparse.ArgumentParser(description="plant each mutant of the enabled units in a copy and run its test")
-    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("-j", "--jobs", type=int, default=len(os.sched_getaffinity(0)),
+                        help="jobs at once; under make -j the job server's free slots limit them too")
     parser.add_argument("--out", default="build/mutants", help="one copy per mutant below this")
     parser.add_argument("--units", help="comma-separated units instead of the enabled list")
     parser.add_argument("--ids", help="comma-separated mutant ids to run")
     parser.add_argument("--timeout", type=int, help="seconds per mutant instead of a multiple of the clean run")
     parser.add_argument("--record", action="store_true", help="write the results into the table")
+    parser.add_argument("--clean-from", metavar="DIR",
+                        help="take a test's clean run from make test's folder of this tree where it passed there")
     arguments = parser.parse_args()
 
     units = arguments.units.split(",") if arguments.units else read_enabled(ENABLED)
@@ -237,6 +285,7 @@ def main():
         return 2
 
     out_root = Path(arguments.out).resolve()
+    clean_from = Path(arguments.clean_from).resolve() if arguments.clean_from else None
     out_root.mkdir(parents=True, exist_ok=True)
     jobs = max(1, arguments.jobs)
 
@@ -256,15 +305,21 @@ def main():
     def work(job):
         kind, key = job
         if kind == "proof":
-            proofs[key] = prove(next(row for row in proved_rows if row["id"] == key), out_root, max(1, jobs // 2))
+            # under make's job server a proof holds one slot, so it runs one job
+            proof_jobs = 1 if JobServer().fifo is not None else max(1, jobs // 2)
+            proofs[key] = prove(next(row for row in proved_rows if row["id"] == key), out_root, proof_jobs)
             return []
         if kind == "mutant":
             row = next(row for row in rows if row["id"] == key)
             results[key] = mutant(row)
             return []
-        copy = out_root / f"clean_{key}"
-        make_copy(copy)
-        (result, detail), seconds = run_test(copy, key)
+        earlier = earlier_clean_run(clean_from, key)
+        if earlier:
+            (result, detail), seconds = earlier
+        else:
+            copy = out_root / f"clean_{key}"
+            make_copy(copy)
+            (result, detail), seconds = run_test(copy, key)
         clean[key] = (result, detail), seconds
         if result == "survived":
             limits[key] = arguments.timeout or max(MINIMUM_TIMEOUT, int(TIMEOUT_FACTOR * seconds))
