@@ -1,0 +1,31 @@
+# The checks of .ci/run after the proofs, under one make -j: the tests, the model builds' compile jobs, the
+# coverage runs and the mutants all take their slots from its job server, so the machine is neither idle nor
+# overloaded whatever its number of cores. Each check leaves its log, exit status and times in build/ci.
+include Makefile
+
+SHELL := /bin/bash
+CI := $(BUILD)/ci
+CI_CHECKS := test lint-format $(addprefix lint-,$(LINT_BUILDS)) elab model-test coverage cover mutants
+TOP_MODELS = $(filter top_%,$(COVERAGE_MODELS))
+
+.PHONY: ci print-ci-checks
+
+# The models of om_top start first, because they and the coverage runs of the top-level tests are the longest
+# chain; the tests follow, the longest first.
+ci: $$(addprefix coverage-model-,$$(TOP_MODELS)) $(addprefix ci-,$(CI_CHECKS))
+	@true
+
+ci-coverage: $$(addprefix coverage-model-,$$(TOP_MODELS))
+
+# the mutants take their clean runs from the tests just run, and the cover points are read from them
+ci-cover ci-mutants: ci-test
+ci-mutants: CHECK_OPTIONS := MUTANT_CLEAN_FROM=$(BUILD)/test
+
+ci-%:
+	@mkdir -p $(CI); start=$$(date +%s); TIMEFORMAT='%R %U %S'; \
+	{ time $(MAKE) --no-print-directory $* $(CHECK_OPTIONS) > $(CI)/$*.log 2>&1; } 2> $(CI)/$*.time; \
+	echo $$? > $(CI)/$*.status; echo "$$start $$(date +%s)" >> $(CI)/$*.time; \
+	echo "$* done: exit $$(cat $(CI)/$*.status)"
+
+print-ci-checks:
+	@echo $(CI_CHECKS)
