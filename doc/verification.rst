@@ -273,26 +273,34 @@ entry. The target fails unless the table fits the memory within the target of 14
 CI schedule
 -----------
 
-``.ci/run`` installs what it is missing (make, Verilator, cocotb and pytest) and runs the checks below on one
-machine. Its summary counts every check and every test, and it fails when any check fails. A test listed as a known
-issue counts as failed without failing the run.
+``.ci/run`` installs what it is missing (make, Verilator, ccache, cocotb and pytest) and runs every check on one
+machine, with as many jobs at a time as ``nproc`` gives. Its summary counts every check and every test, and it
+fails when any check fails. A test listed as a known issue counts as failed without failing the run.
 
-#. ``make formal`` runs first and alone, because beside the tests and the mutants its solvers get too little of
-   the machine and time out.
-#. ``make lint-format``, ``make lint-BUILD`` for each shipped build, ``make elab`` and ``make model-test`` start in
-   the background at a lower priority and take the cores that the tests leave idle.
-#. ``make mutants`` starts on half the cores, and ``make coverage-models`` two builds at a time with 4 compile jobs
-   each, both at the tests' priority. Two builds of ``om_top`` need most of the machine's memory, and at a lower
-   priority the coverage runs waited for the models of ``om_top``.
-#. ``make test`` runs on every core beside them.
-#. ``make cover`` follows the tests, whose reports it reads.
-#. ``make coverage`` follows the tests and the model builds, with 4 compile jobs for any model that is not up to
-   date, because the mutants may still be running.
-#. The background checks are judged last.
+#. ``make formal`` runs first and alone, one proof per core, because beside the other checks its solvers get too
+   little of the machine and time out.
+#. Every other check then runs under one ``make -j`` (``.ci/ci.mk``), whose job server holds one slot per core.
+   Each test, each coverage run, each compile job of a Verilator model, each mutant and each of lint, ``elab`` and
+   ``model-test`` takes a slot while it runs, so the machine is neither idle nor loaded past its cores, whatever
+   their number. The test runners' wall-clock limits assume one core per job, which this keeps.
+#. The two Verilator models of ``om_top`` start first, because their coverage runs are the longest chain. The tests
+   follow, the longest first, then lint, ``elab`` and ``model-test``. Each coverage run starts as soon as its model
+   is built and a slot is free, the top-level tests first.
+#. ``make cover`` and ``make mutants`` start when the tests are done. A mutant's test has then just passed on the
+   same tree, so its time sets the mutant's limit without a clean run of its own (``MUTANT_CLEAN_FROM``).
+#. ``.ci/run`` prints, for every check, when it started and ended and the CPU time it took.
+
+What keeps the run short:
+
+- A coverage model is built once for every set of top level, file lists, parameters and defines, and every test
+  that shares the set runs the same binary. Under ``make -j`` a build's compile jobs take slots of the job server
+  instead of a count of their own.
+- The Verilator run-time library, which every model compiles with the same options, goes through ccache, so all
+  but the first build find it in the cache (``build/ccache``).
+- The coverage models are built without Verilator's timing scheduler, which the RTL does not need, and only the
+  signals that the top-level tests read are visible through VPI in the model of ``om_top`` (the tool notes in
+  ``tools/README.rst`` give the build times).
+- The coverage runs and the mutant runs skip the test-plan cover points, which only the simulator's runs report
+  (``TB_COVER=0``), and a mutant run stops at its first failing test function (``COCOTB_MAX_FAILURES=1``).
 
 ``make model``, ``make fit``, ``make synth``, ``make pnr`` and ``make pnr-gate`` run outside CI.
-
-With 4 compile jobs a build, the 39 models of release 1.1 took 23 minutes two at a time and 17 minutes four at a
-time (6,470 and 6,280 s of CPU time), the two builds of ``om_top`` 11 to 17 minutes each, on a machine shared with
-other work (``make coverage-models``). Release 1.2 has 43 models. In its clean ``.ci/run`` they were done 37 minutes
-after the run started.

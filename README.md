@@ -88,7 +88,8 @@ make lint test elab
 of `dv/tests.txt` on the simulator and prints `N passed, N failed`, and `elab` checks the full design in synthesis for
 latches, combinational loops and undriven or multiply driven nets. `.ci/run` installs what it needs and runs these
 with the reference model's self-tests, the proofs, the mutants, the test-plan cover points and line and branch
-coverage. The proofs run first and on their own, and the rest run beside the tests. The verification document
+coverage. The proofs run first and on their own, and every other check then shares one `make -j` with a job slot
+per core. The verification document
 describes every check and the CI schedule, the implementation document describes synthesis, layout and the gate-level
 tests, and `tools/README.rst` names the tool and version behind each step.
 
