@@ -102,7 +102,7 @@ def cocotb_config(*words):
     return result.stdout.strip()
 
 
-def test_environment(test, out_dir, coverage=False):
+def test_environment(test, out_dir):
     environment = dict(os.environ)
     for key in ("COCOTB_TESTCASE", "COCOTB_TEST_FILTER", "COCOTB_TEST_MODULES",
                 "COCOTB_TOPLEVEL", "COCOTB_RESULTS_FILE", "COCOTB_RANDOM_SEED"):
@@ -131,9 +131,6 @@ def test_environment(test, out_dir, coverage=False):
     if test["filter"]:
         environment["COCOTB_TEST_FILTER"] = test["filter"]
     environment.update(test["env"])
-    if coverage:
-        # the test-plan cover points are counted from the simulator's runs, so these runs skip them
-        environment["TB_COVER"] = "0"
     return environment
 
 
@@ -459,7 +456,7 @@ def run_test(test, out_dir, simulator, coverage, model_root):
     (out_dir / "coverage.dat").unlink(missing_ok=True)
     with open(out_dir / "sim.log", "w") as log:
         try:
-            environment = test_environment(test, out_dir, coverage)
+            environment = test_environment(test, out_dir)
             if simulator == "poppy":
                 commands = poppy_commands(test, out_dir)
             else:
