@@ -300,7 +300,6 @@ What keeps the run short:
 - The coverage models are built without Verilator's timing scheduler, which the RTL does not need, and only the
   signals that the top-level tests read are visible through VPI in the model of ``om_top`` (the tool notes in
   ``tools/README.rst`` give the build times).
-- The coverage runs and the mutant runs skip the test-plan cover points, which only the simulator's runs report
-  (``TB_COVER=0``), and a mutant run stops at its first failing test function (``COCOTB_MAX_FAILURES=1``).
+- A mutant run stops at its first failing test function (``COCOTB_MAX_FAILURES=1``).
 
 ``make model``, ``make fit``, ``make synth``, ``make pnr`` and ``make pnr-gate`` run outside CI.

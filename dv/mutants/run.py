@@ -59,9 +59,8 @@ def run_test(copy, test, seconds=None):
         limit_test_time(copy, test, seconds)
     command = [sys.executable, "tools/run_cocotb.py", "--manifest", "dv/tests.txt",
                "--known-issues", "dv/known_issues.txt", "--out", "out", "--run", test]
-    # A mutant is killed by its first failing test function, so the run stops there, and the test-plan cover
-    # points, which only the clean runs of make test report, are not counted.
-    environment = dict(os.environ, COCOTB_MAX_FAILURES="1", TB_COVER="0")
+    # a mutant is killed by its first failing test function, so the run stops there
+    environment = dict(os.environ, COCOTB_MAX_FAILURES="1")
     start = time.monotonic()
     with open(copy / "run.log", "w") as log:
         subprocess.run(command, cwd=copy, env=environment, stdout=log, stderr=subprocess.STDOUT)
