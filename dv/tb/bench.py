@@ -114,7 +114,8 @@ class Bench:
     # running
 
     def start(self):
-        cocotb.start_soon(Clock(self.dut.clk, CLOCK_PS, unit="ps").start(start_high=False))
+        # the clock toggles in the simulator's own callbacks, which saves two Python task switches a cycle
+        cocotb.start_soon(Clock(self.dut.clk, CLOCK_PS, unit="ps", impl="gpi").start(start_high=False))
         for component in self.components:
             component.drive()
         return cocotb.start_soon(self._run())
