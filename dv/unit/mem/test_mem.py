@@ -47,6 +47,7 @@ class Bench:
         self.dut = dut
         self.outputs = {name: getattr(dut, signal) for name, signal in self.OUTPUTS.items()}
         self.inputs = {name: getattr(dut, name) for name in self.INPUTS}
+        self.driven = {}
         self.scrub_handles = [(unit.scrub_req_valid, unit.scrub_req_tile, unit.scrub_grant)
                               for unit in level_units(dut)]
         self.rng = random.Random(seed)
@@ -67,35 +68,41 @@ class Bench:
     def poke(self, level, tile, word, value):
         self.ram(level, tile)[word].value = value
 
+    def put(self, name, value):
+        # a port is written only when its value changes, since every write costs a scheduled simulator call
+        if self.driven.get(name) != value:
+            self.driven[name] = value
+            self.inputs[name].value = value
+
     def drive(self, stim):
-        port = self.inputs
-        port["mem_req_valid"].value = stim.get("req_valid", 0)
+        put = self.put
+        put("mem_req_valid", stim.get("req_valid", 0))
         ptr = 0
         for index, value in stim.get("req_ptr", {}).items():
             ptr |= value << (14 * index)
-        port["mem_req_ptr"].value = ptr
-        port["mem_tok_node"].value = stim.get("tok_node", 0)
-        port["mem_tok_map"].value = stim.get("tok_map", 0)
+        put("mem_req_ptr", ptr)
+        put("mem_tok_node", stim.get("tok_node", 0))
+        put("mem_tok_map", stim.get("tok_map", 0))
         write = stim.get("wr")
         if write is None:
-            port["mem_wr_valid"].value = 0
+            put("mem_wr_valid", 0)
         else:
             level, tile, word, data, commit = write
-            port["mem_wr_valid"].value = 1
-            port["mem_wr_level"].value = level
-            port["mem_wr_tile"].value = tile
-            port["mem_wr_word"].value = word
-            port["mem_wr_data"].value = data
-            port["mem_wr_commit"].value = int(commit)
+            put("mem_wr_valid", 1)
+            put("mem_wr_level", level)
+            put("mem_wr_tile", tile)
+            put("mem_wr_word", word)
+            put("mem_wr_data", data)
+            put("mem_wr_commit", int(commit))
         map_write = stim.get("map_wr")
         if map_write is None:
-            port["mem_map_wr_valid"].value = 0
+            put("mem_map_wr_valid", 0)
         else:
-            port["mem_map_wr_valid"].value = 1
-            port["mem_map_wr_level"].value = map_write[0]
-            port["mem_map_wr_tile"].value = map_write[1]
-            port["mem_map_wr_engine"].value = map_write[2]
-        port["mem_scrub_interval"].value = self.scrub_interval
+            put("mem_map_wr_valid", 1)
+            put("mem_map_wr_level", map_write[0])
+            put("mem_map_wr_tile", map_write[1])
+            put("mem_map_wr_engine", map_write[2])
+        put("mem_scrub_interval", self.scrub_interval)
         if self.model is not None:
             self.model.scrub_on = self.scrub_interval != 0 or self.scrub_lenient
         for level, tile, word, mask in stim.get("inject", ()):
@@ -149,7 +156,7 @@ class Bench:
         dut.rst_n.value = 0
         for name in ("mem_wr_level", "mem_wr_tile", "mem_wr_word", "mem_wr_data", "mem_wr_commit",
                      "mem_map_wr_level", "mem_map_wr_tile", "mem_map_wr_engine"):
-            getattr(dut, name).value = 0
+            self.put(name, 0)
         self.drive({})
         await ClockCycles(dut.clk, 2)
         garbage = {}
@@ -163,7 +170,7 @@ class Bench:
         return garbage
 
     async def start(self, prefill=0):
-        cocotb.start_soon(Clock(self.dut.clk, 2500, unit="ps").start())
+        cocotb.start_soon(Clock(self.dut.clk, 2500, unit="ps", impl="gpi").start())
         garbage = await self.reset(prefill)
         while not self.model.init_done():
             await self.cycle()
@@ -308,7 +315,7 @@ class Traffic:
 async def clearing_sweep(dut):
     """Every word is the zero codeword after the sweep; no write is taken before init done."""
     bench = Bench(dut, 11)
-    cocotb.start_soon(Clock(dut.clk, 2500, unit="ps").start())
+    cocotb.start_soon(Clock(dut.clk, 2500, unit="ps", impl="gpi").start())
     garbage = await bench.reset(prefill=300)
     assert garbage
     offered = (1, 2 % (1 << TILE_BITS), 3, 0x1234, False)
