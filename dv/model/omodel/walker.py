@@ -49,6 +49,78 @@ def suffix_bucket(width):
     raise ValueError(f"suffix width {width}")
 
 
+# suffix width features of every 7-bit width field
+SUFFIX_FEATURES = tuple(("suffix", suffix_bucket(width)) for width in range(128))
+
+# Node fields and leaf entry tables are decoded once per distinct word, since a run reads the same words for many
+# keys. Both tables are emptied when they grow past the limit.
+DECODED_LIMIT = 1 << 17
+_NODES = {}
+_ENTRIES = {}
+
+
+def node_fields(word):
+    """(stride, offset, packing, base, ltoh, htol, features, child indices) of a node word, or the message of its
+    format error; child indices is filled as the stride values are met."""
+    fields = _NODES.get(word)
+    if fields is not None:
+        return fields
+    stride = word >> 250 & 0xF
+    offset = word >> 243 & 0x7F
+    n_low = word >> 240 & 7
+    n_high = word >> 237 & 7
+    packing_code = word >> 235 & 3
+    base = word >> 221 & 0x3FFF
+    if stride == 0 or stride > 10 or offset + stride > 128 or n_low > 5 or n_high > 5:
+        fields = "bad node"
+    elif packing_code == 3:
+        fields = "node packing 3"
+    else:
+        packing = (1, 2, 4)[packing_code]
+        ltoh = [word >> (211 - 10 * j) & 0x3FF for j in range(n_low)]
+        htol = [word >> (161 - 10 * j) & 0x3FF for j in range(n_high)]
+        features = (("stride", stride), ("ltoh", n_low), ("htol", n_high), ("packing", packing))
+        fields = (stride, offset, packing, base, ltoh, htol, features, {})
+    if len(_NODES) >= DECODED_LIMIT:
+        _NODES.clear()
+    _NODES[word] = fields
+    return fields
+
+
+def entry_table(value, top, space, count, width, offset):
+    """(length, result, shift, mask, suffix) of each entry, longest first and in entry order among equal lengths,
+    or the message of a format error. An entry matches a key whose bits key >> shift & mask equal its suffix."""
+    place = (value, top, space, count, width, offset)
+    table = _ENTRIES.get(place)
+    if table is not None:
+        return table
+    size = width + 28
+    if count * size > space or offset + width > 128:
+        table = "leaf entries overrun"
+    else:
+        rows = []
+        for index in range(count):
+            entry = bits(value, top - index * size, top - (index + 1) * size + 1)
+            length = entry >> 20 & 0xFF
+            result = entry & 0xFFFFF
+            if length > 128 or length > offset + width:
+                table = "entry length"
+                break
+            if length > offset:
+                compared = length - offset
+                rows.append((length, result, 128 - offset - compared, (1 << compared) - 1,
+                             (entry >> 28) >> (width - compared)))
+            else:
+                rows.append((length, result, 0, 0, 0))
+        else:
+            rows.sort(key=lambda row: -row[0])
+            table = tuple(rows)
+    if len(_ENTRIES) >= DECODED_LIMIT:
+        _ENTRIES.clear()
+    _ENTRIES[place] = table
+    return table
+
+
 def bits(value, high, low):
     return (value >> low) & ((1 << (high - low + 1)) - 1)
 
@@ -197,35 +269,28 @@ class Walker:
         self.note("root", "node" if kind == 1 else "leaf")
         word = self.read(level, engine, pointer)
         checked = width
+        notes = self.notes
         while True:
-            kind = bits(word, 255, 254)
+            kind = word >> 254 & 3
             if kind == 2:
                 return self.leaf(engine, level, word, key)
             if kind != 1:
                 raise FormatError(f"word type {kind}")
             if level == 7:
                 raise FormatError("node at level 7")
-            stride = bits(word, 253, 250)
-            offset = bits(word, 249, 243)
-            n_low = bits(word, 242, 240)
-            n_high = bits(word, 239, 237)
-            packing_code = bits(word, 236, 235)
-            base = bits(word, 234, 221)
-            if stride == 0 or stride > 10 or offset + stride > 128 or n_low > 5 or n_high > 5:
-                raise FormatError("bad node")
-            if packing_code == 3:
-                raise FormatError("node packing 3")
-            packing = (1, 2, 4)[packing_code]
-            ltoh = [bits(word, 220 - 10 * j, 211 - 10 * j) for j in range(n_low)]
-            htol = [bits(word, 170 - 10 * j, 161 - 10 * j) for j in range(n_high)]
-            self.note("stride", stride)
-            self.note("ltoh", n_low)
-            self.note("htol", n_high)
-            self.note("packing", packing)
-            if offset > checked:
-                self.note("skip node")
+            fields = node_fields(word)
+            if fields.__class__ is str:
+                raise FormatError(fields)
+            stride, offset, packing, base, ltoh, htol, features, children = fields
+            if notes is not None:
+                notes.extend(features)
+                if offset > checked:
+                    notes.append(("skip node",))
             checked = offset + stride
-            index = child_index(key_bits(key, offset, stride), ltoh, htol)
+            choice = key >> (128 - offset - stride) & ((1 << stride) - 1)
+            index = children.get(choice)
+            if index is None:
+                index = children[choice] = child_index(choice, ltoh, htol)
             if index < 0:
                 raise FormatError("negative child index")
             child_word = (base & 0x3FF) + index // packing
@@ -245,17 +310,19 @@ class Walker:
         count = bits(value, size - 3, size - 6)
         width = bits(value, size - 7, size - 13)
         offset = bits(value, size - 14, size - 20)
-        self.note("leaf entries", count)
-        self.note("suffix", suffix_bucket(width))
+        notes = self.notes
+        if notes is not None:
+            notes.append(("leaf entries", count))
+            notes.append(SUFFIX_FEATURES[width])
         return self.entries(value, size - 21, size - 20, count, width, offset, key)
 
     def leaf(self, engine, level, word, key):
-        count = bits(word, 253, 250)
-        width = bits(word, 249, 243)
-        offset = bits(word, 242, 236)
+        count = word >> 250 & 0xF
+        width = word >> 243 & 0x7F
+        offset = word >> 236 & 0x7F
         best = self.entries(word, 220, 221, count, width, offset, key)
-        follow = bits(word, 235, 235)
-        following = bits(word, 234, 221)
+        follow = word >> 235 & 1
+        following = word >> 221 & 0x3FFF
         words = 1
         total = count
         while follow:
@@ -264,38 +331,30 @@ class Walker:
             level += 1
             words += 1
             word = self.read(level, engine, following, "continuation word")
-            if bits(word, 255, 254) != 2:
+            if word >> 254 & 3 != 2:
                 raise FormatError("continuation type")
-            count = bits(word, 253, 250)
+            count = word >> 250 & 0xF
             total += count
             answer = self.entries(word, 234, 235, count, width, offset, key)
             if answer is not None and (best is None or answer[0] > best[0]):
                 best = answer
-            follow = bits(word, 249, 249)
-            following = bits(word, 248, 235)
-        self.note("leaf words", words)
-        self.note("leaf entries", total)
-        self.note("suffix", suffix_bucket(width))
+            follow = word >> 249 & 1
+            following = word >> 235 & 0x3FFF
+        notes = self.notes
+        if notes is not None:
+            notes.append(("leaf words", words))
+            notes.append(("leaf entries", total))
+            notes.append(SUFFIX_FEATURES[width])
         return best
 
     def entries(self, value, top, space, count, width, offset, key):
-        size = width + 28
-        if count * size > space or offset + width > 128:
-            raise FormatError("leaf entries overrun")
-        best = None
-        for index in range(count):
-            entry = bits(value, top - index * size, top - (index + 1) * size + 1)
-            length = bits(entry, 27, 20)
-            result = bits(entry, 19, 0)
-            if length > 128 or length > offset + width:
-                raise FormatError("entry length")
-            if length > offset:
-                suffix = entry >> 28
-                if suffix >> (width - (length - offset)) != key_bits(key, offset, length - offset):
-                    continue
-            if best is None or length > best[0]:
-                best = (length, result)
-        return best
+        table = entry_table(value, top, space, count, width, offset)
+        if table.__class__ is str:
+            raise FormatError(table)
+        for length, result, shift, mask, suffix in table:
+            if key >> shift & mask == suffix:
+                return length, result
+        return None
 
 
 def census(image):
