@@ -183,7 +183,7 @@ class Cover:
             return None
         _TOTALS["counted"] += 1
         points = _TOTALS["points"]
-        for point in {point_name(feature) for feature in notes}:
+        for point in {point_name(feature) for feature in set(notes)}:
             if point in points:
                 points[point] += 1
         for point in self._ecmp_points(raw, resolution, window, group_bits):
