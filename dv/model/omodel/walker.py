@@ -49,8 +49,12 @@ def suffix_bucket(width):
     raise ValueError(f"suffix width {width}")
 
 
-# suffix width features of every 7-bit width field
+# features of every 7-bit width field and 3-bit start level
 SUFFIX_FEATURES = tuple(("suffix", suffix_bucket(width)) for width in range(128))
+START_FEATURES = tuple(("start", level) for level in range(8))
+ROOT_NODE = ("root", "node")
+ROOT_LEAF = ("root", "leaf")
+ENGINE_SOURCES = tuple(f"engine {engine}" for engine in range(4))
 
 # Node fields and leaf entry tables are decoded once per distinct word, since a run reads the same words for many
 # keys. Both tables are emptied when they grow past the limit.
@@ -189,25 +193,25 @@ class Walker:
         g, h1, h2 = mix((vrf << 25) | (family << 24) | bin_bits)
         bucket = g & ((1 << image.bucket_bits) - 1)
         displacement = image.displacement.get(bucket, 0)
-        d0 = bits(displacement, 27, 14)
-        d1 = bits(displacement, 13, 0)
+        d0 = displacement >> 14 & 0x3FFF
+        d1 = displacement & 0x3FFF
         slot = (h1 ^ gf_mul(d0, h2) ^ d1) & ((1 << image.record_bits) - 1)
         self.note("width", family, width)
         if ("record", slot) in self.damaged:
             raise FormatError(f"uncorrectable record at slot {slot:#x}", "record")
         record = image.records.get(slot, 0)
-        bin_hit = (bits(record, 191, 191) == 1 and bits(record, 190, 179) == vrf
-                   and bits(record, 178, 178) == family and bits(record, 177, 154) == bin_bits)
+        bin_hit = (record >> 191 & 1 == 1 and record >> 179 & 0xFFF == vrf
+                   and record >> 178 & 1 == family and record >> 154 & 0xFFFFFF == bin_bits)
 
         candidates = []
         if bin_hit:
             for engine in range(4):
-                descriptor = bits(record, 124 - 23 * engine, 102 - 23 * engine)
+                descriptor = record >> (102 - 23 * engine) & 0x7FFFFF
                 answer = self.walk(engine, descriptor, key, width)
                 if answer is not None:
-                    candidates.append(answer + (f"engine {engine}",))
-            if bits(record, 153, 153):
-                candidates.append((bits(record, 152, 145), bits(record, 144, 125), "bin default"))
+                    candidates.append(answer + (ENGINE_SOURCES[engine],))
+            if record >> 153 & 1:
+                candidates.append((record >> 145 & 0xFF, record >> 125 & 0xFFFFF, "bin default"))
         else:
             answer = self.short_answer(vrf, family, key)
             if answer is not None:
@@ -248,28 +252,31 @@ class Walker:
         return best
 
     def walk(self, engine, descriptor, key, width=0):
-        kind = bits(descriptor, 22, 21)
-        level = bits(descriptor, 20, 18)
-        packing_code = bits(descriptor, 17, 16)
-        slot = bits(descriptor, 15, 14)
-        pointer = bits(descriptor, 13, 0)
+        kind = descriptor >> 21 & 3
         if kind == 0:
             return None
+        level = descriptor >> 18 & 7
+        packing_code = descriptor >> 16 & 3
+        slot = descriptor >> 14 & 3
+        pointer = descriptor & 0x3FFF
         if kind == 3:
             raise FormatError("root type 3")
-        self.note("start", level)
+        notes = self.notes
+        if notes is not None:
+            notes.append(START_FEATURES[level])
         if kind == 2 and packing_code != 0:
             if packing_code == 3:
                 raise FormatError("root packing 3")
             packing = 2 if packing_code == 1 else 4
             if slot >= packing:
                 raise FormatError("root slot out of range")
-            self.note("root", f"packed {packing}")
+            if notes is not None:
+                notes.append(("root", f"packed {packing}"))
             return self.packed_leaf(self.read(level, engine, pointer), packing, slot, key)
-        self.note("root", "node" if kind == 1 else "leaf")
+        if notes is not None:
+            notes.append(ROOT_NODE if kind == 1 else ROOT_LEAF)
         word = self.read(level, engine, pointer)
         checked = width
-        notes = self.notes
         while True:
             kind = word >> 254 & 3
             if kind == 2:
