@@ -183,7 +183,12 @@ class Cover:
             return None
         _TOTALS["counted"] += 1
         points = _TOTALS["points"]
-        for point in {point_name(feature) for feature in set(notes)}:
+        distinct = set(notes)
+        try:
+            names = set(map(_POINT_NAMES.__getitem__, distinct))
+        except KeyError:
+            names = {point_name(feature) for feature in distinct}
+        for point in names:
             if point in points:
                 points[point] += 1
         for point in self._ecmp_points(raw, resolution, window, group_bits):
