@@ -4,7 +4,7 @@ from collections import deque
 
 from cocotb.triggers import Event
 
-from .bench import TRACE, read, read_vector
+from .bench import TRACE, Pin, read, read_vector
 
 OKAY = 0
 SLVERR = 2
@@ -33,29 +33,25 @@ class AxiLiteMaster:
         self.bench = bench
         self.rng = bench.rng
         dut = bench.dut
-        self.awvalid = dut.s_axil_awvalid
+        self.awvalid = Pin(dut.s_axil_awvalid, 0)
         self.awready = dut.s_axil_awready
-        self.awaddr = dut.s_axil_awaddr
-        self.awprot = dut.s_axil_awprot
-        self.wvalid = dut.s_axil_wvalid
+        self.awaddr = Pin(dut.s_axil_awaddr, 0)
+        self.awprot = Pin(dut.s_axil_awprot, 0)
+        self.wvalid = Pin(dut.s_axil_wvalid, 0)
         self.wready = dut.s_axil_wready
-        self.wdata = dut.s_axil_wdata
-        self.wstrb = dut.s_axil_wstrb
+        self.wdata = Pin(dut.s_axil_wdata, 0)
+        self.wstrb = Pin(dut.s_axil_wstrb, 0)
         self.bvalid = dut.s_axil_bvalid
-        self.bready = dut.s_axil_bready
+        self.bready = Pin(dut.s_axil_bready, 0)
         self.bresp = dut.s_axil_bresp
-        self.arvalid = dut.s_axil_arvalid
+        self.arvalid = Pin(dut.s_axil_arvalid, 0)
         self.arready = dut.s_axil_arready
-        self.araddr = dut.s_axil_araddr
-        self.arprot = dut.s_axil_arprot
+        self.araddr = Pin(dut.s_axil_araddr, 0)
+        self.arprot = Pin(dut.s_axil_arprot, 0)
         self.rvalid = dut.s_axil_rvalid
-        self.rready = dut.s_axil_rready
+        self.rready = Pin(dut.s_axil_rready, 0)
         self.rdata = dut.s_axil_rdata
         self.rresp = dut.s_axil_rresp
-        self.driven = {}
-        for handle in (self.awvalid, self.awaddr, self.awprot, self.wvalid, self.wdata, self.wstrb, self.bready,
-                       self.arvalid, self.araddr, self.arprot, self.rready):
-            self._set(handle, 0)
         self.writes = deque()
         self.reads = deque()
         self.write_access = None
@@ -103,11 +99,6 @@ class AxiLiteMaster:
 
     # pins
 
-    def _set(self, handle, value):
-        if self.driven.get(handle) != value:
-            handle.value = value
-            self.driven[handle] = value
-
     def drive(self):
         bench = self.bench
         rng = self.rng
@@ -117,14 +108,14 @@ class AxiLiteMaster:
             self.aw_done = self.w_done = False
             self.aw_wait = rng.randint(0, self.skew) if rng.random() < 0.3 else 0
             self.w_wait = rng.randint(0, self.skew) if rng.random() < 0.3 else 0
-            self._set(self.awaddr, access.address)
-            self._set(self.wdata, access.data)
-            self._set(self.wstrb, access.strobe)
+            self.awaddr.set(access.address)
+            self.wdata.set(access.data)
+            self.wstrb.set(access.strobe)
         if bench.rst_n and self.read_access is None and self.reads:
             access = self.read_access = self.reads.popleft()
             access.started = bench.edge + 1
             self.ar_done = False
-            self._set(self.araddr, access.address)
+            self.araddr.set(access.address)
 
         access = self.write_access
         aw = w = 0
@@ -139,23 +130,22 @@ class AxiLiteMaster:
                     self.w_wait -= 1
                 else:
                     w = 1
-        self._set(self.awvalid, aw)
-        self._set(self.wvalid, w)
-        self._set(self.arvalid, 1 if self.read_access is not None and not self.ar_done else 0)
+        self.awvalid.set(aw)
+        self.wvalid.set(w)
+        self.arvalid.set(1 if self.read_access is not None and not self.ar_done else 0)
         ready_b = 1 if self.ready_chance >= 1.0 or rng.random() < self.ready_chance else 0
         ready_r = 1 if self.ready_chance >= 1.0 or rng.random() < self.ready_chance else 0
-        self._set(self.bready, ready_b)
-        self._set(self.rready, ready_r)
+        self.bready.set(ready_b)
+        self.rready.set(ready_r)
 
     def sample(self, edge):
         bench = self.bench
         if bench._rst_driven == 0:
             return
-        driven = self.driven
         access = self.write_access
-        if driven[self.awvalid] and read(self.awready):
+        if self.awvalid.driven and read(self.awready):
             self.aw_done = True
-        if driven[self.wvalid] and read(self.wready):
+        if self.wvalid.driven and read(self.wready):
             self.w_done = True
         if access is not None and access.accepted is None and self.aw_done and self.w_done:
             access.accepted = edge
@@ -170,14 +160,14 @@ class AxiLiteMaster:
             if access is None or not (self.aw_done and self.w_done):
                 bench.fail("s_axil_bvalid without a write whose address and data were both taken")
             response = read(self.bresp)
-            if driven[self.bready]:
+            if self.bready.driven:
                 self._complete(access, response, edge)
                 self.write_access = None
             else:
                 self.last_b = response
 
         access = self.read_access
-        if access is not None and driven[self.arvalid] and read(self.arready):
+        if access is not None and self.arvalid.driven and read(self.arready):
             self.ar_done = True
         rvalid = read(self.rvalid)
         if self.last_r is not None:
@@ -189,7 +179,7 @@ class AxiLiteMaster:
                 bench.fail("s_axil_rvalid without a read whose address was taken")
             data = read_vector(self.rdata)
             response = read(self.rresp)
-            if driven[self.rready]:
+            if self.rready.driven:
                 access.data = data
                 self._complete(access, response, edge)
                 self.read_access = None

@@ -11,11 +11,13 @@ import time
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.handle import LogicArrayObject, LogicObject
+from cocotb._gpi_triggers import current_gpi_trigger
+from cocotb.handle import LogicArrayObject, LogicObject, _GPISetAction, _schedule_write
 from cocotb.triggers import Event, FallingEdge, ReadOnly
 
 CLOCK_PS = 2500
 ERROR_LIMIT = 40
+_DEPOSIT = _GPISetAction.DEPOSIT
 PROGRESS = int(os.environ.get("TB_PROGRESS", "0"))
 TRACE = bool(os.environ.get("TB_TRACE"))
 
@@ -59,6 +61,46 @@ def read_vector(handle):
         return value.to_unsigned()
     except ValueError:
         raise TestFailure(f"{handle._name} is {value}") from None
+
+
+class Pin:
+    """An input port that is written only when its value changes; driven holds the value last written.
+
+    A logic port given a non-negative integer is written as the value setter would write it, through cocotb's own
+    queue of deposits for the next read-write phase, with the setter's range check and phase check but without
+    its dispatch on the value's type. Any other port or value takes the setter itself."""
+
+    __slots__ = ("handle", "driven", "_write", "_text", "_width", "_high")
+
+    def __init__(self, handle, value=None):
+        self.handle = handle
+        self.driven = None
+        self._write = None
+        kind = type(handle)
+        if kind is LogicObject:
+            self._write = handle._handle.set_signal_val_binstr
+            self._text = True
+            self._width = 1
+            self._high = 1
+        elif kind is LogicArrayObject:
+            self._width = len(handle)
+            self._high = handle._max_val
+            self._text = self._width > 32
+            self._write = handle._handle.set_signal_val_binstr if self._text else handle._handle.set_signal_val_int
+        if value is not None:
+            self.set(value)
+
+    def set(self, value):
+        if value == self.driven:
+            return
+        write = self._write
+        if write is None or value.__class__ is not int or not 0 <= value <= self._high:
+            self.handle.value = value
+        else:
+            if current_gpi_trigger().__class__ is ReadOnly:
+                raise RuntimeError("Attempting settings a value during the ReadOnly phase.")
+            _schedule_write(self.handle, write, _DEPOSIT, f"{value:0{self._width}b}" if self._text else value)
+        self.driven = value
 
 
 class Bench:
@@ -125,18 +167,25 @@ class Bench:
         falling = FallingEdge(clock)
         read_only = ReadOnly()
         components = self.components
+        drives = samples = ()
         self.started = time.time()
         while True:
             await falling
             if self._rst_driven != self.rst_n:
                 self.dut.rst_n.value = self.rst_n
                 self._rst_driven = self.rst_n
-            for component in components:
-                component.drive()
+            # a component added or inserted by a test is picked up at the next phase
+            if len(drives) != len(components):
+                drives = [component.drive for component in components]
+            for drive in drives:
+                drive()
             await read_only
             self.edge += 1
-            for component in components:
-                component.sample(self.edge)
+            if len(samples) != len(components):
+                samples = [component.sample for component in components]
+            edge = self.edge
+            for sample in samples:
+                sample(edge)
             if self.waiters:
                 self._wake()
             if PROGRESS and self.edge % PROGRESS == 0:

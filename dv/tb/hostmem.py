@@ -3,7 +3,7 @@
 from collections import deque
 
 from . import defs
-from .bench import TRACE, read, read_vector
+from .bench import TRACE, Pin, read, read_vector
 
 BEAT_BYTES = 32
 OKAY = 0
@@ -33,38 +33,34 @@ class HostMemory:
         self.rng = bench.rng
         dut = bench.dut
         self.arvalid = dut.m_axi_arvalid
-        self.arready = dut.m_axi_arready
+        self.arready = Pin(dut.m_axi_arready, 0)
         self.arid = dut.m_axi_arid
         self.araddr = dut.m_axi_araddr
         self.arlen = dut.m_axi_arlen
         self.arsize = dut.m_axi_arsize
         self.arburst = dut.m_axi_arburst
-        self.rvalid = dut.m_axi_rvalid
+        self.rvalid = Pin(dut.m_axi_rvalid, 0)
         self.rready = dut.m_axi_rready
-        self.rid = dut.m_axi_rid
-        self.rdata = dut.m_axi_rdata
-        self.rresp = dut.m_axi_rresp
-        self.rlast = dut.m_axi_rlast
+        self.rid = Pin(dut.m_axi_rid, 0)
+        self.rdata = Pin(dut.m_axi_rdata, 0)
+        self.rresp = Pin(dut.m_axi_rresp, 0)
+        self.rlast = Pin(dut.m_axi_rlast, 0)
         self.awvalid = dut.m_axi_awvalid
-        self.awready = dut.m_axi_awready
+        self.awready = Pin(dut.m_axi_awready, 0)
         self.awid = dut.m_axi_awid
         self.awaddr = dut.m_axi_awaddr
         self.awlen = dut.m_axi_awlen
         self.awsize = dut.m_axi_awsize
         self.awburst = dut.m_axi_awburst
         self.wvalid = dut.m_axi_wvalid
-        self.wready = dut.m_axi_wready
+        self.wready = Pin(dut.m_axi_wready, 0)
         self.wdata = dut.m_axi_wdata
         self.wstrb = dut.m_axi_wstrb
         self.wlast = dut.m_axi_wlast
-        self.bvalid = dut.m_axi_bvalid
+        self.bvalid = Pin(dut.m_axi_bvalid, 0)
         self.bready = dut.m_axi_bready
-        self.bid = dut.m_axi_bid
-        self.bresp = dut.m_axi_bresp
-        self.driven = {}
-        for handle in (self.arready, self.rvalid, self.rid, self.rdata, self.rresp, self.rlast, self.awready,
-                       self.wready, self.bvalid, self.bid, self.bresp):
-            self._set(handle, 0)
+        self.bid = Pin(dut.m_axi_bid, 0)
+        self.bresp = Pin(dut.m_axi_bresp, 0)
 
         self.data = {}
         self.read_errors = {}
@@ -120,39 +116,33 @@ class HostMemory:
 
     # pins
 
-    def _set(self, handle, value):
-        if self.driven.get(handle) != value:
-            handle.value = value
-            self.driven[handle] = value
-
     def drive(self):
         rng = self.rng
         bench = self.bench
         up = bench.rst_n == 1
-        self._set(self.arready, 1 if up and rng.random() < self.arready_chance else 0)
-        self._set(self.awready, 1 if up and rng.random() < self.awready_chance else 0)
-        self._set(self.wready, 1 if up and rng.random() < self.wready_chance else 0)
+        self.arready.set(1 if up and rng.random() < self.arready_chance else 0)
+        self.awready.set(1 if up and rng.random() < self.awready_chance else 0)
+        self.wready.set(1 if up and rng.random() < self.wready_chance else 0)
 
         if self.r_beat is None and self.bursts and up:
             burst = self.bursts[0]
             if bench.edge + 1 >= burst[3] and rng.random() < self.rvalid_chance:
                 address = burst[0] + BEAT_BYTES * burst[2]
                 self.r_beat = address
-                self._set(self.rdata, self.data.get(address, 0))
-                self._set(self.rresp, self.read_errors.get(address, OKAY))
-                self._set(self.rlast, 1 if burst[2] == burst[1] - 1 else 0)
-        self._set(self.rvalid, 1 if self.r_beat is not None else 0)
+                self.rdata.set(self.data.get(address, 0))
+                self.rresp.set(self.read_errors.get(address, OKAY))
+                self.rlast.set(1 if burst[2] == burst[1] - 1 else 0)
+        self.rvalid.set(1 if self.r_beat is not None else 0)
 
         if self.b_shown is None and self.responses and up and bench.edge + 1 >= self.responses[0][0]:
             self.b_shown = self.responses.popleft()
-            self._set(self.bresp, self.b_shown[1])
-        self._set(self.bvalid, 1 if self.b_shown is not None else 0)
+            self.bresp.set(self.b_shown[1])
+        self.bvalid.set(1 if self.b_shown is not None else 0)
 
     def sample(self, edge):
         bench = self.bench
         if bench._rst_driven == 0:
             return
-        driven = self.driven
 
         # read data, ahead of new bursts so that a burst ending at the edge makes room
         if self.r_beat is not None and read(self.rready):
@@ -173,7 +163,7 @@ class HostMemory:
                        read(self.arburst))
             if self.pending_ar is not None and request != self.pending_ar:
                 bench.fail(f"read address changed while waiting for arready: {self.pending_ar} to {request}")
-            if driven[self.arready]:
+            if self.arready.driven:
                 self.pending_ar = None
                 self._accept_read(request, edge)
             else:
@@ -187,7 +177,7 @@ class HostMemory:
                        read(self.awburst))
             if self.pending_aw is not None and request != self.pending_aw:
                 bench.fail(f"write address changed while waiting for awready: {self.pending_aw} to {request}")
-            if driven[self.awready]:
+            if self.awready.driven:
                 self.pending_aw = None
                 self._accept_write(request, edge)
             else:
@@ -198,7 +188,7 @@ class HostMemory:
             beat = (read_vector(self.wdata), read_vector(self.wstrb), read(self.wlast))
             if self.pending_w is not None and beat != self.pending_w:
                 bench.fail("write data changed while waiting for wready")
-            if driven[self.wready]:
+            if self.wready.driven:
                 self.pending_w = None
                 self.write_beats.append(beat)
             else:
