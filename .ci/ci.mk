@@ -1,18 +1,18 @@
-# The checks of .ci/run after the proofs, under one make -j: the tests, the model builds' compile jobs, the
-# coverage runs and the mutants all take their slots from its job server, so the machine is neither idle nor
-# overloaded whatever its number of cores. Each check leaves its log, exit status and times in build/ci.
+# The checks of .ci/run under one make -j: the proofs, the tests, the model builds' compile jobs, the coverage
+# runs and the mutants all take their slots from its job server, so the machine is neither idle nor overloaded
+# whatever its number of cores. Each check leaves its log, exit status and times in build/ci.
 include Makefile
 
 SHELL := /bin/bash
 CI := $(BUILD)/ci
-CI_CHECKS := test lint-format $(addprefix lint-,$(LINT_BUILDS)) elab model-test coverage cover mutants
+CI_CHECKS := formal test lint-format $(addprefix lint-,$(LINT_BUILDS)) elab model-test coverage cover mutants
 TOP_MODELS = $(filter top_%,$(COVERAGE_MODELS))
 
 .PHONY: ci print-ci-checks
 
-# The models of om_top start first, because they and the coverage runs of the top-level tests are the longest
-# chain; the tests follow, the longest first.
-ci: $$(addprefix coverage-model-,$$(TOP_MODELS)) $(addprefix ci-,$(CI_CHECKS))
+# The proofs start first, the longest first, then the models of om_top, because they and the coverage runs of the
+# top-level tests are the longest chain; the tests follow, the longest first.
+ci: ci-formal $$(addprefix coverage-model-,$$(TOP_MODELS)) $(addprefix ci-,$(filter-out formal,$(CI_CHECKS)))
 	@true
 
 ci-coverage: $$(addprefix coverage-model-,$$(TOP_MODELS))

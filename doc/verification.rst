@@ -277,15 +277,16 @@ CI schedule
 machine, with as many jobs at a time as ``nproc`` gives. Its summary counts every check and every test, and it
 fails when any check fails. A test listed as a known issue counts as failed without failing the run.
 
-#. ``make formal`` runs first and alone, one proof per core, because beside the other checks its solvers get too
-   little of the machine and time out.
-#. Every other check then runs under one ``make -j`` (``.ci/ci.mk``), whose job server holds one slot per core.
-   Each test, each coverage run, each compile job of a Verilator model, each mutant and each of lint, ``elab`` and
+#. Every check runs under one ``make -j`` (``.ci/ci.mk``), whose job server holds one slot per core. Each proof,
+   each test, each coverage run, each compile job of a Verilator model, each mutant and each of lint, ``elab`` and
    ``model-test`` takes a slot while it runs, so the machine is neither idle nor loaded past its cores, whatever
-   their number. The test runners' wall-clock limits assume one core per job, which this keeps.
-#. The two Verilator models of ``om_top`` start first, because their coverage runs are the longest chain. The tests
-   follow, the longest first, then lint, ``elab`` and ``model-test``. Each coverage run starts as soon as its model
-   is built and a slot is free, the top-level tests first.
+   their number. The wall-clock limits of the test runner and of the proofs assume one core per job, which this
+   keeps: when the proofs ran beside the tests and mutants with no such limit, their solvers got too little of the
+   machine and timed out.
+#. The proofs start first, the bounded proof of the update engine, the longest, ahead of the rest. The two
+   Verilator models of ``om_top`` follow, because their coverage runs are the longest chain, then the tests, the
+   longest first, then lint, ``elab`` and ``model-test``. Each coverage run starts as soon as its model is built
+   and a slot is free, the top-level tests first.
 #. ``make cover`` and ``make mutants`` start when the tests are done. A mutant's test has then just passed on the
    same tree, so its time sets the mutant's limit without a clean run of its own (``MUTANT_CLEAN_FROM``).
 #. ``.ci/run`` prints, for every check, when it started and ended and the CPU time it took.

@@ -8,6 +8,8 @@ import sys
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
+sys.path.insert(0, str(ROOT / "dv"))
+from jobslots import JobSlots  # noqa: E402
 
 
 def sections(text):
@@ -70,8 +72,20 @@ def main():
     if not todo:
         print("no proof found in formal/")
         return 1
+    # the bounded proofs take longest, so they start first
+    order = sorted(range(len(todo)), key=lambda index: (todo[index][2] != "bmc", index))
+    slots = JobSlots()
+
+    def prove(job):
+        token = slots.take()
+        try:
+            return run(*job, out, args.timeout)
+        finally:
+            slots.give(token)
+
     with concurrent.futures.ThreadPoolExecutor(len(os.sched_getaffinity(0))) as pool:
-        results = list(pool.map(lambda job: run(*job, out, args.timeout), todo))
+        done = dict(zip(order, pool.map(prove, [todo[index] for index in order])))
+    results = [done[index] for index in range(len(todo))]
     proved = bounded = failed = 0
     for name, verdict, ok in results:
         print(f"{name}: {verdict}")

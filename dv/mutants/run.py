@@ -13,6 +13,9 @@ from pathlib import Path
 
 from draw import COLUMNS, ROOT, SHARES, TABLE, is_drawn, leave, locate, read_table
 
+sys.path.insert(0, str(ROOT / "dv"))
+from jobslots import JobSlots  # noqa: E402
+
 HERE = Path(__file__).resolve().parent
 ENABLED = HERE / "enabled.txt"
 PROOFS = HERE / "proofs"
@@ -164,26 +167,6 @@ def prove(row, out_root, jobs):
     return False, f"eqy exited with {status}, see {folder / 'eqy.log'}"
 
 
-class JobServer:
-    """The slots of make's job server where make -j started this run: every worker but the first holds one of
-    them while it runs a job, so that the mutants share the machine with the other jobs of that make."""
-
-    def __init__(self):
-        self.fifo = None
-        for word in os.environ.get("MAKEFLAGS", "").split():
-            if word.startswith("--jobserver-auth=fifo:"):
-                self.fifo = os.open(word.split(":", 1)[1], os.O_RDWR)
-
-    def take(self, worker):
-        if self.fifo is None or worker == 0:
-            return None
-        return os.read(self.fifo, 1)
-
-    def give(self, token):
-        if token is not None:
-            os.write(self.fifo, token)
-
-
 def run_jobs(jobs, first, work):
     """Run work(job) on jobs threads, the waiting job of lowest key first, where work returns further
     (key, job) pairs to wait. Returns {job: the error} of every job that raised one."""
@@ -192,9 +175,9 @@ def run_jobs(jobs, first, work):
     failures = {}
     busy = [0]
     condition = threading.Condition()
-    server = JobServer()
+    slots = JobSlots()
 
-    def worker(number):
+    def worker():
         while True:
             with condition:
                 while not waiting and busy[0]:
@@ -203,7 +186,7 @@ def run_jobs(jobs, first, work):
                     condition.notify_all()
                     return
                 busy[0] += 1
-            token = server.take(number)
+            token = slots.take()
             with condition:
                 job = heapq.heappop(waiting)[1] if waiting else None
             more = []
@@ -213,14 +196,14 @@ def run_jobs(jobs, first, work):
             except Exception:
                 failures[job] = traceback.format_exc().strip().splitlines()[-1]
             finally:
-                server.give(token)
+                slots.give(token)
             with condition:
                 for item in more:
                     heapq.heappush(waiting, item)
                 busy[0] -= 1
                 condition.notify_all()
 
-    threads = [threading.Thread(target=worker, args=(number,)) for number in range(max(1, jobs))]
+    threads = [threading.Thread(target=worker) for _ in range(max(1, jobs))]
     for thread in threads:
         thread.start()
     for thread in threads:
@@ -305,7 +288,7 @@ def main():
         kind, key = job
         if kind == "proof":
             # under make's job server a proof holds one slot, so it runs one job
-            proof_jobs = 1 if JobServer().fifo is not None else max(1, jobs // 2)
+            proof_jobs = 1 if JobSlots().shared else max(1, jobs // 2)
             proofs[key] = prove(next(row for row in proved_rows if row["id"] == key), out_root, proof_jobs)
             return []
         if kind == "mutant":
