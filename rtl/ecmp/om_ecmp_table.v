@@ -178,7 +178,9 @@ module om_ecmp_table #(
   // scrub age, free cycles that updates took from a waiting access
   reg [OM_SCRUB_AGE_BITS-1:0] table_scrub_age_q;
 
-  assign table_scrub_aged = table_scrub_age_q == OM_SCRUB_AGE[OM_SCRUB_AGE_BITS-1:0];
+  // An access that is no longer due, because scrubbing was turned off, holds back nothing.
+  assign table_scrub_aged = table_scrub_req &&
+                            (table_scrub_age_q == OM_SCRUB_AGE[OM_SCRUB_AGE_BITS-1:0]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) table_scrub_age_q <= {OM_SCRUB_AGE_BITS{1'b0}};

@@ -253,21 +253,27 @@ module om_ecmp_table_sva #(
   else $error("free cycle left unused while a write waited");
 
   // Updates take a waiting access's free cycles OM_SCRUB_AGE times. The port then holds commits
-  // back, so at most the commits of a full queue pass it after that.
+  // back, so at most the commits of a full queue pass it after that. An access that stops being
+  // due, because scrubbing was turned off, starts the count again.
   logic [7:0] scrub_passed;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) scrub_passed <= '0;
-    else if (table_scrub_grant) scrub_passed <= '0;
+    else if (table_scrub_grant || !table_scrub_req) scrub_passed <= '0;
     else if (table_scrub_req && (table_posted_land || (table_commit_write && !table_read)) &&
              scrub_passed != 8'hff)
       scrub_passed <= scrub_passed + 8'd1;
   end
 
   a_aged_holds_commits :
-  assert property (scrub_passed >= 8'(OM_SCRUB_AGE) |-> table_scrub_aged &&
+  assert property (scrub_passed >= 8'(OM_SCRUB_AGE) && table_scrub_req |-> table_scrub_aged &&
                    (!table_wr_commit || !table_wr_ready))
   else $error("commit taken while an aged scrub access waits");
+
+  a_commit_port_open_without_scrub :
+  assert property (table_running_q && table_wr_commit &&
+                   commits_held < 8'(OM_ECMP_COMMIT_QUEUE) && !table_scrub_req |-> table_wr_ready)
+  else $error("commit port closed with room in the queue and no scrub access waiting");
 
   a_aged_passed_bounded :
   assert property (scrub_passed <= 8'(OM_SCRUB_AGE + OM_ECMP_COMMIT_QUEUE))

@@ -948,3 +948,96 @@ async def reset_in_traffic(dut):
     await bench.drain()
     bench.compare_images()
     bench.finish()
+
+
+@cocotb.test()
+async def commit_ports_after_scrub_turned_off(dut):
+    """SCRUB is written to 0 while an aged scrub access waits in the group table, and later while one waits in
+    the member table. The read is no longer due, so nothing holds either commit port: the commits waiting at the
+    ports are taken and land, and a batch of twice the queue's depth on each port follows within a bound. Each
+    time scrubbing is turned on again, both scrubbers make their accesses and updates still pass."""
+    bench = await start(dut, 103)
+    bench.scrub = True
+    rng = bench.rng
+    groups = Groups(bench, sizes=(2, 4, 6))
+    plan = {group: rng.choice((1, 2, 3, 4)) for group in rng.sample(range(GROUPS), 8)}
+    await load(bench, groups, plan)
+    bubble = 3
+    stream = [word for word in range(WORDS) if groups.free[word]][:64]
+    for word in stream:
+        groups.free[word] = False
+    gaps = IntakeGaps(bubble)
+    feed = {"on": True}
+
+    def group_commit():
+        group = rng.choice(sorted(groups.live))
+        bench.group_port.append((group, group_entry(*groups.live[group])))
+
+    def policy(bench):
+        if bench.cycle > 0:
+            gaps.decide(bench.cycle - 1, bench.last_waiting)
+        # posted words into free words and commits that link none of them, as in the posted-stream test
+        if feed["on"]:
+            if len(bench.member_port) < 2:
+                if rng.random() < 0.08:
+                    groups.member_commit(rng.choice(sorted(groups.live)))
+                else:
+                    bench.member_port.append((rng.choice(stream), groups.random_word(0), 0))
+            if not bench.group_port:
+                group_commit()
+        if not gaps.gap(bench.cycle, GROUP_STAGE):
+            return (LOOKUP, groups.lookup())
+        token = bench.token_due()
+        return (TOKEN, token) if token else IDLE_SLOT
+
+    def settled():
+        return not (bench.group_port or bench.member_port or bench.model.group_commits or
+                    bench.model.member_commits or bench.posted_outstanding() or
+                    bench.group_accepted > bench.group_tokens or bench.member_accepted > bench.member_tokens)
+
+    bench.slot_policy = policy
+    bench.probe = lambda: scrubber_probe(dut)
+    batch = 2 * COMMIT_QUEUE
+    limit = 16 * (2 * batch + POSTED_QUEUE) * (bubble + 1)
+    stalls = []
+    for name in ("group", "member"):
+        feed["on"] = True
+        dut.ecmp_scrub_interval.value = 1
+        grants = {"group": 0, "member": 0}
+        found = False
+        for _ in range(6000):
+            await bench.step()
+            for table in grants:
+                grants[table] += bench.probed[table][1]
+            request, grant, write, _, aged = bench.probed[name]
+            if request and aged and not grant and not write and min(grants.values()) >= 4:
+                found = True
+                break
+        assert found, f"no aged {name} scrub read waited, accesses {grants}"
+        dut.ecmp_scrub_interval.value = 0
+        waiting = (len(bench.group_port), len(bench.member_port))
+
+        # the writes at the ports, then a batch of commits on each port
+        feed["on"] = False
+        for _ in range(batch):
+            group_commit()
+            groups.member_commit(rng.choice(sorted(groups.live)))
+        groups_before, members_before = bench.stats["group_tokens"], bench.stats["member_tokens"]
+        closed = 0
+        for _ in range(limit):
+            if settled():
+                break
+            await bench.step()
+            closed += not int(dut.ecmp_grp_wr_ready.value) or not int(dut.ecmp_mbr_wr_ready.value)
+        if not settled():
+            stalls.append(
+                f"scrubbing turned off with an aged {name} access: {bench.stats['group_tokens'] - groups_before} "
+                f"group and {bench.stats['member_tokens'] - members_before} member commits landed in {limit} "
+                f"cycles, {len(bench.group_port)} group and {len(bench.member_port)} member writes still offered "
+                f"(offered when turned off: {waiting}), a port closed in {closed} cycles")
+            dut._log.error(stalls[-1])
+    assert not stalls, "; ".join(stalls)
+    bench.probe = None
+    await bench.drain()
+    bench.compare_images()
+    bench.finish()
