@@ -420,7 +420,9 @@ module om_dir #(
   // record scrub age, free stage-5 cycles that a commit took from a waiting access
   reg [OM_SCRUB_AGE_BITS-1:0] dir_rscrub_age_q;
 
-  assign dir_rscrub_aged = dir_rscrub_age_q == OM_SCRUB_AGE[OM_SCRUB_AGE_BITS-1:0];
+  // An access that is no longer due, because scrubbing was turned off, holds back nothing.
+  assign dir_rscrub_aged = dir_rscrub_req &&
+                           (dir_rscrub_age_q == OM_SCRUB_AGE[OM_SCRUB_AGE_BITS-1:0]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) dir_rscrub_age_q <= {OM_SCRUB_AGE_BITS{1'b0}};

@@ -30,6 +30,8 @@ module om_dir_sva #(
     input logic         dir_def_valid_s8,
     input logic [ 91:0] dir_roots_s8,
     input logic [  1:0] dir_err_valid,
+    input logic         dir_running_q,
+    input logic         dir_commit_full,
     input logic         dir_commit_write,
     input logic         dir_dscrub_grant,
     input logic         dir_dscrub_write,
@@ -134,21 +136,26 @@ module om_dir_sva #(
 
   // A waiting record scrub access lets OM_SCRUB_AGE commits take its free cycles, then the record
   // write port stays closed until the access is made, so at most the 9 commits already held in
-  // the queue and its head register pass it after that.
+  // the queue and its head register pass it after that. An access that stops being due, because
+  // scrubbing was turned off, starts the count again.
   localparam RECORD_COMMITS_HELD = 9;
 
   logic [7:0] rscrub_passed;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) rscrub_passed <= '0;
-    else if (dir_rscrub_grant) rscrub_passed <= '0;
+    else if (dir_rscrub_grant || !dir_rscrub_req) rscrub_passed <= '0;
     else if (dir_rscrub_req && !dir_valid_s5 && dir_commit_write && rscrub_passed != 8'hff)
       rscrub_passed <= rscrub_passed + 8'd1;
   end
 
   a_record_port_held_when_aged :
-  assert property (rscrub_passed >= 8'(OM_SCRUB_AGE) |-> !dir_rec_wr_ready)
+  assert property (rscrub_passed >= 8'(OM_SCRUB_AGE) && dir_rscrub_req |-> !dir_rec_wr_ready)
   else $error("record write taken while an aged scrub access waits");
+
+  a_record_port_open_without_scrub :
+  assert property (dir_running_q && !dir_commit_full && !dir_rscrub_req |-> dir_rec_wr_ready)
+  else $error("record port closed with room in the queue and no scrub access waiting");
 
   a_record_scrub_passed_bounded :
   assert property (rscrub_passed <= 8'(OM_SCRUB_AGE + RECORD_COMMITS_HELD))
@@ -224,6 +231,8 @@ bind om_dir om_dir_sva #(
     .dir_def_valid_s8  (dir_def_valid_s8),
     .dir_roots_s8      (dir_roots_s8),
     .dir_err_valid     (dir_err_valid),
+    .dir_running_q     (dir_running_q),
+    .dir_commit_full   (dir_commit_full),
     .dir_commit_write  (dir_commit_write),
     .dir_dscrub_grant  (dir_dscrub_grant),
     .dir_dscrub_write  (dir_dscrub_write),

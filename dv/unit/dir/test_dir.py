@@ -1040,3 +1040,96 @@ async def record_stream_beside_scrub_at_full_load(dut):
     dut._log.info("longest waits %s, %d record scrub accesses, %d record commits, %d cycles with the port held",
                   {name: watch.longest for name, watch in watches.items()}, accesses, commits, held)
     bench.finish()
+
+
+@cocotb.test()
+async def record_port_after_scrub_turned_off(dut):
+    """SCRUB is written to 0 while an aged record scrub access waits. The read is no longer due, so nothing holds
+    the record port: the record write waiting at the port is taken and lands, and a batch of twice the queue's
+    depth follows within a bound. Scrubbing is then turned on again, the scrubber makes its accesses, and record
+    writes still pass."""
+    bench = await start(dut, 101)
+    bench.scrub = True
+    rng = bench.rng
+    table = Table(bench, 60, 0)
+    table.load()
+    bubble = 3
+    used_slots = {table.current_slot(key) for key in table.bins}
+    targets = [slot for slot in range(1 << RECORD_BITS) if slot not in used_slots][:48]
+    gaps = IntakeGaps(bubble)
+    feed = {"on": True}
+
+    def policy(bench):
+        if bench.cycle > 0:
+            gaps.decide(bench.cycle - 1, bench.last_waiting)
+        if feed["on"] and len(bench.rec_queue) < 2:
+            bench.rec_queue.append((rng.choice(targets), table.random_record(rng.choice(table.bins))))
+        if not gaps.gap(bench.cycle, 1):
+            return (LOOKUP, rng.choice(table.bins))
+        if bench.commits_accepted > bench.record_tokens:
+            bench.record_tokens += 1
+            return (RECORD, None)
+        return (IDLE, None)
+
+    def probe():
+        return (int(dut.dir_rscrub_req.value), int(dut.dir_rscrub_grant.value), int(dut.dir_rscrub_write.value),
+                int(dut.dir_rscrub_aged.value), int(dut.dir_rec_wr_ready.value))
+
+    bench.slot_policy = policy
+    bench.probe = probe
+    dut.dir_scrub_interval.value = 1
+    found = False
+    for _ in range(4000):
+        await bench.step()
+        request, grant, write, aged, _ = bench.probed
+        if request and aged and not grant and not write:
+            found = True
+            break
+    assert found, "no aged record scrub read waited"
+    dut.dir_scrub_interval.value = 0
+    assert bench.rec_queue, "no record write waited at the port"
+
+    # the waiting write, then a batch of twice the queue's depth
+    feed["on"] = False
+    batch = 2 * COMMIT_DEPTH
+    for _ in range(batch):
+        bench.rec_queue.append((rng.choice(targets), table.random_record(rng.choice(table.bins))))
+    accepted_before = bench.commits_accepted
+    offered = len(bench.rec_queue)
+    limit = 16 * (offered + COMMIT_DEPTH) * (bubble + 1)
+    closed = 0
+    for _ in range(limit):
+        if not bench.rec_queue and bench.commits_accepted == bench.record_tokens and not bench.model.commits:
+            break
+        await bench.step()
+        closed += not bench.probed[4]
+    taken = bench.commits_accepted - accepted_before
+    assert not bench.rec_queue and not bench.model.commits, \
+        f"record port stalled after scrubbing was turned off: {taken} of {offered} writes taken in {limit} " \
+        f"cycles, port closed in {closed} of them, {len(bench.model.commits)} still queued"
+    await bench.run(12)
+    bench.compare_images()
+
+    # scrubbing on again: accesses are made and record writes still pass
+    feed["on"] = True
+    dut.dir_scrub_interval.value = 1
+    grants = 0
+    accepted_before = bench.commits_accepted
+    for _ in range(64 * (bubble + 1) * 4):
+        await bench.step()
+        grants += bench.probed[1]
+        if grants >= 8 and bench.commits_accepted - accepted_before >= 2 * COMMIT_DEPTH:
+            break
+    assert grants >= 8, f"{grants} record scrub accesses after scrubbing was turned on again"
+    assert bench.commits_accepted - accepted_before >= 2 * COMMIT_DEPTH, "record writes stalled with scrubbing on"
+    feed["on"] = False
+    dut.dir_scrub_interval.value = 0
+    bench.probe = None
+    for _ in range(limit):
+        if not bench.rec_queue and bench.commits_accepted == bench.record_tokens and not bench.model.commits:
+            break
+        await bench.step()
+    assert not bench.rec_queue and not bench.model.commits, "record writes stalled after the second turn-off"
+    await bench.drain()
+    bench.compare_images()
+    bench.finish()
