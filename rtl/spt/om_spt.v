@@ -281,7 +281,8 @@ module om_spt (
   // scrub age, free stage-5 cycles that a VRF-default commit took from a waiting access
   reg [OM_SCRUB_AGE_BITS-1:0] spt_scrub_age_q;
 
-  assign spt_scrub_aged = spt_scrub_age_q == OM_SCRUB_AGE[OM_SCRUB_AGE_BITS-1:0];
+  // An access that is no longer due, because scrubbing was turned off, holds back nothing.
+  assign spt_scrub_aged = spt_scrub_req && (spt_scrub_age_q == OM_SCRUB_AGE[OM_SCRUB_AGE_BITS-1:0]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) spt_scrub_age_q <= {OM_SCRUB_AGE_BITS{1'b0}};

@@ -6,6 +6,8 @@ module om_spt_sva (
     input logic        spt_valid_s5,
     input logic        spt_tok_spt_s5,
     input logic        spt_tok_vdef_s5,
+    input logic        spt_running_q,
+    input logic        spt_commit_full,
     input logic        spt_commit_empty,
     input logic        spt_head_table,
     input logic        spt_wr_valid,
@@ -87,21 +89,26 @@ module om_spt_sva (
 
   // A waiting scrub access lets OM_SCRUB_AGE VRF-default commits take its free cycles, then the
   // write port stays closed until the access is made, so at most the 8 entries already queued
-  // pass it after that.
+  // pass it after that. An access that stops being due, because scrubbing was turned off, starts
+  // the count again.
   localparam ENTRIES_HELD = 8;
 
   logic [7:0] scrub_passed;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) scrub_passed <= '0;
-    else if (spt_scrub_grant) scrub_passed <= '0;
+    else if (spt_scrub_grant || !spt_scrub_req) scrub_passed <= '0;
     else if (spt_scrub_req && !spt_valid_s5 && spt_vdef_write && scrub_passed != 8'hff)
       scrub_passed <= scrub_passed + 8'd1;
   end
 
   a_port_held_when_aged :
-  assert property (scrub_passed >= 8'(OM_SCRUB_AGE) |-> !spt_wr_ready)
+  assert property (scrub_passed >= 8'(OM_SCRUB_AGE) && spt_scrub_req |-> !spt_wr_ready)
   else $error("entry write taken while an aged scrub access waits");
+
+  a_port_open_without_scrub :
+  assert property (spt_running_q && !spt_commit_full && !spt_scrub_req |-> spt_wr_ready)
+  else $error("write port closed with room in the queue and no scrub access waiting");
 
   a_scrub_passed_bounded :
   assert property (scrub_passed <= 8'(OM_SCRUB_AGE + ENTRIES_HELD))
@@ -142,6 +149,8 @@ bind om_spt om_spt_sva u_om_spt_sva (
     .spt_valid_s5      (spt_valid_s5),
     .spt_tok_spt_s5    (spt_tok_spt_s5),
     .spt_tok_vdef_s5   (spt_tok_vdef_s5),
+    .spt_running_q     (spt_running_q),
+    .spt_commit_full   (spt_commit_full),
     .spt_commit_empty  (spt_commit_empty),
     .spt_head_table    (spt_head_table),
     .spt_wr_valid      (spt_wr_valid),

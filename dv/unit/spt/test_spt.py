@@ -586,3 +586,100 @@ async def entry_stream_beside_vdef_scrub_at_full_load(dut):
     dut._log.info("longest wait %d, %d scrub accesses, %d VRF-default commits, %d cycles with the port held",
                   longest, accesses, writes, held)
     bench.finish()
+
+
+@cocotb.test()
+async def entry_port_after_scrub_turned_off(dut):
+    """SCRUB is written to 0 while an aged VRF-default scrub access waits. The read is no longer due, so nothing
+    holds the write port: the entry write waiting at the port is taken and lands, and a batch of twice the queue's
+    depth follows within a bound. Scrubbing is then turned on again, the scrubber makes its accesses, and entry
+    writes still pass."""
+    bench = await start(dut, 37)
+    bench.scrub = True
+    rng = bench.rng
+    bubble = 3
+    traffic = Traffic(bench, vrfs=[5, 6, 4000])
+    looked_up = {(family << 12) | vrf for vrf in traffic.vrfs for family in (0, 1)}
+    targets = [index for index in range(64, 512) if index not in looked_up][:48]
+    gaps = IntakeGaps(bubble)
+    feed = {"on": True}
+
+    def vdef_write():
+        return (TABLE_VDEF, rng.choice(targets), vdef_data(1, rng.getrandbits(20)))
+
+    def choose(bench):
+        if bench.cycle > 0:
+            gaps.decide(bench.cycle - 1, bench.last_waiting)
+        if feed["on"] and len(bench.write_queue) < 2:
+            bench.write_queue.append(vdef_write())
+        if not gaps.gap(bench.cycle, 1):
+            return (LOOKUP, traffic.key())
+        if bench.token_due():
+            return bench.token()
+        return (IDLE, None)
+
+    def settled():
+        return not bench.write_queue and not bench.model.commits
+
+    bench.policy = choose
+    bench.probe = lambda: (int(dut.spt_scrub_req.value), int(dut.spt_scrub_grant.value),
+                           int(dut.spt_scrub_write.value), int(dut.spt_scrub_aged.value), int(dut.spt_wr_ready.value))
+    dut.spt_scrub_interval.value = 1
+    found = False
+    for _ in range(4000):
+        await bench.step()
+        request, grant, write, aged, _ = bench.probed
+        if request and aged and not grant and not write:
+            found = True
+            break
+    assert found, "no aged scrub read waited"
+    dut.spt_scrub_interval.value = 0
+    assert bench.write_queue, "no entry write waited at the port"
+
+    # the waiting write, then a batch of twice the queue's depth, short-prefix entries among them
+    feed["on"] = False
+    batch = 2 * COMMIT_DEPTH
+    for number in range(batch):
+        if number % 4 == 3:
+            bench.write_queue.append((TABLE_SPT, rng.randrange(ENTRIES), traffic.random_entry()))
+        else:
+            bench.write_queue.append(vdef_write())
+    offered = len(bench.write_queue)
+    limit = 16 * (offered + COMMIT_DEPTH) * (bubble + 1)
+    closed = 0
+    for _ in range(limit):
+        if settled():
+            break
+        await bench.step()
+        closed += not bench.probed[4]
+    assert settled(), \
+        f"write port stalled after scrubbing was turned off: {offered - len(bench.write_queue)} of {offered} " \
+        f"writes taken in {limit} cycles, port closed in {closed} of them, {len(bench.model.commits)} still queued"
+    await bench.run(12)
+    for index in targets:
+        assert int(bench.vdef_handle(index).value) == bench.model.vdef[index], f"VRF default {index} did not land"
+
+    # scrubbing on again: accesses are made and entry writes still pass
+    feed["on"] = True
+    dut.spt_scrub_interval.value = 1
+    grants = 0
+    writes_before = bench.stats["vdef_writes"]
+    for _ in range(64 * (bubble + 1) * 4):
+        await bench.step()
+        grants += bench.probed[1]
+        if grants >= 8 and bench.stats["vdef_writes"] - writes_before >= 2 * COMMIT_DEPTH:
+            break
+    assert grants >= 8, f"{grants} scrub accesses after scrubbing was turned on again"
+    assert bench.stats["vdef_writes"] - writes_before >= 2 * COMMIT_DEPTH, "entry writes stalled with scrubbing on"
+    feed["on"] = False
+    dut.spt_scrub_interval.value = 0
+    bench.probe = None
+    for _ in range(limit):
+        if settled():
+            break
+        await bench.step()
+    assert settled(), "entry writes stalled after the second turn-off"
+    await bench.drain()
+    for index in targets:
+        assert int(bench.vdef_handle(index).value) == bench.model.vdef[index], f"VRF default {index} differs"
+    bench.finish()
