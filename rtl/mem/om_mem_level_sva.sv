@@ -181,6 +181,12 @@ module om_mem_level_sva #(
   assert property (scrub_req_valid && scrub_tile_free && scrub_passed_count == 8'(OM_SCRUB_AGE) |->
                    tile_scrub[scrub_req_tile]);
 
+  // The scrub age holds the posted head back only while its scrub access waits, so turning
+  // scrubbing off leaves the head free to land.
+  a_posted_takes_free_tile :
+  assert property (level_init_done && !posted_empty && !scrub_req_valid &&
+                   !tile_read[posted_tile] && !tile_commit[posted_tile] |-> posted_land);
+
   a_scrub_only_own_tile :
   assert property ((|tile_scrub) |-> scrub_req_valid && tile_scrub == TILES'(1) << scrub_req_tile);
 
