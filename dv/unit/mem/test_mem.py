@@ -9,7 +9,8 @@ from tb.bench import known_bits
 from tb.full_load import IntakeGaps
 
 from mem_model import (CODE_BITS, COMMIT_DEPTH, ENGINES, ERR_INFO_BITS, ERRK_CORRECTED, ERRK_UNCORRECTABLE,
-                       EVENT_DELAY, LEVELS, PTR_WORD_BITS, MemModel, decode_word, encode_word, make_ptr, slot, split_info)
+                       EVENT_DELAY, LEVELS, POSTED_DEPTH, PTR_WORD_BITS, MemModel, decode_word, encode_word, make_ptr,
+                       slot, split_info)
 
 TILE_BITS = int(os.environ.get("MEM_TILE_BITS", "4"))
 WORD_BITS = int(os.environ.get("MEM_WORD_BITS", "8"))
@@ -1132,3 +1133,65 @@ async def posted_stream_beside_scrub_at_full_load(dut):
         assert decode_word(bench.peek(level, tile, word))[0] == data, f"word {word} does not hold its last write"
     dut._log.info("longest waits %s, %d scrub accesses in tile %d, %d of them ahead of the posted head, which "
                   "took %d cycles from waiting ones; stats %s", longest, accesses_in_tile, tile, ahead, passed, stats)
+
+
+@cocotb.test()
+async def posted_head_after_scrub_turned_off(dut):
+    """At 100% read load a posted write is offered to one tile in every cycle, and SCRUB is written to 0 while an
+    aged scrub access waits for that tile with the posted head on it. The read is no longer due, so the head
+    lands in the tile's next free cycle and the writes behind it follow within a bound."""
+    bench = Bench(dut, 241)
+    await bench.start()
+    rng = bench.rng
+    bubble = 3
+    level, tile = 3, 0
+    hot = list(range(16))
+    stream_words = list(range(64, 96))
+    unit = level_units(dut)[level]
+    gaps = IntakeGaps(bubble)
+    bench.scrub_interval = 1
+    bench.probe = lambda: (value_of(unit.scrub_req_valid), value_of(unit.scrub_grant), value_of(unit.scrub_req_write),
+                           value_of(unit.scrub_req_tile), value_of(unit.u_sched.scrub_aged))
+    state = {"write": None, "feed": True}
+    written = {}
+
+    async def one_cycle():
+        number = bench.model.cycle
+        if state["write"] is None and state["feed"]:
+            state["write"] = (level, tile, rng.choice(stream_words), rng.getrandbits(256), False)
+
+        def stim():
+            stim = full_load_stim(bench, gaps, hot)
+            if state["write"] is not None:
+                stim["wr"] = state["write"]
+            return stim
+
+        obs, accept, _ = await bench.cycle(stim)
+        if accept:
+            written[state["write"][2]] = state["write"][3]
+            state["write"] = None
+        gaps.decide(number, obs["write_waiting"])
+
+    found = False
+    for _ in range(4000):
+        await one_cycle()
+        request, grant, write, scrub_tile, aged = bench.probed
+        head = bench.model.posted[level]
+        if request and aged and not grant and not write and scrub_tile == tile and head and head[0][0] == tile:
+            found = True
+            break
+    assert found, "no aged scrub read waited for the tile of the posted head"
+    bench.scrub_interval = 0
+    state["feed"] = False
+    limit = 16 * (POSTED_DEPTH + 2) * (bubble + 1)
+    for _ in range(limit):
+        if not bench.model.posted[level] and state["write"] is None:
+            break
+        await one_cycle()
+    assert not bench.model.posted[level] and state["write"] is None, \
+        f"posted head stalled after scrubbing was turned off: {len(bench.model.posted[level])} writes queued " \
+        f"after {limit} cycles"
+    bench.probe = None
+    await bench.drain()
+    for word, data in written.items():
+        assert decode_word(bench.peek(level, tile, word))[0] == data, f"word {word} does not hold its last write"
