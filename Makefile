@@ -161,7 +161,7 @@ synth:
 
 # proofs of formal/*.sby; a bounded run is reported as bounded, never as proved
 formal:
-	$(PYTHON) formal/prove.py --out $(BUILD)/formal
+	$(PYTHON) formal/prove.py --out $(BUILD)/formal $(if $(FORMAL_JOBS),--jobs $(FORMAL_JOBS))
 
 # Place and route. The pnr build of om_top has about 720,000 cells after
 # synthesis, far past what one layout run takes, so it is laid out unit by unit

@@ -20,6 +20,9 @@ ci-coverage: $$(addprefix coverage-model-,$$(TOP_MODELS))
 # the mutants take their clean runs from the tests just run, and the cover points are read from them
 ci-cover ci-mutants: ci-test
 ci-mutants: CHECK_OPTIONS := MUTANT_CLEAN_FROM=$(BUILD)/test
+# The proofs run one at a time in one slot: a pool of them that took further slots of the job server kept make
+# from starting any other job until the last proof was done, in one run on 6 cores for 16 minutes.
+ci-formal: CHECK_OPTIONS := FORMAL_JOBS=1
 
 ci-%:
 	@mkdir -p $(CI); start=$$(date +%s); TIMEFORMAT='%R %U %S'; \

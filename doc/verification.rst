@@ -277,13 +277,14 @@ CI schedule
 machine, with as many jobs at a time as ``nproc`` gives. Its summary counts every check and every test, and it
 fails when any check fails. A test listed as a known issue counts as failed without failing the run.
 
-#. Every check runs under one ``make -j`` (``.ci/ci.mk``), whose job server holds one slot per core. Each proof,
+#. Every check runs under one ``make -j`` (``.ci/ci.mk``), whose job server holds one slot per core. The proofs,
    each test, each coverage run, each compile job of a Verilator model, each mutant and each of lint, ``elab`` and
    ``model-test`` takes a slot while it runs, so the machine is neither idle nor loaded past its cores, whatever
    their number. The wall-clock limits of the test runner and of the proofs assume one core per job, which this
    keeps: when the proofs ran beside the tests and mutants with no such limit, their solvers got too little of the
    machine and timed out.
-#. The proofs start first, the bounded proof of the update engine, the longest, ahead of the rest. The two
+#. The proofs start first, one at a time in one slot, the bounded proof of the update engine, the longest, ahead
+   of the rest. The two
    Verilator models of ``om_top`` follow, because their coverage runs are the longest chain, then the tests, the
    longest first, then lint, ``elab`` and ``model-test``. Each coverage run starts as soon as its model is built
    and a slot is free, the top-level tests first.

@@ -8,8 +8,6 @@ import sys
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
-sys.path.insert(0, str(ROOT / "dv"))
-from jobslots import JobSlots  # noqa: E402
 
 
 def sections(text):
@@ -65,6 +63,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", default="build/formal")
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)), help="proofs at once")
     args = parser.parse_args()
     out = ROOT / args.out
     out.mkdir(parents=True, exist_ok=True)
@@ -74,17 +73,9 @@ def main():
         return 1
     # the bounded proofs take longest, so they start first
     order = sorted(range(len(todo)), key=lambda index: (todo[index][2] != "bmc", index))
-    slots = JobSlots()
-
-    def prove(job):
-        token = slots.take()
-        try:
-            return run(*job, out, args.timeout)
-        finally:
-            slots.give(token)
-
-    with concurrent.futures.ThreadPoolExecutor(len(os.sched_getaffinity(0))) as pool:
-        done = dict(zip(order, pool.map(prove, [todo[index] for index in order])))
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        proved = pool.map(lambda job: run(*job, out, args.timeout), [todo[index] for index in order])
+        done = dict(zip(order, proved))
     results = [done[index] for index in range(len(todo))]
     proved = bounded = failed = 0
     for name, verdict, ok in results:
