@@ -1,0 +1,83 @@
+Omegna-LPM known issues
+=======================
+
+Tests that fail on the current RTL are listed in ``dv/known_issues.txt`` (none at present). Features not yet built,
+targets not yet measured, and weaknesses found:
+
+- A bound checker that ends a run without having seen its reset low fails the test, but the check is made once per
+  simulation run, so in a run of several test functions the first reset arms the checkers for all of them.
+- A poisoned source answer is tested from a memory-level word, a bin record, a displacement entry and a VRF default
+  entry (``top_urpf_source_error``, ``top_urpf_source_entry_errors``) with one error pattern on one seed each and the
+  scrubber off, so such an error meeting a scrub of the same RAM is not covered.
+- ``top_urpf_zero_length`` gives a bin a default of length 0, which the builder never makes, by changing the builder's
+  record before the load, and its expected answers are fixed values, not the reference model's.
+- ``make synth`` meets the clock with little room. By the layout estimate the worst path (+129 ps), added with the scrub
+  age in release 1.1, runs from the SCRUB register through a memory level's scrubber and choice of posted-queue head
+  to the posted FIFO. Registering the aged access's tile decode per tile would cut it, which was not tried. By ideal
+  clocks the 20 worst endpoints (+141 to +155 ps) are in om_csr's error log, through the choice of the lowest of now
+  13 RAMs. The worst paths move between syntheses. Before a change in om_upd's error-completion condition this release
+  gave +162 ps by ideal clocks in om_ecmp's stage-51 multiply and base add into the member request, whose final adder
+  came out as a ripple chain, and +65 ps by the estimate from om_upd's command data to a commit queue. Release 1.1
+  gave +68 and +106 ps, and earlier syntheses +47 to +236 ps in om_mem and om_leaf. After two rounds of cuts in
+  release 1.0 (om_csr's counters, error log pop and overflow count, then its LOG_OVERFLOW cause and om_res's choice of
+  the best engine) paths within a tenth of the period are listed rather than cut again. om_res's stage-49 request to
+  the group RAM, which has no request register, is not among the 20 worst endpoints by ideal clocks. The full geometry
+  has not been placed and routed.
+- The node-word rate has little room beside a member stream, and the block's command handling, not its free
+  write slots, sets it. The rate rows now keep the ring fed (up to nine batches in flight, no cycle of the measured
+  window without an unread command), and their node-word figures barely moved (``top_urpf_rate75`` 0.260 against
+  the target of 0.25, the others 0.27 to 0.51). The update engine takes about a cycle per beat plus about 2 cycles
+  per command, about 4 more for a command with one commit, 7 more with four, and about 19 per fence, the same at
+  0% and 75% key load, which predicts the measured batch times; many small node commands therefore hold the rows
+  near 0.26 to 0.29. Member and group commands cost command time, not write slots: a trial outside the suite with
+  four member changes per batch gave 0.238 node words per cycle, below the target. The rate rows run the member
+  stream chosen before any run (two member changes per batch of route updates, eight in ``top_rate75``).
+- The scrubbers of om_dir, om_spt and om_ecmp no longer close their unit's commit port for good when scrubbing is
+  turned off while an aged access waits (``record_port_after_scrub_turned_off``,
+  ``entry_port_after_scrub_turned_off``, ``commit_ports_after_scrub_turned_off`` failed on the earlier RTL), but
+  the layout figures of the implementation document for those three units are from the RTL before that fix. Once
+  scrubbing is turned back on, an age kept from before takes the next free cycle at once.
+- Release 1.1 queued an error completion while ring read bursts could be outstanding, against the interface
+  specification, section Errors on the ring. A command refused from its first beat and spanning several bursts showed
+  it (``top_ecmp_malformed_long``, a node command with member writes). Release 1.2 queues it only when no burst is
+  outstanding, and the om_upd checker asserts it. The unit test's restart with bursts in flight, which relied on the
+  old order, now halts the ring through a failed completion write instead, which still leaves bursts outstanding at
+  the restart.
+- Member shares from random flow hashes are reported, not checked. The exact spread bound is checked in the reference
+  model over all 65,536 mixed values (``make model-test``).
+- The testbench does not notice member words posted into a word of a live group (only the group planner's self-test
+  checks that). ``top_ecmp_update_stream`` posts each batch after the previous fence completes, so group changes behind
+  a draining fence run only in the netlist table test and the directed rows.
+- While groups change, the cover model's walk often disagrees with the scoreboard's accepted answer (about 4,000 of
+  10,800 keys in ``top_ecmp_make_before_break``), and those keys count no cover point. Checking is not affected.
+- om_ecmp's clearing sweep takes 8,192 cycles at the full geometry (8,192 member words), the specification's limit.
+  The ECMP tables were simulated at the simulation and place-and-route geometries only, and the full geometry goes
+  through lint, the elaboration check and synthesis.
+- No mutant row was drawn over om_kin's changed lines. The three candidates are plain register copies of the flow
+  hash, to which none of the draw script's fault operators applies, and the rest of the change widens ports.
+- The glue of ``om_top`` and ``om_mem`` is not laid out. The netlist table test runs on the simulator's two-state compiled
+  model from a random start, because the four-state simulator took 0.5 to 2 s a cycle on that netlist with the
+  testbench, so only the reset test starts the netlist from x.
+- An aged scrub access in a memory level goes ahead of posted writes but not of commits, which keep their token
+  cycles, so a steady stream of in-place commits to one tile can hold back its scrubber. The specification's scrub
+  bounds with updates waiting assume no commit to that tile meanwhile. In the record and VRF-default RAMs an aged
+  access holds back further commit writes into the queue, which also stalls the command decoder until the access is
+  made.
+- The short-prefix and VRF-default entries share one commit queue, so a commit group holds at most one of them.
+- The top-level tests run on the simulation geometry (three rows on the place-and-route geometry). The full geometry
+  goes through lint, the elaboration check and synthesis only.
+- The update engine's proof is bounded (depth 24), not complete.
+- A SHAPE write refused while a second half is pending, and STATUS.PIPE_EMPTY between the halves of a uRPF key, are
+  not tested at the top level, where they cannot be told apart from a pipeline busy with the first half. The om_kin
+  unit test and checker cover the pending second half in the intake's busy output.
+- Between two commits of one group the testbench cannot tell which version each address of a key saw, so it accepts
+  destination and source answers of two versions possible in one commit state and counts those keys apart. None
+  occurred in the runs so far, and every pair across a route change was checked against one version.
+- om_csr's counter read map fits 13 to 32 counters, the specification's page, and another count stops lint,
+  elaboration and synthesis. Because a Verilog-2005 port list cannot see the include files, the increment port is
+  sized by a ``COUNTERS`` parameter that ``om_top`` sets to ``OM_COUNTERS``, and its default must follow ``OM_COUNTERS`` for
+  om_csr alone (its unit tests and layout) to build.
+- The lookup results of ``top_completion_drain`` show an early completion only when it is far early. With the fence
+  counted as drained at its admission they go wrong, but with the drain counted 8 or 20 cycles early they stay
+  correct, because software fetches its next command 10 to 15 cycles after the completion. Only the bound checker of
+  ``om_top`` catches those (mutant H04).
