@@ -295,7 +295,7 @@ module om_ecmp_table_formal #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) scrub_passed <= '0;
-    else if (table_scrub_grant) scrub_passed <= '0;
+    else if (table_scrub_grant || !table_scrub_req) scrub_passed <= '0;
     else if (table_scrub_req && (table_posted_land || (table_commit_write && !table_read)) &&
              !(&scrub_passed))
       scrub_passed <= scrub_passed + 1'b1;
@@ -345,7 +345,7 @@ module om_ecmp_table_formal #(
       if (scrub_read) assert (!table_scrub_hold);
 
       // an aged access holds commits back, so few updates pass it
-      if (scrub_passed >= COUNT_BITS'(OM_SCRUB_AGE)) begin
+      if (scrub_passed >= COUNT_BITS'(OM_SCRUB_AGE) && table_scrub_req) begin
         assert (table_scrub_aged);
         if (table_wr_commit) assert (!table_wr_ready);
       end
