@@ -49,8 +49,14 @@ Rate tests
 Five top-level rows measure the rate targets under a continuous update stream. In all five every route names an
 ECMP group, so every hit is resolved, and a stream of member words (posted blocks and committed single words) and
 group commits runs beside the route stream. The member stream was chosen before any run: two member changes per
-batch of route updates, and eight in ``top_rate75``. The update streams keep three batches in flight. Each row
-counts intake stalls and node-word writes per cycle, against the target of one write every 4 cycles.
+batch of route updates, and eight in ``top_rate75``. Software posts batch *n* once the fence of batch *n* - *lag* - 1
+has completed, with one lag shared by the route planner, the group planner and the poster, so no word is reused while
+a key may still read it: 8 (up to nine batches in flight) in the four rows on a 58k table and 1 in ``top_rate75``.
+The measured window opens when the first fence completes and closes while the ring still holds work, and each row
+checks that the command ring held an unread beat in every cycle of it, so the streams offer more than the block
+takes. Each row reports node words landed (counter 9) and offered (posted in the window), member words and group
+commits offered and executed, the ring's occupancy, and intake stalls, against the target of one node-word write
+every 4 cycles; counter 9 is checked against the words posted over the whole run and counter 8 against the commands.
 
 .. list-table::
    :header-rows: 1

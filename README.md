@@ -99,14 +99,14 @@ tests, and `tools/README.rst` names the tool and version behind each step.
 | --- | --- | --- | --- |
 | Key-to-result latency | at most 56 cycles, one value | 56 cycles for every result checked, with and without uRPF, resolved through an ECMP group or not, the value that GEOMETRY gives | `make test` (every top-level test) |
 | Bytes per prefix, 256k IPv6 + 64k IPv4 at full geometry | at most 14 | 11.90 | `make fit` |
-| No intake stall at 75% offered load with updates, and node-word writes, mostly posted stream. In this row and the four below every route names an ECMP group and member and group updates run beside the routes (verification document, section Rate tests) | none; at least one every 4 cycles | none; 0.434 node words per cycle, the whole offered rate; member words landed 0.042 per cycle, 4.44 group commits per 1,000 cycles; 5,335 of 5,335 hits resolved | `make test` (`top_rate75`) |
-| The same on a 58k table over 20,000 cycles, with the builder's incremental stream | none; at least one every 4 cycles | none; 0.267 node words per cycle, the whole offered rate; member words 0.050 per cycle, 4.37 group commits per 1,000 cycles | `make test` (`top_rate75_incremental`) |
-| The same, in-place leaf commits alone over levels and engines | none; at least one every 4 cycles | none; 0.265 node words per cycle, the whole offered rate; member words 0.057 per cycle, 4.15 group commits per 1,000 cycles | `make test` (`top_rate75_leaf_commits`) |
-| With uRPF on every key, 75% slot load (37.5% of cycles offer a key), incremental stream on a 58k table, from a pipe that offers no key in a second slot | no intake stall; at least one node-word write every 4 cycles | none (counters 5, 6, 7 and 16 still); 0.255 node words per cycle; member words 0.065 per cycle, 4.35 group commits per 1,000 cycles (see the known issues) | `make test` (`top_urpf_rate75`) |
-| The same with random arrivals that ignore the second slot: wait per key from first offer to transfer | measured, no target | mean 0.384 cycles, maximum 1 (all in second slots); no stall; 0.273 node words per cycle; member words 0.052 per cycle | `make test` (`top_urpf_rate75_random`) |
+| No intake stall at 75% offered load with updates, and node-word writes, mostly posted stream. In this row and the four below every route names an ECMP group and member and group updates run beside the routes (verification document, section Rate tests) | none; at least one every 4 cycles | none; 0.509 node words per cycle landed, 0.471 offered in the window, the command ring never without an unread command; member words 0.058 per cycle executed, 5.57 group commits per 1,000 cycles; 6,267 of 6,267 hits resolved | `make test` (`top_rate75`) |
+| The same on a 58k table over 20,000 cycles, with the builder's incremental stream | none; at least one every 4 cycles | none; 0.286 node words per cycle landed, 0.276 offered, ring never empty, up to 9 batches in flight; member words 0.057 per cycle, 4.40 group commits per 1,000 cycles | `make test` (`top_rate75_incremental`) |
+| The same, in-place leaf commits alone over levels and engines | none; at least one every 4 cycles | none; 0.271 node words per cycle landed and offered, ring never empty; member words 0.053 per cycle, 4.00 group commits per 1,000 cycles | `make test` (`top_rate75_leaf_commits`) |
+| With uRPF on every key, 75% slot load (37.5% of cycles offer a key), incremental stream on a 58k table, from a pipe that offers no key in a second slot | no intake stall; at least one node-word write every 4 cycles | none (counters 5, 6, 7 and 16 still); 0.260 node words per cycle landed, 0.250 offered, ring never empty; member words 0.058 per cycle, 4.75 group commits per 1,000 cycles (see the known issues) | `make test` (`top_urpf_rate75`) |
+| The same with random arrivals that ignore the second slot: wait per key from first offer to transfer | measured, no target | mean 0.383 cycles, maximum 1 (all in second slots); no stall; 0.287 node words per cycle landed, 0.276 offered; member words 0.063 per cycle | `make test` (`top_urpf_rate75_random`) |
 | Spread of a weighted group: each member's share of random flow hashes against its weight | two slots of a group receive numbers of mixed hash values that differ by at most one (checked over all 65,536 values); shares from traffic reported | the bound holds exactly for every size checked (verification document, section ECMP spread); from traffic, the largest deviation of a member's share from its weight is 1.9 standard errors over 14 members of 4 groups, 2.2 over 21 members and 0.9 over 8 members | `make model-test`, `make test` (`top_rate75_incremental`, `top_ecmp_random_29k`, `top_ecmp_random_58k`) |
 | Each tile gets a write slot at 75% load and above | at least once every 64 cycles | while anything waits no run of lookup slots is longer than BUBBLE (63 after reset), with or without uRPF; keys without uRPF see the bubble after 62 | `make test` (`kin_unit`, `top_urpf_pairs_meet`, `top_latency`), `make formal` (om_kin) |
-| A memory level's scrub pass beside a steady posted stream to one tile at 75% load, with a planted single-bit error in that tile | within the specification's bound with updates waiting (1,361,528 cycles at BUBBLE 63), error corrected; no stall and a node word every 4 cycles | first pass in 7,003 cycles, error corrected; no stall; 0.383 node words per cycle | `make test` (`top_scrub_posted_stream`) |
+| A memory level's scrub pass beside a steady posted stream to one tile at 75% load, with a planted single-bit error in that tile | within the specification's bound with updates waiting (1,361,528 cycles at BUBBLE 63), error corrected; no stall and a node word every 4 cycles | first pass in 7,051 cycles, error corrected; no stall; 0.387 node words per cycle | `make test` (`top_scrub_posted_stream`) |
 | Test-plan cover points | none at zero | 145 points (14 of them for uRPF verdicts and source answers, 23 for ECMP), none at zero | `make cover` |
 | Proofs | proved, or bounded with the depth stated | 12 proved (two of om_ecmp's table scheduling); the update engine, with the two ECMP commands, bounded to depth 24 | `make formal` |
 | Worst setup slack, full geometry, ASAP7 slow corner, 400 MHz | not negative | +141 ps by ideal clocks before buffering; +129 ps by the synthesis tool's layout estimate (see the known issues) | `make synth` |
