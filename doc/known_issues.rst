@@ -5,7 +5,7 @@ Tests that fail on the current RTL are listed in ``dv/known_issues.txt`` (none a
 targets not yet measured, and weaknesses found:
 
 - ``.ci/run`` does not fit two cores. Held to two cores (``taskset -c 0,1``) on a clean clone with an empty home
-  folder, its run was not finished after 133 min, when these figures were taken (commit 6e0e5bf): 160 of 160 tests and 98 of 160 coverage runs done, every check that had finished passing (tests 160 passed, 0 failed) and no coverage run failed so far; formal 0 to 12 min (452 s CPU); test 20 to 109 min (5,521 s CPU); lint-format 30 to 30 min (2 s CPU); lint-full 30 to 32 min (83 s CPU); lint-sim 32 to 33 min (67 s CPU); lint-pnr 33 to 34 min (70 s CPU); elab 35 to 35 min (3 s CPU); model-test 35 to 38 min (125 s CPU); cover 109 to 109 min (0 s CPU); coverage not finished; mutants 110 to 124 min (803 s CPU). The target is 100 minutes and CI's limit 120, so a machine with two cores cannot
+  folder, its run took 142 min (8,502 s), closing line 170 passed, 0 failed, exit 0 (commit 6e0e5bf); formal 0 to 12 min (452 s CPU); test 20 to 109 min (5,521 s CPU); lint-format 30 to 30 min (2 s CPU); lint-full 30 to 32 min (83 s CPU); lint-sim 32 to 33 min (67 s CPU); lint-pnr 33 to 34 min (70 s CPU); elab 35 to 35 min (3 s CPU); model-test 35 to 38 min (125 s CPU); cover 109 to 109 min; coverage 38 to 142 min (7,231 s CPU, with all model builds but the two of om_top); mutants 110 to 124 min (803 s CPU). The target is 100 minutes and CI's limit 120, so a machine with two cores cannot
   land a change until the run is cut further. In that run the proofs still held a pool of job slots, which kept
   the other slot idle for part of their 12 minutes (since changed to one slot). The tests and the coverage runs, each
   about 5,500 s of CPU time, are nearly all of the run, and most of that is the testbench's Python work per simulated
