@@ -20,6 +20,8 @@ BUILD_TIMEOUT = 3600
 TIMESCALE = "1ns/1ps"
 # compilers of a two-state model with Verilator's options and cocotb's Verilator harness
 COMPILERS = {"verilator": ["verilator"], "poppy-verilate": ["poppy", "verilate"]}
+# a Verilator model that at least this many rows share has its hot code optimized
+OPTIMIZED_ROWS = 5
 
 
 class ManifestError(Exception):
@@ -96,10 +98,26 @@ def read_known_issues(path, tests):
 
 
 def cocotb_config(*words):
-    result = subprocess.run(
-        [sys.executable, "-m", "cocotb_tools.config", *words],
-        capture_output=True, text=True, check=True)
-    return result.stdout.strip()
+    """What cocotb-config prints for these words, from its module in this process rather than four
+    interpreters started per test."""
+    from cocotb_tools import config
+
+    if words == ("--python-bin",):
+        return Path(sys.executable).as_posix()
+    if words == ("--libpython",):
+        path = config.find_libpython.find_libpython()
+        if path is None:
+            raise RuntimeError("cocotb finds no libpython")
+        return Path(path).as_posix()
+    if words == ("--pygpi-entry-point",):
+        return config.pygpi_entry_point()
+    if words[0] == "--lib-name-path":
+        return config.lib_name_path(*words[1:]).as_posix()
+    if words == ("--lib-dir",):
+        return config.libs_dir.as_posix()
+    if words == ("--share",):
+        return config.share_dir.as_posix()
+    raise ValueError(f"no cocotb-config answer for {words}")
 
 
 def test_environment(test, out_dir):
@@ -144,7 +162,9 @@ def source_words(test):
 
 
 def poppy_commands(test, out_dir):
-    command = ["poppy", "sim", *source_words(test), "--top", test["toplevel"],
+    # one simulation thread: the tests run side by side on every core, and a second thread cost 4% more CPU
+    # time on a top-level test
+    command = ["poppy", "sim", *source_words(test), "--top", test["toplevel"], "--threads", "1",
                "--timescale", TIMESCALE, "--seed", str(test["seed"]),
                "-vpi", cocotb_config("--lib-name-path", "vpi", "icarus")]
     for parameter in test["parameters"]:
@@ -259,15 +279,13 @@ def jobserver():
     return os.environ.get("MODEL_BUILD_JOBSERVER") == "1" and "--jobserver-auth" in flags
 
 
-def verilator_build(test, coverage, public_config, compiler="verilator"):
+def verilator_build(test, coverage, public_config, compiler="verilator", rows=1):
     library_dir = cocotb_config("--lib-dir")
     # Under a job server the compile jobs take its slots, so the build sets no count of its own.
-    jobs = []
-    if not jobserver():
-        count = len(os.sched_getaffinity(0))
-        if os.environ.get("MODEL_BUILD_JOBS", "").isdigit():
-            count = min(count, int(os.environ["MODEL_BUILD_JOBS"]))
-        jobs = ["-j", str(count)]
+    count = len(os.sched_getaffinity(0))
+    if os.environ.get("MODEL_BUILD_JOBS", "").isdigit():
+        count = min(count, int(os.environ["MODEL_BUILD_JOBS"]))
+    jobs = [] if jobserver() else ["-j", str(count)]
     build = [*COMPILERS[compiler], "--cc", "--exe", "--build", *jobs, "--vpi", str(public_config),
              "--prefix", "Vtop", "-o", "Vtop",
              "--top-module", test["toplevel"], "--timescale", TIMESCALE,
@@ -280,8 +298,11 @@ def verilator_build(test, coverage, public_config, compiler="verilator"):
         # without Verilator's timing scheduler, whose coroutines took five sixths of the build time of om_top.
         # The hot code is compiled with -O1 rather than Verilator's -Os: it took a quarter less compile time for
         # the same run time and the same coverage. -O0 took another 40% off the build of om_top but half as long
-        # again to run a test.
-        build += ["--no-timing", "-MAKEFLAGS", "OPT_FAST=-O1"]
+        # again to run a test, so only a model that few rows run takes -O0.
+        level = "-O1" if rows >= OPTIMIZED_ROWS else "-O0"
+        # The sources are compiled in one file per job slot (as Verilator does by itself when it is given -j),
+        # since a file per class took a tenth more CPU time, most of it in reading the same headers again.
+        build += ["--no-timing", "--output-groups", str(count), "-MAKEFLAGS", f"OPT_FAST={level}"]
     else:
         build.append("--timing")
     if shutil.which("ccache"):
@@ -309,7 +330,7 @@ def stamp_words(command):
     for index, word in enumerate(command):
         if skip:
             skip -= 1
-        elif word == "-j":
+        elif word in ("-j", "--output-groups"):
             skip = 1
         elif word == "-MAKEFLAGS" and command[index + 1] == "OBJCACHE=ccache":
             skip = 1
@@ -344,13 +365,19 @@ def model_rows(tests, coverage, compiler="verilator"):
     return [chosen[key]["name"] for key in sorted(chosen, key=lambda key: -sizes[key])]
 
 
-def build_model(test, model_root, coverage, log, compiler="verilator"):
+def shared_rows(tests, test, coverage, compiler):
+    """How many rows of the list run the model of this test."""
+    key = model_key(test, coverage, compiler)
+    return sum(1 for other in tests.values() if model_key(other, coverage, compiler) == key)
+
+
+def build_model(test, model_root, coverage, log, compiler="verilator", rows=1):
     """Build the model once per key and fingerprint; a waiting test reuses what the first one built."""
     model_dir = model_root / model_key(test, coverage, compiler)
     model_dir.mkdir(parents=True, exist_ok=True)
     config_path = model_dir / "public.vlt"
     config_text = public_config(test)
-    command = verilator_build(test, coverage, config_path, compiler)
+    command = verilator_build(test, coverage, config_path, compiler, rows)
     with open(model_dir / "lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         config_path.write_text(config_text)
@@ -449,7 +476,7 @@ def judge_results(path):
     return None
 
 
-def run_test(test, out_dir, simulator, coverage, model_root):
+def run_test(test, out_dir, simulator, coverage, model_root, rows=1):
     out_dir.mkdir(parents=True, exist_ok=True)
     results = out_dir / "results.xml"
     results.unlink(missing_ok=True)
@@ -460,7 +487,7 @@ def run_test(test, out_dir, simulator, coverage, model_root):
             if simulator == "poppy":
                 commands = poppy_commands(test, out_dir)
             else:
-                binary, problem = build_model(test, model_root, coverage, log, simulator)
+                binary, problem = build_model(test, model_root, coverage, log, simulator, rows)
                 if problem:
                     return problem
                 commands = [verilator_run(test, binary, out_dir, coverage)]
@@ -557,7 +584,8 @@ def main():
         log_path = model_root / f"{model_key(test, arguments.coverage, arguments.simulator)}.log"
         with open(log_path, "w") as log:
             try:
-                _, problem = build_model(test, model_root, arguments.coverage, log, arguments.simulator)
+                _, problem = build_model(test, model_root, arguments.coverage, log, arguments.simulator,
+                                         shared_rows(tests, test, arguments.coverage, arguments.simulator))
             except (OSError, subprocess.CalledProcessError) as error:
                 problem = f"cannot set up: {error}"
         print(("BUILT " if problem is None else "FAIL ") + test["name"] + ("" if problem is None else f": {problem}"))
@@ -573,8 +601,10 @@ def main():
     (out_dir / "verdict").unlink(missing_ok=True)
     (out_dir / "seconds").unlink(missing_ok=True)
     start = time.monotonic()
-    problem = run_test(test, out_dir, arguments.simulator, arguments.coverage,
-                       model_root)
+    rows = 1
+    if arguments.simulator in COMPILERS:
+        rows = shared_rows(tests, test, arguments.coverage, arguments.simulator)
+    problem = run_test(test, out_dir, arguments.simulator, arguments.coverage, model_root, rows)
     verdict = "pass" if problem is None else f"fail {problem}"
     (out_dir / "seconds").write_text(f"{time.monotonic() - start:.1f}\n")
     (out_dir / "verdict").write_text(verdict + "\n")
