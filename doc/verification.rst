@@ -306,8 +306,11 @@ What keeps the run short:
 - The Verilator run-time library, which every model compiles with the same options, goes through ccache, so all
   but the first build find it in the cache (``build/ccache``).
 - The coverage models are built without Verilator's timing scheduler, which the RTL does not need, and only the
-  signals that the top-level tests read are visible through VPI in the model of ``om_top`` (the tool notes in
-  ``tools/README.rst`` give the build times).
+  signals that the top-level tests read are visible through VPI in the model of ``om_top``. A model's sources are
+  compiled as one file per job, and only a model that five or more rows share has its hot code optimized (the tool
+  notes in ``tools/README.rst`` give the build and run times behind both choices).
+- The simulator runs with one thread, the test runner reads cocotb's settings in its own process, and the CI run
+  calls the Python interpreter itself rather than a version manager's wrapper.
 - A mutant run stops at its first failing test function (``COCOTB_MAX_FAILURES=1``).
 
 ``make model``, ``make fit``, ``make synth``, ``make pnr`` and ``make pnr-gate`` run outside CI.
