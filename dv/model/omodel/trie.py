@@ -6,6 +6,7 @@ a gap, c <= d). A node that skips positions leaves a gap, so the leaves below it
 the skipped positions again.
 """
 
+import bisect
 import functools
 import itertools
 from dataclasses import dataclass
@@ -21,6 +22,8 @@ LEAF_WORDS_MAX = 4
 STRIDE_MAX = 10
 SNM_MAX = 5
 SNM_SIZES = (1, 1, 2, 4, 8)
+# subtrees a builder keeps for later builds
+KNOWN_LIMIT = 1 << 16
 
 
 class BuildError(Exception):
@@ -97,6 +100,14 @@ class Node:
 
     def child_words(self):
         return -(-len(self.children) // self.packing)
+
+
+def copy_tree(tree):
+    """A tree as it was built, with no placement."""
+    if tree.__class__ is Leaf:
+        return Leaf(tree.offset, tree.width, list(tree.entries), list(tree.words), tree.whole)
+    return Node(tree.offset, tree.stride, list(tree.ltoh), list(tree.htol), tree.packing,
+                [copy_tree(child) for child in tree.children])
 
 
 def slot_packing(count, width):
@@ -213,6 +224,22 @@ def shape(entries, checked):
     return count + covered, width
 
 
+def shape_parts(entries, checked):
+    """(entries longer than checked, whether any is not, widest suffix) of a list, the parts of shape."""
+    count = 0
+    width = 0
+    covered = False
+    for entry in entries:
+        length = entry[1]
+        if length <= checked:
+            covered = True
+        else:
+            count += 1
+            if length - checked > width:
+                width = length - checked
+    return count, covered, width
+
+
 def common_bits(entries, depth):
     """Positions from depth on that every entry longer than depth agrees on, short of the longest entry's end."""
     reference = None
@@ -263,10 +290,53 @@ def split(entries, offset, stride):
     return common, regions
 
 
+def split_runs(entries, offset, stride):
+    """split with equal neighbouring regions taken together: the entries common to every region, the first
+    region of each run of regions with the same own entries, and those entries."""
+    shift = KEY_BITS - offset - stride
+    mask = (1 << stride) - 1
+    end = offset + stride
+    common = []
+    spans = []
+    cuts = {0}
+    for entry in entries:
+        length = entry[1]
+        if length <= offset:
+            common.append(entry)
+            continue
+        low = (entry[0] >> shift) & mask
+        high = low + 1 if length >= end else low + (1 << (end - length))
+        spans.append((entry, low, high))
+        cuts.add(low)
+        cuts.add(high)
+    cuts.discard(mask + 1)
+    starts = sorted(cuts)
+    runs = [[] for _ in starts]
+    for entry, low, high in spans:
+        for run in range(bisect.bisect_left(starts, low), bisect.bisect_left(starts, high)):
+            runs[run].append(entry)
+    return common, starts, runs
+
+
 class Plan:
     """One candidate cut of a region: stride, SNM arrays, children and cost."""
 
-    __slots__ = ("stride", "ltoh", "htol", "children", "packing", "cost")
+    __slots__ = ("stride", "ltoh", "htol", "packing", "cost", "common", "low_blocks", "singles", "high_blocks",
+                 "starts", "runs")
+
+    def members(self):
+        """(low, size, members) of each child: the low blocks, the single regions between, the high blocks.
+        A child's own entries are held apart from the entries common to every region, which go in after those
+        of its first region, as a union of whole regions has them."""
+        common = self.common
+        starts = self.starts
+        runs = self.runs
+        singles = []
+        for index in range(*self.singles):
+            own = runs[bisect.bisect_right(starts, index) - 1]
+            singles.append((index, 1, own, len(own)))
+        for low, size, own, head in self.low_blocks + singles + self.high_blocks:
+            yield low, size, own[:head] + common + own[head:] if common else own
 
 
 class Builder:
@@ -275,6 +345,7 @@ class Builder:
     def __init__(self, tile_words, force=FREE):
         self.tile_words = tile_words
         self.force = force
+        self.known = {}
 
     def build(self, entries, depth, checked, levels):
         entries, width = prune(entries, depth, checked)
@@ -305,6 +376,27 @@ class Builder:
             return leaf
         if levels < 2:
             raise BuildError(f"{len(entries)} entries left at the last level")
+
+        # An update rebuilds a whole tree for one changed route, so the subtrees that it shares with an earlier
+        # build are copied from that build. Copies are kept and given out, since placement and updates change
+        # the trees they hold.
+        key = (tuple(entries), depth, checked, levels)
+        known = self.known.get(key)
+        if known is not None:
+            if known.__class__ is str:
+                raise BuildError(known)
+            return copy_tree(known)
+        if len(self.known) >= KNOWN_LIMIT:
+            self.known.clear()
+        try:
+            tree = self._cut(entries, depth, checked, levels)
+        except BuildError as error:
+            self.known[key] = str(error)
+            raise
+        self.known[key] = copy_tree(tree)
+        return tree
+
+    def _cut(self, entries, depth, checked, levels):
         skip = common_bits(entries, depth) if self.force.skip else 0
         offsets = [depth + skip, depth] if skip else [depth]
         error = None
@@ -324,7 +416,7 @@ class Builder:
         for plan in plans:
             try:
                 children = []
-                for low, size, members in plan.children:
+                for low, size, members in plan.members():
                     child_depth = offset + plan.stride - (size.bit_length() - 1)
                     child_checked = gap_checked if gap_checked is not None else child_depth
                     kept, width = prune(members, child_depth, child_checked)
@@ -373,12 +465,11 @@ class Builder:
         return candidates
 
     def _plan(self, entries, offset, stride, gap_checked, levels):
-        common, regions = split(entries, offset, stride)
-        if common:
-            regions = [region + common for region in regions]
+        common, starts, runs = split_runs(entries, offset, stride)
+        blocks = {}
         best = None
         for whole in (True, False):
-            plan = self._merge(regions, offset, stride, gap_checked, levels, whole)
+            plan = self._merge(starts, runs, common, offset, stride, gap_checked, levels, whole, blocks)
             if plan is not None and (best is None or plan.cost < best.cost):
                 best = plan
         return best
@@ -438,7 +529,11 @@ class Builder:
         plan.stride = stride
         plan.ltoh = [low + size - 1 for low, size, _ in low_blocks]
         plan.htol = [low for low, size, _ in high_blocks]
-        plan.children = children
+        plan.low_blocks = [(low, size, members, 0) for low, size, members in children]
+        plan.singles = (0, 0)
+        plan.high_blocks = []
+        plan.starts = plan.runs = None
+        plan.common = []
         plan.packing = packing
         plan.cost = total
         return plan
@@ -465,55 +560,102 @@ class Builder:
             return None
         return float(len(counts))
 
-    def _merge(self, regions, offset, stride, gap_checked, levels, whole):
+    def _merge(self, starts, runs, common, offset, stride, gap_checked, levels, whole, blocks):
         """Selective node merge from both ends, then the cost of the children.
 
         Two regions merge when the merged leaf costs no more than the dearer of the two, costs counted in whole
-        words for a node with one child per word and in slots for a packed node.
+        words for a node with one child per word and in slots for a packed node. The regions come as runs of
+        regions with the same own entries (starts and runs, of split_runs), and common holds the entries of
+        every region. blocks holds the own entries, leaf cost and shape of the blocks already met, shared by
+        both passes over the same regions.
         """
         count = 1 << stride
         child_depth = offset + stride
-        # member lists are never changed once made, and each is held here, so its id stays its own
-        known = {}
+        force = self.force
+        leaf_cost_of = leaf_cost if force is FREE or force == FREE else self._leaf_cost
+        below = levels - 1
+        right = bisect.bisect_right
 
-        def cost_of(members, size):
-            key = (id(members), size)
-            found = known.get(key)
-            if found is not None and found[0] is members:
-                return found[1]
+        # the common entries count towards every block, apart from its own, whose entries they never repeat
+        def measure(key, members, size):
             checked = gap_checked if gap_checked is not None else child_depth - (size.bit_length() - 1)
-            number, width = shape(members, checked)
-            cost = self._leaf_cost(number, width, levels - 1)
-            if cost is not None and whole:
-                cost = max(cost, 1.0)
-            known[key] = (members, (cost, number, width))
-            return cost, number, width
+            number, covered, width = shape_parts(members, checked)
+            if common:
+                shared = blocks.get(("common", checked))
+                if shared is None:
+                    shared = blocks[("common", checked)] = shape_parts(common, checked)
+                number += shared[0]
+                covered = covered or shared[1]
+                width = max(width, shared[2])
+            number += covered
+            found = blocks[key] = (members, leaf_cost_of(number, width, below), number, width)
+            return found
 
-        def extend(members, own, others, size):
-            """Merged members and cost when a block absorbs its equal neighbour, or None."""
-            other = _union(others)
-            other_cost = cost_of(other, size)[0]
-            if other_cost is None:
-                return None
-            merged = _union([members, other])
-            merged_cost = cost_of(merged, size * 2)[0]
-            if merged_cost is None or merged_cost > max(own, other_cost):
-                return None
-            return merged, merged_cost
+        def run_block(run):
+            found = blocks.get(("run", run))
+            if found is None:
+                found = measure(("run", run), runs[run], 1)
+            return found
+
+        # A block from the low end holds its regions' entries in region order; one from the high end holds its
+        # upper half's entries ahead of its lower half's, as the merge grows it downwards. A block inside one
+        # run holds that run's entries, as each of its regions does.
+        def low_block(start, size):
+            first = right(starts, start) - 1
+            if size == 1:
+                return run_block(first)
+            found = blocks.get((start, size))
+            if found is None:
+                last = right(starts, start + size - 1)
+                if last - first == 1:
+                    found = blocks.get((first, -size))
+                    if found is None:
+                        found = measure((first, -size), runs[first], size)
+                    blocks[(start, size)] = found
+                else:
+                    found = measure((start, size), _union([run for run in runs[first:last] if run]), size)
+            return found
+
+        def high_block(end, size):
+            if size == 1:
+                return low_block(end - 1, 1)
+            key = (-end, size)
+            found = blocks.get(key)
+            if found is None:
+                half = size // 2
+                found = measure(key, _union([high_block(end, half)[0], low_block(end - size, half)[0]]), size)
+            return found
+
+        def cost_of(found):
+            cost = found[1]
+            if cost is not None and whole and cost < 1.0:
+                return 1.0
+            return cost
+
+        # A packed node needs every child under a word. A block costs at least as much as any region in it,
+        # since it keeps every entry of the region with as long a suffix, so one region of a word or more rules
+        # the packed node out before any merge.
+        if not whole:
+            for run in range(len(runs)):
+                cost = run_block(run)[1]
+                if cost is None or cost >= 1:
+                    return None
 
         low_blocks = []
         position = 0
         while len(low_blocks) < SNM_MAX and position < count:
             size = 1
-            members = regions[position]
-            own = cost_of(members, 1)[0]
+            own = cost_of(low_block(position, 1))
             while own is not None and position % (size * 2) == 0 and position + size * 2 <= count:
-                grown = extend(members, own, regions[position + size:position + size * 2], size)
-                if grown is None:
+                other_cost = cost_of(low_block(position + size, size))
+                if other_cost is None:
                     break
-                members, own = grown
+                merged_cost = cost_of(low_block(position, size * 2))
+                if merged_cost is None or merged_cost > max(own, other_cost):
+                    break
+                own = merged_cost
                 size *= 2
-            low_blocks.append((position, size, members))
+            low_blocks.append((position, size))
             position += size
         while low_blocks and low_blocks[-1][1] == 1:
             low_blocks.pop()
@@ -523,26 +665,35 @@ class Builder:
         end = count
         while len(high_blocks) < SNM_MAX and end > low_end:
             size = 1
-            members = regions[end - 1]
-            own = cost_of(members, 1)[0]
+            own = cost_of(low_block(end - 1, 1))
             while own is not None and (end - size * 2) % (size * 2) == 0 and end - size * 2 >= low_end:
-                grown = extend(members, own, regions[end - size * 2:end - size], size)
-                if grown is None:
+                other_cost = cost_of(low_block(end - size * 2, size))
+                if other_cost is None:
                     break
-                members, own = grown
+                merged_cost = cost_of(high_block(end, size * 2))
+                if merged_cost is None or merged_cost > max(own, other_cost):
+                    break
+                own = merged_cost
                 size *= 2
-            high_blocks.append((end - size, size, members))
+            high_blocks.append((end - size, size))
             end -= size
         while high_blocks and high_blocks[-1][1] == 1:
             high_blocks.pop()
         high_start = high_blocks[-1][0] if high_blocks else count
         high_blocks.reverse()
 
-        children = low_blocks + [(index, 1, regions[index]) for index in range(low_end, high_start)] + high_blocks
+        # The single regions between the blocks are counted a run at a time. Every cost is a sum of quarter words
+        # far below 2^53, so the total is exact in any order of addition.
+        kinds = [(low_block(low, size), 1) for low, size in low_blocks]
+        if low_end < high_start:
+            for run in range(right(starts, low_end) - 1, right(starts, high_start - 1)):
+                run_end = starts[run + 1] if run + 1 < len(starts) else count
+                kinds.append((run_block(run), min(run_end, high_start) - max(starts[run], low_end)))
+        kinds += [(high_block(low + size, size), 1) for low, size in high_blocks]
         packing = 4
         total = 0.0
-        for _, size, members in children:
-            cost, number, width = cost_of(members, size)
+        for found, weight in kinds:
+            cost = cost_of(found)
             if cost is None or cost >= 1:
                 packing = 1
             elif cost > 0.25 and packing == 4:
@@ -550,22 +701,30 @@ class Builder:
             if cost is None:
                 if levels < 3:
                     return None
-                total += big_cost(number, width, levels - 1)
+                total += big_cost(found[2], found[3], below) * weight
             else:
-                total += max(cost, 1.0)
+                total += max(cost, 1.0) * weight
+        children = len(low_blocks) + high_start - low_end + len(high_blocks)
         if packing > 1:
             if whole:
                 return None
-            total = -(-len(children) // packing)
+            total = -(-children // packing)
         elif not whole:
             return None
-        if -(-len(children) // packing) > self.tile_words:
+        if -(-children // packing) > self.tile_words:
             return None
         plan = Plan()
         plan.stride = stride
-        plan.ltoh = [low + size - 1 for low, size, _ in low_blocks]
-        plan.htol = [low for low, size, _ in high_blocks]
-        plan.children = children
+        plan.ltoh = [low + size - 1 for low, size in low_blocks]
+        plan.htol = [low for low, size in high_blocks]
+        plan.low_blocks = [(low, size, low_block(low, size)[0], len(low_block(low, 1)[0]))
+                           for low, size in low_blocks]
+        plan.singles = (low_end, high_start)
+        plan.high_blocks = [(low, size, high_block(low + size, size)[0], len(low_block(low + size - 1, 1)[0]))
+                            for low, size in high_blocks]
+        plan.starts = starts
+        plan.runs = runs
+        plan.common = common
         plan.packing = packing
         plan.cost = total
         return plan
