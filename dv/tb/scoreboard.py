@@ -154,6 +154,8 @@ class Register:
 
     def written_at(self, edge):
         """Whether a write accepted at edge changed the value."""
+        if len(self.history) == 1:
+            return False
         return self.at(edge) != self.at(edge - 1)
 
 
@@ -204,14 +206,8 @@ class Versions:
         self.posted_words.update(words)
 
     def resolver(self, mixed, window, group_bits):
-        """The final destination answer of a brute-force answer at a version, for one key's hash and window."""
-        lpm = self.lpm
-        damaged = self.damaged
-
-        def final(answer, version):
-            return lpm.resolve(answer, version, mixed, window, group_bits, damaged).answer
-
-        return final
+        """Resolution of brute-force answers at a version, for one key's hash and window."""
+        return Resolver(self.lpm, mixed, window, group_bits, self.damaged)
 
     def planned(self, updates, first_version):
         """Record changes that the builder's planner committed one per version from first_version."""
@@ -226,10 +222,15 @@ class Versions:
         (Versions.resolver) the answers are final destination answers of five fields."""
         lookup = self.lpm.lookup
         raw = expected_of(lookup(vrf, family, address, low))
-        points = [(low, resolver(raw, low) if resolver else raw)]
+        resolution = None
+        if resolver:
+            resolution = resolver.resolution(raw, low)
+            points = [(low, resolution.answer)]
+        else:
+            points = [(low, raw)]
         changed = self.changed
         matchers = self._matchers
-        tables = self.lpm.ecmp_versions if resolver else ()
+        tables = self.lpm.ecmp_changes if resolver else {}
         for version in range(low + 1, high + 1):
             routes = changed.get(version, ())
             covered = routes is None
@@ -243,11 +244,38 @@ class Versions:
                         break
             if covered:
                 raw = expected_of(lookup(vrf, family, address, version))
-            if covered or version in tables:
-                answer = resolver(raw, version) if resolver else raw
-                if answer != points[-1][1]:
-                    points.append((version, answer))
+            elif version in tables:
+                # with the route answer unchanged, a version that wrote neither the group entry nor the member
+                # word that the last resolution read leaves the final answer as it was
+                groups, words = tables[version]
+                if resolution.group not in groups and resolution.word not in words:
+                    continue
+            else:
+                continue
+            if resolver:
+                resolution = resolver.resolution(raw, version)
+                answer = resolution.answer
+            else:
+                answer = raw
+            if answer != points[-1][1]:
+                points.append((version, answer))
         return points
+
+
+class Resolver:
+    """Resolution of brute-force answers at any version for one key's mixed hash and window."""
+
+    __slots__ = ("lpm", "mixed", "window", "group_bits", "damaged")
+
+    def __init__(self, lpm, mixed, window, group_bits, damaged):
+        self.lpm = lpm
+        self.mixed = mixed
+        self.window = window
+        self.group_bits = group_bits
+        self.damaged = damaged
+
+    def resolution(self, answer, version):
+        return self.lpm.resolve(answer, version, self.mixed, self.window, self.group_bits, self.damaged)
 
 
 def _matcher(routes):
@@ -284,6 +312,7 @@ class Scoreboard:
         self.cover = Cover(bench, ring, label)
         self.discard = DiscardRange(bench, ring.csr)
         self.window = Register(bench, ring.csr, defs.OM_REG_ECMP_WINDOW, 0, ECMP_WINDOW_MASK)
+        self.windows = {}
         self.seed = Register(bench, ring.csr, defs.OM_REG_ECMP_SEED, 0, (1 << defs.OM_FLOW_HASH_BITS) - 1)
         self.urpf_keys = 0
         self.verdicts = [0, 0, 0, 0]
@@ -315,7 +344,11 @@ class Scoreboard:
     # ECMP context of a key
 
     def window_of(self, lookup, shift=0):
-        return ecmp.Window.from_register(self.window.at(lookup.edge + self.WINDOW_STAGE + shift))
+        value = self.window.at(lookup.edge + self.WINDOW_STAGE + shift)
+        window = self.windows.get(value)
+        if window is None:
+            window = self.windows[value] = ecmp.Window.from_register(value)
+        return window
 
     def mixed_of(self, lookup, shift=0):
         return ecmp.mix(lookup.flow_hash or 0, self.seed.at(lookup.edge + shift))
@@ -364,6 +397,8 @@ class Scoreboard:
         halves = [(lookup.address, got, lookup.expect, "")]
         if source is not None:
             halves.append((lookup.source, source, lookup.source_expect, "source "))
+        mixed = self.mixed_of(lookup)
+        ecmp_window = self.window_of(lookup)
         version_checked = []
         window = None
         for address, answer, allowed, what in halves:
@@ -374,10 +409,10 @@ class Scoreboard:
             if allowed is ANY:
                 continue
             if what:
-                self._count_source(lookup, answer)
+                self._count_source(lookup, answer, ecmp_window)
             else:
                 allowed = {widened(item) for item in allowed}
-                self._count(lookup, answer)
+                self._count(lookup, answer, mixed, ecmp_window)
             if answer not in allowed:
                 self._mismatch(lookup, answer, allowed, edge, "", what)
         if not version_checked:
@@ -391,14 +426,15 @@ class Scoreboard:
         runs = []
         single = True
         for address, answer, what in version_checked:
-            resolver = None if what else self.resolver_of(lookup)
+            resolver = None if what else self.versions.resolver(mixed, ecmp_window, self.group_bits)
             profile = self.versions.profile(lookup.vrf, lookup.family, address, low_version, high_version, resolver)
             answers = {item for _, item in profile}
             self.checked += 1
             if what:
-                self._count_source(lookup, answer)
+                self._count_source(lookup, answer, ecmp_window)
             else:
-                self._count(lookup, answer, self._edge_points(lookup, answer, low_version, high_version))
+                self._count(lookup, answer, mixed, ecmp_window,
+                            self._edge_points(lookup, answer, low_version, high_version))
             if answer not in answers:
                 self._mismatch(lookup, answer, answers, edge, f"versions {low_version} to {high_version}", what)
                 return
@@ -462,13 +498,12 @@ class Scoreboard:
                     points.append(f"ecmp {name} write {label}")
         return points
 
-    def _count(self, lookup, answer, points=()):
+    def _count(self, lookup, answer, mixed, window, points=()):
         status, length, value, resolved, group = answer
         if resolved:
             members = self.members.setdefault(group, {})
             members[value] = members.get(value, 0) + 1
-        outcome = self.cover.count(lookup, answer, self.mixed_of(lookup), self.window_of(lookup), self.group_bits,
-                                   points, self.versions.damaged)
+        outcome = self.cover.count(lookup, answer, mixed, window, self.group_bits, points, self.versions.damaged)
         if outcome is not None:
             self.outcomes[outcome] += 1
 
@@ -498,11 +533,11 @@ class Scoreboard:
                         f"{used})")
         return source
 
-    def _count_source(self, lookup, source):
+    def _count_source(self, lookup, source, window):
         discard = self.discard.at(lookup.edge + 1 + self.SOURCE_STAGE)
         reason = urpf.reason(source, lookup.allow_default, discard)
         self.reasons[reason] += 1
-        self.cover.count_source(lookup, source, reason, self.window_of(lookup))
+        self.cover.count_source(lookup, source, reason, window)
 
     def _advance(self, commits, edge, cause):
         if commits > self.low:

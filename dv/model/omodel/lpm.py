@@ -27,10 +27,14 @@ class VersionedLpm:
         self._tables = {}
         self._lengths = {}
         self._routes_cache = None
+        # routes of the latest version by vrf, family, length and prefix bits
+        self._live = {}
         self._groups = {}
         self._words = {}
         # versions that changed a group entry or a member word
         self.ecmp_versions = set()
+        # (group numbers, member word indices) that each of those versions wrote
+        self.ecmp_changes = {}
         for route in routes:
             self._set(route.vrf, route.family, route.length, route.prefix, route.result, 0)
         self._set_ecmp(groups, words, 0)
@@ -42,12 +46,17 @@ class VersionedLpm:
         if by_length is None:
             by_length = table[length] = {}
             self._lengths[(vrf, family)] = sorted(table, reverse=True)
-        bits = prefix >> (FAMILY_WIDTH[family] - length)
+        shift = FAMILY_WIDTH[family] - length
+        bits = prefix >> shift
         history = by_length.setdefault(bits, [])
         if history and history[-1][0] == version:
             history[-1] = (version, result)
         else:
             history.append((version, result))
+        if result is None:
+            self._live.pop((vrf, family, length, bits), None)
+        else:
+            self._live[(vrf, family, length, bits)] = Route(vrf, family, length, bits << shift, result)
 
     def _current(self, vrf, family, length, prefix, version):
         table = self._tables.get((vrf, family))
@@ -57,7 +66,7 @@ class VersionedLpm:
         return _value_at(history, version) if history else None
 
     def _set_ecmp(self, groups, words, version):
-        for table, values in ((self._groups, groups), (self._words, words)):
+        for kind, (table, values) in enumerate(((self._groups, groups), (self._words, words))):
             for address, value in (values or {}).items():
                 history = table.setdefault(address, [])
                 if history and history[-1][0] == version:
@@ -65,6 +74,7 @@ class VersionedLpm:
                 else:
                     history.append((version, value))
                 self.ecmp_versions.add(version)
+                self.ecmp_changes.setdefault(version, (set(), set()))[kind].add(address)
 
     def commit(self, updates=(), groups=None, words=None):
         """Apply (add, route) pairs, group entries {number: entry} and member words {index: data} as one new
@@ -72,11 +82,10 @@ class VersionedLpm:
         version = self.latest + 1
         self._set_ecmp(groups, words, version)
         for add, route in updates:
-            present = self._current(route.vrf, route.family, route.length, route.prefix, version)
             if add:
                 self._set(route.vrf, route.family, route.length, route.prefix, route.result, version)
             else:
-                if present is None:
+                if self._current(route.vrf, route.family, route.length, route.prefix, version) is None:
                     raise KeyError(f"delete of an absent route {route}")
                 self._set(route.vrf, route.family, route.length, route.prefix, None, version)
         self.latest = version
@@ -110,18 +119,21 @@ class VersionedLpm:
         cached = self._routes_cache
         if cached is not None and cached[0] == version:
             return list(cached[1])
-        routes = []
-        append = routes.append
-        for (vrf, family), table in self._tables.items():
-            width = FAMILY_WIDTH[family]
-            for length, by_length in table.items():
-                shift = width - length
-                for bits, history in by_length.items():
-                    entry_version, result = history[-1]
-                    if entry_version > version:
-                        result = _value_at(history, version)
-                    if result is not None:
-                        append(Route(vrf, family, length, bits << shift, result))
+        if version >= self.latest:
+            routes = list(self._live.values())
+        else:
+            routes = []
+            append = routes.append
+            for (vrf, family), table in self._tables.items():
+                width = FAMILY_WIDTH[family]
+                for length, by_length in table.items():
+                    shift = width - length
+                    for bits, history in by_length.items():
+                        entry_version, result = history[-1]
+                        if entry_version > version:
+                            result = _value_at(history, version)
+                        if result is not None:
+                            append(Route(vrf, family, length, bits << shift, result))
         # no two routes share vrf, family, length and prefix, so whole tuples sort as those four fields do
         routes.sort()
         if version <= self.latest:
