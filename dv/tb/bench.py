@@ -42,9 +42,11 @@ def known_bits(handle):
 
 
 def read(handle):
-    number = known_bits(handle)
-    if number is not None:
-        return number
+    if type(handle) in _BIT_STRINGS:
+        try:
+            return int(handle._handle.get_signal_val_binstr(), 2)
+        except ValueError:
+            pass
     value = handle.value
     try:
         return int(value)
@@ -53,9 +55,11 @@ def read(handle):
 
 
 def read_vector(handle):
-    number = known_bits(handle)
-    if number is not None:
-        return number
+    if type(handle) in _BIT_STRINGS:
+        try:
+            return int(handle._handle.get_signal_val_binstr(), 2)
+        except ValueError:
+            pass
     value = handle.value
     try:
         return value.to_unsigned()

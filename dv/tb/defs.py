@@ -34,6 +34,9 @@ def read_includes(folder=INCLUDE):
 
 OM = read_includes()
 
+# module attributes, so that per-cycle code reads them without a call of __getattr__
+globals().update({name: number for name, number in OM.items() if name not in globals()})
+
 
 def __getattr__(name):
     try:

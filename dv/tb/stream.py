@@ -6,7 +6,7 @@ from collections import deque
 from model.omodel import urpf
 
 from . import defs
-from .bench import read, read_vector
+from .bench import Pin, read, read_vector
 
 CREDITS = defs.OM_RESULT_CREDITS
 
@@ -58,11 +58,9 @@ class KeyDriver:
         self.bench = bench
         self.rng = bench.rng
         dut = bench.dut
-        self.tvalid = dut.s_key_tvalid
+        self.tvalid = Pin(dut.s_key_tvalid, 0)
         self.tready = dut.s_key_tready
-        self.tdata = dut.s_key_tdata
-        self.tvalid.value = 0
-        self.tdata.value = 0
+        self.tdata = Pin(dut.s_key_tdata, 0)
         # flow hashes have a generator of their own, so that drawing them changes no other random choice of a test
         self.hash_rng = random.Random(bench.seed ^ 0x5EED_F10E)
         self.queue = deque()
@@ -120,10 +118,10 @@ class KeyDriver:
                 self.current = lookup
                 lookup.tag = self.next_tag
                 self.next_tag = (self.next_tag + 1) & 0xFFFF
-                self.tdata.value = self.encode(lookup)
+                self.tdata.set(self.encode(lookup))
         valid = 1 if self.current is not None else 0
         if valid != self.valid:
-            self.tvalid.value = valid
+            self.tvalid.set(valid)
             self.valid = valid
 
     def encode(self, lookup):
@@ -192,10 +190,9 @@ class ResultSink:
         self.rng = bench.rng
         dut = bench.dut
         self.tvalid = dut.m_res_tvalid
-        self.tready = dut.m_res_tready
+        self.tready = Pin(dut.m_res_tready, 0)
         self.tdata = dut.m_res_tdata
         self.on_result = on_result
-        self.tready.value = 0
         self.pending = deque()
         self.ready = 0
         self.ready_chance = 1.0
@@ -239,7 +236,7 @@ class ResultSink:
         else:
             ready = 1 if self.ready_chance >= 1.0 or self.rng.random() < self.ready_chance else 0
         if ready != self.ready:
-            self.tready.value = ready
+            self.tready.set(ready)
             self.ready = ready
 
     def sample(self, edge):
