@@ -95,11 +95,18 @@ def slot_offset(mixed, size):
     return (mixed * size) >> HASH_BITS
 
 
+_LANES = []
+
+
 def slot_counts(size, seed=0):
     """Number of the 65,536 flow hashes that choose each slot of a group of size slots, mixed with seed."""
+    # L of every 16-bit value, made once, so that mixing all flow hashes takes two table reads each
+    if not _LANES:
+        _LANES.extend(lane(value) for value in range(HASH_VALUES))
+    lanes = _LANES
     counts = [0] * size
-    for flow_hash in range(HASH_VALUES):
-        counts[slot_offset(mix(flow_hash, seed), size)] += 1
+    for mixed in [lanes[(value + seed) & HASH_MASK] for value in lanes]:
+        counts[(mixed * size) >> HASH_BITS] += 1
     return counts
 
 

@@ -1,5 +1,6 @@
 """Directory hash and hash-and-displace slot assignment."""
 
+import functools
 import random
 
 MASK40 = (1 << 40) - 1
@@ -20,6 +21,8 @@ def mix(key):
     return y >> 28, (y >> 14) & 0x3FFF, y & 0x3FFF
 
 
+# a run multiplies the same displacement and key hash over and over, in the walk of every key of a bin
+@functools.lru_cache(maxsize=1 << 16)
 def gf_mul(a, b):
     product = 0
     while b:

@@ -32,6 +32,7 @@ class Image:
     member_kinds: dict = field(default_factory=dict)  # member word index -> "posted" or "committed"
 
 
+STATUS_CODES = {HIT: ecmp.HIT, MISS: ecmp.MISS, POISON: ecmp.POISON}
 POISON_CAUSES = ("record", "node word", "continuation word", "map fault", "format error")
 SUFFIX_BUCKETS = ((0, 0), (1, 15), (16, 31), (32, 63), (64, 95), (96, 119), (120, 127))
 
@@ -170,7 +171,7 @@ class Walker:
             raise FormatError(f"pointer {pointer:#x} out of range", "map fault")
         if self.image.tile_map[level][tile] != engine:
             raise FormatError(f"map fault: level {level} tile {tile} not mapped to engine {engine}", "map fault")
-        if ("word", level, tile, word) in self.damaged:
+        if self.damaged and ("word", level, tile, word) in self.damaged:
             raise FormatError(f"uncorrectable {kind} at level {level} tile {tile} word {word}", kind)
         return self.image.words.get((level, tile, word), 0)
 
@@ -234,7 +235,7 @@ class Walker:
     def resolve(self, answer, mixed, window, group_bits, damaged=frozenset()):
         """ecmp.resolve of a walked answer over the image's group and member tables; damaged places
         ("group", number) and ("member", word), of the walker or given, read as uncorrectable."""
-        status = {HIT: ecmp.HIT, MISS: ecmp.MISS, POISON: ecmp.POISON}[answer[0]]
+        status = STATUS_CODES[answer[0]]
         readers = ecmp.table_readers(self.image.groups, self.image.members, self.damaged | set(damaged))
         return ecmp.resolve((status,) + tuple(answer[1:]), mixed, window, group_bits, *readers)
 
