@@ -592,25 +592,19 @@ class Builder:
             return found
 
         def run_block(run):
-            found = blocks.get(("run", run))
-            if found is None:
-                found = measure(("run", run), runs[run], 1)
-            return found
+            return blocks.get(("run", run)) or measure(("run", run), runs[run], 1)
 
         # A block from the low end holds its regions' entries in region order; one from the high end holds its
         # upper half's entries ahead of its lower half's, as the merge grows it downwards. A block inside one
         # run holds that run's entries, as each of its regions does.
         def low_block(start, size):
-            first = right(starts, start) - 1
-            if size == 1:
-                return run_block(first)
             found = blocks.get((start, size))
             if found is None:
+                first = right(starts, start) - 1
                 last = right(starts, start + size - 1)
                 if last - first == 1:
-                    found = blocks.get((first, -size))
-                    if found is None:
-                        found = measure((first, -size), runs[first], size)
+                    key = ("run", first) if size == 1 else (first, -size)
+                    found = blocks.get(key) or measure(key, runs[first], size)
                     blocks[(start, size)] = found
                 else:
                     found = measure((start, size), _union([run for run in runs[first:last] if run]), size)
@@ -647,11 +641,17 @@ class Builder:
             size = 1
             own = cost_of(low_block(position, 1))
             while own is not None and position % (size * 2) == 0 and position + size * 2 <= count:
-                other_cost = cost_of(low_block(position + size, size))
+                other_cost = low_block(position + size, size)[1]
                 if other_cost is None:
                     break
-                merged_cost = cost_of(low_block(position, size * 2))
-                if merged_cost is None or merged_cost > max(own, other_cost):
+                if whole and other_cost < 1.0:
+                    other_cost = 1.0
+                merged_cost = low_block(position, size * 2)[1]
+                if merged_cost is None:
+                    break
+                if whole and merged_cost < 1.0:
+                    merged_cost = 1.0
+                if merged_cost > max(own, other_cost):
                     break
                 own = merged_cost
                 size *= 2
@@ -667,11 +667,17 @@ class Builder:
             size = 1
             own = cost_of(low_block(end - 1, 1))
             while own is not None and (end - size * 2) % (size * 2) == 0 and end - size * 2 >= low_end:
-                other_cost = cost_of(low_block(end - size * 2, size))
+                other_cost = low_block(end - size * 2, size)[1]
                 if other_cost is None:
                     break
-                merged_cost = cost_of(high_block(end, size * 2))
-                if merged_cost is None or merged_cost > max(own, other_cost):
+                if whole and other_cost < 1.0:
+                    other_cost = 1.0
+                merged_cost = high_block(end, size * 2)[1]
+                if merged_cost is None:
+                    break
+                if whole and merged_cost < 1.0:
+                    merged_cost = 1.0
+                if merged_cost > max(own, other_cost):
                     break
                 own = merged_cost
                 size *= 2
