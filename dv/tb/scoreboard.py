@@ -442,12 +442,11 @@ class Scoreboard:
             runs.append(runs_of(profile, answer, high_version))
 
         start = max(lookup.low, self.low)
-        cause = f"key {lookup.describe()} got {show(got)}"
         pair = len(runs) == 2
         if pair:
             self.pairs_checked += 1
         if single:
-            self._advance(start, edge, cause)
+            self._advance(start, edge, lookup, got)
             return
         joint = meet(*runs) if pair else runs[0]
         states = self.ring.states
@@ -456,13 +455,13 @@ class Scoreboard:
             if touches(joint, state):
                 if pair:
                     self.pairs_one_version += 1
-                self._advance(commits, edge, cause)
+                self._advance(commits, edge, lookup, got)
                 return
             # between the commits of one version each key sees the version before or after it, so the two halves,
             # which see the same commits, may answer from each of the two
             if pair and state[0] < state[1] and touches(runs[0], state) and touches(runs[1], state):
                 self.pairs_between += 1
-                self._advance(commits, edge, cause)
+                self._advance(commits, edge, lookup, got)
                 return
         listed = ", ".join(f"{number}: {self.ring.states[number]}" for number in range(lookup.low, lookup.high + 1))
         if pair and not joint:
@@ -539,11 +538,11 @@ class Scoreboard:
         self.reasons[reason] += 1
         self.cover.count_source(lookup, source, reason, window)
 
-    def _advance(self, commits, edge, cause):
+    def _advance(self, commits, edge, lookup, got):
         if commits > self.low:
             self.low = commits
             self.low_edge = edge
-            self.low_cause = cause
+            self.low_cause = f"key {lookup.describe()} got {show(got)}"
 
     def _window(self, first, last):
         key = (first, last)
