@@ -12,7 +12,7 @@ import time
 import cocotb
 from cocotb.clock import Clock
 from cocotb._gpi_triggers import current_gpi_trigger
-from cocotb.handle import LogicArrayObject, LogicObject, _GPISetAction, _schedule_write
+from cocotb.handle import LogicArrayObject, LogicObject, PackedObject, _GPISetAction, _schedule_write
 from cocotb.triggers import Event, FallingEdge, ReadOnly
 
 CLOCK_PS = 2500
@@ -27,8 +27,10 @@ class TestFailure(AssertionError):
 
 
 # logic signals are read as bit strings straight from the simulator, which skips building a Logic or LogicArray
-# every cycle; a string with any digit other than 0 and 1 takes the handle's own value and its conversion
-_BIT_STRINGS = (LogicObject, LogicArrayObject)
+# every cycle; a string with any digit other than 0 and 1 takes the handle's own value and its conversion. The
+# simulator gives the top level's vector ports as packed objects.
+_BIT_STRINGS = (LogicObject, LogicArrayObject, PackedObject)
+_VECTORS = (LogicArrayObject, PackedObject)
 
 
 def known_bits(handle):
@@ -86,7 +88,7 @@ class Pin:
             self._text = True
             self._width = 1
             self._high = 1
-        elif kind is LogicArrayObject:
+        elif kind in _VECTORS:
             self._width = len(handle)
             self._high = handle._max_val
             self._text = self._width > 32
