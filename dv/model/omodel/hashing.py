@@ -12,6 +12,8 @@ def hash_key(vrf, family, bin_bits):
     return (vrf << 25) | (family << 24) | bin_bits
 
 
+# every key of a bin mixes the same hash key
+@functools.lru_cache(maxsize=1 << 16)
 def mix(key):
     """(g, h1, h2) of a 37-bit hash key."""
     y = key & MASK40

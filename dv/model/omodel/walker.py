@@ -198,7 +198,7 @@ class Walker:
         d1 = displacement & 0x3FFF
         slot = (h1 ^ gf_mul(d0, h2) ^ d1) & ((1 << image.record_bits) - 1)
         self.note("width", family, width)
-        if ("record", slot) in self.damaged:
+        if self.damaged and ("record", slot) in self.damaged:
             raise FormatError(f"uncorrectable record at slot {slot:#x}", "record")
         record = image.records.get(slot, 0)
         bin_hit = (record >> 191 & 1 == 1 and record >> 179 & 0xFFF == vrf
