@@ -1,5 +1,6 @@
 """Directory hash and hash-and-displace slot assignment."""
 
+import functools
 import random
 
 MASK40 = (1 << 40) - 1
@@ -11,6 +12,8 @@ def hash_key(vrf, family, bin_bits):
     return (vrf << 25) | (family << 24) | bin_bits
 
 
+# every key of a bin mixes the same hash key
+@functools.lru_cache(maxsize=1 << 16)
 def mix(key):
     """(g, h1, h2) of a 37-bit hash key."""
     y = key & MASK40
@@ -20,6 +23,8 @@ def mix(key):
     return y >> 28, (y >> 14) & 0x3FFF, y & 0x3FFF
 
 
+# a run multiplies the same displacement and key hash over and over, in the walk of every key of a bin
+@functools.lru_cache(maxsize=1 << 16)
 def gf_mul(a, b):
     product = 0
     while b:
