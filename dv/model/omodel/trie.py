@@ -210,17 +210,7 @@ def prune(entries, depth, checked):
 
 def shape(entries, checked):
     """(count, width) of a region after pruning, without building the list."""
-    count = 0
-    width = 0
-    covered = False
-    for entry in entries:
-        length = entry[1]
-        if length <= checked:
-            covered = True
-        else:
-            count += 1
-            if length - checked > width:
-                width = length - checked
+    count, covered, width = shape_parts(entries, checked)
     return count + covered, width
 
 
