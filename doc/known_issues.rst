@@ -4,13 +4,30 @@ Omegna-LPM known issues
 Tests that fail on the current RTL are listed in ``dv/known_issues.txt`` (none at present). Features not yet built,
 targets not yet measured, and weaknesses found:
 
-- ``.ci/run`` does not fit two cores. Held to two cores (``taskset -c 0,1``) on a clean clone with an empty home
-  folder, its run took 142 min (8,502 s), closing line 170 passed, 0 failed, exit 0 (commit 6e0e5bf); formal 0 to 12 min (452 s CPU); test 20 to 109 min (5,521 s CPU); lint-format 30 to 30 min (2 s CPU); lint-full 30 to 32 min (83 s CPU); lint-sim 32 to 33 min (67 s CPU); lint-pnr 33 to 34 min (70 s CPU); elab 35 to 35 min (3 s CPU); model-test 35 to 38 min (125 s CPU); cover 109 to 109 min; coverage 38 to 142 min (7,231 s CPU, with all model builds but the two of om_top); mutants 110 to 124 min (803 s CPU). The target is 100 minutes and CI's limit 120, so a machine with two cores cannot
-  land a change until the run is cut further. In that run the proofs still held a pool of job slots, which kept
-  the other slot idle for part of their 12 minutes (since changed to one slot). The tests and the coverage runs, each
-  about 5,500 s of CPU time, are nearly all of the run, and most of that is the testbench's Python work per simulated
-  cycle, so the next cuts have to come from there. The run was not measured on 8 cores; held to 6 cores
-  (``taskset -c 2-7``) beside the two-core run, the run of this release's tree was not finished after 29 min, when these figures were taken (commit 2b43a8a): 160 of 160 tests and 59 of 160 coverage runs done, every check that had finished passing (tests 160 passed, 0 failed) and no coverage run failed so far; formal 0 to 7 min (415 s CPU); test 0 to 27 min (4,734 s CPU); lint-format 0 to 0 min (2 s CPU); lint-full 0 to 1 min (77 s CPU); lint-sim 4 to 5 min (78 s CPU); lint-pnr 5 to 6 min (67 s CPU); elab 6 to 6 min (2 s CPU); model-test 7 to 8 min (107 s CPU); cover 27 to 27 min (0 s CPU); coverage not finished; mutants not finished.
+- ``.ci/run`` misses its time targets. Held to two cores (``taskset -c 0,1``) on a clean clone with an empty home
+  folder, its run took 127 min (7,604 s) against the target of 100, closing line 170 passed, 0 failed, exit 0 (commit
+  181e36f, before the testbench's Python work was cut); formal 0 to 6 min (355 s CPU); test 15 to 89 min (4,747 s
+  CPU); lint-format 17 to 17 min (1 s CPU); lint-full 20 to 21 min (79 s CPU); lint-sim 22 to 23 min (81 s CPU);
+  lint-pnr 23 to 25 min (75 s CPU); elab 25 to 25 min (3 s CPU); model-test 25 to 27 min (109 s CPU); cover 91 to
+  91 min; coverage 27 to 127 min (7,143 s CPU, with all model builds but the two of om_top); mutants 91 to 107 min
+  (971 s CPU); 15,047 s of CPU time in all, against 16,263 s and 142 min in the earlier measured run (commit
+  6e0e5bf). CI's limit is 120 minutes, so a machine with two cores still cannot land a change.
+  On 8 cores this tree was not measured. CI's own run of the previous tree (commit e39e57c) took 34 min (2,050 s)
+  against the target of 30, close to the 2-core run's CPU time spread over 8 cores.
+  The run is bound by CPU time on both machines, and by profiles of ``top_rate75`` the simulators, not the testbench,
+  take most of it: the simulator's compiled design and run time 78% of the test's CPU time and Python 17%, and on
+  Verilator's coverage model the model 80% and Python 17% (a Verilator run of a top-level test takes about one and a
+  half times as long as the simulator's). The cuts made (one simulation thread, cocotb's settings read in the
+  runner's own process, coverage models compiled one file per job and at ``-O0`` where few rows share them, the
+  builder's and scoreboard's Python work) each take a few percent. The coverage runs of the 79 top-level rows took
+  4,542 s in the two-core run, and the model of ``om_top`` at the place-and-route geometry, which only three of them
+  run, about 600 s more, a third of the run. Merged from the unit rows alone, the coverage report of that run gives
+  the same figures for every unit but om_dir (220 of 221 lines instead of 221), om_upd (663 of 668 lines and 253 of
+  254 branches instead of 667 and 254) and om_top (no point), and three top-level rows (``top_update_stream``,
+  ``top_ecc``, ``top_ring_reset_cpl_queued``, 122 s together) reach every point that only top-level rows reach.
+  Running the coverage of those three alone would bring the two-core run to about 85 minutes by these CPU times, but
+  it would drop the second run of 76 top-level tests on Verilator, with their checks and assertions, so it is left
+  to a decision on what the coverage check must run.
 - A bound checker that ends a run without having seen its reset low fails the test, but the check is made once per
   simulation run, so in a run of several test functions the first reset arms the checkers for all of them.
 - A poisoned source answer is tested from a memory-level word, a bin record, a displacement entry and a VRF default

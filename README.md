@@ -107,8 +107,8 @@ tests, and `tools/README.rst` names the tool and version behind each step.
 | Spread of a weighted group: each member's share of random flow hashes against its weight | two slots of a group receive numbers of mixed hash values that differ by at most one (checked over all 65,536 values); shares from traffic reported | the bound holds exactly for every size checked (verification document, section ECMP spread); from traffic, the largest deviation of a member's share from its weight is 1.9 standard errors over 14 members of 4 groups, 2.2 over 21 members and 0.9 over 8 members | `make model-test`, `make test` (`top_rate75_incremental`, `top_ecmp_random_29k`, `top_ecmp_random_58k`) |
 | Each tile gets a write slot at 75% load and above | at least once every 64 cycles | while anything waits no run of lookup slots is longer than BUBBLE (63 after reset), with or without uRPF; keys without uRPF see the bubble after 62 | `make test` (`kin_unit`, `top_urpf_pairs_meet`, `top_latency`), `make formal` (om_kin) |
 | A memory level's scrub pass beside a steady posted stream to one tile at 75% load, with a planted single-bit error in that tile | within the specification's bound with updates waiting (1,361,528 cycles at BUBBLE 63), error corrected; no stall and a node word every 4 cycles | first pass in 7,051 cycles, error corrected; no stall; 0.387 node words per cycle | `make test` (`top_scrub_posted_stream`) |
-| `.ci/run` on a clean clone with an empty home folder, held to 2 cores (`taskset -c 0,1`) | at most 100 minutes | not met: 142 min (8,502 s), closing line 170 passed, 0 failed, exit 0 (commit 6e0e5bf); formal 0 to 12 min (452 s CPU); test 20 to 109 min (5,521 s CPU); lint-format 30 to 30 min (2 s CPU); lint-full 30 to 32 min (83 s CPU); lint-sim 32 to 33 min (67 s CPU); lint-pnr 33 to 34 min (70 s CPU); elab 35 to 35 min (3 s CPU); model-test 35 to 38 min (125 s CPU); cover 109 to 109 min; coverage 38 to 142 min (7,231 s CPU, with all model builds but the two of om_top); mutants 110 to 124 min (803 s CPU) (see the known issues) | `.ci/run` |
-| The same on 8 cores | at most 30 minutes | not measured on 8 cores: held to 6 cores (`taskset -c 2-7`) beside the 2-core run, not finished after 29 min, when these figures were taken (commit 2b43a8a): 160 of 160 tests and 59 of 160 coverage runs done, every check that had finished passing (tests 160 passed, 0 failed) and no coverage run failed so far; formal 0 to 7 min (415 s CPU); test 0 to 27 min (4,734 s CPU); lint-format 0 to 0 min (2 s CPU); lint-full 0 to 1 min (77 s CPU); lint-sim 4 to 5 min (78 s CPU); lint-pnr 5 to 6 min (67 s CPU); elab 6 to 6 min (2 s CPU); model-test 7 to 8 min (107 s CPU); cover 27 to 27 min (0 s CPU); coverage not finished; mutants not finished | `.ci/run` |
+| `.ci/run` on a clean clone with an empty home folder, held to 2 cores (`taskset -c 0,1`) | at most 100 minutes | not met: 127 min (7,604 s), closing line 170 passed, 0 failed, exit 0 (commit 181e36f, before the testbench's Python work was cut); formal 0 to 6 min (355 s CPU); test 15 to 89 min (4,747 s CPU); lint-format 17 to 17 min (1 s CPU); lint-full 20 to 21 min (79 s CPU); lint-sim 22 to 23 min (81 s CPU); lint-pnr 23 to 25 min (75 s CPU); elab 25 to 25 min (3 s CPU); model-test 25 to 27 min (109 s CPU); cover 91 to 91 min; coverage 27 to 127 min (7,143 s CPU, with all model builds but the two of om_top); mutants 91 to 107 min (971 s CPU); 15,047 s of CPU time in all (see the known issues) | `.ci/run` |
+| The same on 8 cores | at most 30 minutes | not measured on 8 cores for this tree; CI's own run of the previous tree (commit e39e57c) took 34 min (2,050 s), which by the CPU times of the 2-core run is about what 8 cores give (see the known issues) | `.ci/run` |
 | Test-plan cover points | none at zero | 145 points (14 of them for uRPF verdicts and source answers, 23 for ECMP), none at zero | `make cover` |
 | Proofs | proved, or bounded with the depth stated | 12 proved (two of om_ecmp's table scheduling); the update engine, with the two ECMP commands, bounded to depth 24 | `make formal` |
 | Worst setup slack, full geometry, ASAP7 slow corner, 400 MHz | not negative | +141 ps by ideal clocks before buffering; +129 ps by the synthesis tool's layout estimate (see the known issues) | `make synth` |
