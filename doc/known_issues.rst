@@ -13,7 +13,10 @@ targets not yet measured, and weaknesses found:
   (971 s CPU); 15,047 s of CPU time in all, against 16,263 s and 142 min in the earlier measured run (commit
   6e0e5bf). CI's limit is 120 minutes, so a machine with two cores still cannot land a change.
   On 8 cores this tree was not measured. CI's own run of the previous tree (commit e39e57c) took 34 min (2,050 s)
-  against the target of 30, close to the 2-core run's CPU time spread over 8 cores.
+  against the target of 30. Held to 6 cores (``taskset -c 2-7``) beside other work, the tree with the testbench's
+  Python work cut (commit decf136) took 53 min (3,203 s), closing line 170 passed, 0 failed, exit 0, with 13,504 s
+  of CPU time in all (formal 398 s, test 4,344 s, coverage 6,297 s, mutants 826 s), a tenth less than the two-core
+  run's tree. Spread over 8 cores that is about 28 minutes and over 2 about 113, neither measured.
   The run is bound by CPU time on both machines, and by profiles of ``top_rate75`` the simulators, not the testbench,
   take most of it: the simulator's compiled design and run time 78% of the test's CPU time and Python 17%, and on
   Verilator's coverage model the model 80% and Python 17% (a Verilator run of a top-level test takes about one and a

@@ -108,7 +108,7 @@ tests, and `tools/README.rst` names the tool and version behind each step.
 | Each tile gets a write slot at 75% load and above | at least once every 64 cycles | while anything waits no run of lookup slots is longer than BUBBLE (63 after reset), with or without uRPF; keys without uRPF see the bubble after 62 | `make test` (`kin_unit`, `top_urpf_pairs_meet`, `top_latency`), `make formal` (om_kin) |
 | A memory level's scrub pass beside a steady posted stream to one tile at 75% load, with a planted single-bit error in that tile | within the specification's bound with updates waiting (1,361,528 cycles at BUBBLE 63), error corrected; no stall and a node word every 4 cycles | first pass in 7,051 cycles, error corrected; no stall; 0.387 node words per cycle | `make test` (`top_scrub_posted_stream`) |
 | `.ci/run` on a clean clone with an empty home folder, held to 2 cores (`taskset -c 0,1`) | at most 100 minutes | not met: 127 min (7,604 s), closing line 170 passed, 0 failed, exit 0 (commit 181e36f, before the testbench's Python work was cut); formal 0 to 6 min (355 s CPU); test 15 to 89 min (4,747 s CPU); lint-format 17 to 17 min (1 s CPU); lint-full 20 to 21 min (79 s CPU); lint-sim 22 to 23 min (81 s CPU); lint-pnr 23 to 25 min (75 s CPU); elab 25 to 25 min (3 s CPU); model-test 25 to 27 min (109 s CPU); cover 91 to 91 min; coverage 27 to 127 min (7,143 s CPU, with all model builds but the two of om_top); mutants 91 to 107 min (971 s CPU); 15,047 s of CPU time in all (see the known issues) | `.ci/run` |
-| The same on 8 cores | at most 30 minutes | not measured on 8 cores for this tree; CI's own run of the previous tree (commit e39e57c) took 34 min (2,050 s), which by the CPU times of the 2-core run is about what 8 cores give (see the known issues) | `.ci/run` |
+| The same on 8 cores | at most 30 minutes | not measured on 8 cores for this tree; CI's own run of the previous tree (commit e39e57c) took 34 min (2,050 s). Held to 6 cores (`taskset -c 2-7`) beside other work, with the testbench's Python work cut (commit decf136): 53 min (3,203 s), closing line 170 passed, 0 failed, exit 0; formal 0 to 16 min (398 s CPU); test 0 to 39 min (4,344 s CPU); lint-format 0 to 0 min (1 s CPU); lint-full 0 to 5 min (77 s CPU); lint-sim 4 to 6 min (68 s CPU); lint-pnr 6 to 9 min (61 s CPU); elab 9 to 9 min (2 s CPU); model-test 9 to 13 min (83 s CPU); cover 39 to 39 min; coverage 15 to 53 min (6,297 s CPU); mutants 39 to 48 min (826 s CPU); 13,504 s of CPU time in all (see the known issues) | `.ci/run` |
 | Test-plan cover points | none at zero | 145 points (14 of them for uRPF verdicts and source answers, 23 for ECMP), none at zero | `make cover` |
 | Proofs | proved, or bounded with the depth stated | 12 proved (two of om_ecmp's table scheduling); the update engine, with the two ECMP commands, bounded to depth 24 | `make formal` |
 | Worst setup slack, full geometry, ASAP7 slow corner, 400 MHz | not negative | +141 ps by ideal clocks before buffering; +129 ps by the synthesis tool's layout estimate (see the known issues) | `make synth` |
