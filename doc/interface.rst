@@ -9,7 +9,8 @@ an update, and every lookup answers from exactly one committed version of the ta
 lookup of its source address, for a loose unicast reverse-path-forwarding (uRPF) check; such a key takes two
 lookup slots and its result carries both answers and a verdict. A route may name a weighted ECMP group instead of
 a next hop, and the block then returns the result index of one member of the group, chosen from a flow hash that
-the key carries.
+the key carries. A key may also be classified against an ordered list of five-tuple rules, an ACL, and its result
+then carries the number of the first rule that matches.
 
 This document specifies everything that is visible at the ports and in the registers. Field positions are given
 once here and are repeated, as named constants, in the include files of the RTL (``rtl/include``).
@@ -66,10 +67,21 @@ The design has eight memory levels and four group engines at every size. The oth
      - 14
      - 12
      - 10
+   * - ``ACL_WORD_BITS`` (words per ACL level)
+     - 10
+     - 8
+     - 6
+   * - ``ACL_ROW_BITS`` (rows per rule bank)
+     - 9
+     - 7
+     - 5
 
 Short-prefix entries (256) and VRF defaults (8,192) are the same at every size. A pointer is 14 bits at every size,
 tile in bits 13:10 and word in bits 9:0. A pointer whose tile is not below 2^TILE_BITS or whose word is not below
 2^WORD_BITS is out of range.
+
+The ACL root table (128 entries), the eight ACL levels and the sixteen rule banks are present at every size. At the
+full size the ACL levels hold 8,192 words (256 KiB of data) and the rule banks 8,192 rules (384 KiB of data).
 
 Ports
 -----
@@ -97,7 +109,7 @@ There is one clock and one active-low asynchronous reset.
      - Key stream handshake
    * - ``s_key_tdata``
      - in
-     - 304
+     - 352
      - Key, packed as below
    * - ``m_res_tvalid``, ``m_res_tready``
      - out, in
@@ -105,7 +117,7 @@ There is one clock and one active-low asynchronous reset.
      - Result stream handshake
    * - ``m_res_tdata``
      - out
-     - 96
+     - 112
      - Result, packed as below
    * - ``s_axil_*``
      - slave
@@ -153,10 +165,29 @@ Key and result packing
      - Ignored
    * - key
      - 287:160
-     - Source address, in the key's VRF and family; an IPv4 source is in bits 191:160 (ignored when URPF is 0)
+     - Source address, in the key's VRF and family; an IPv4 source is in bits 191:160 (ignored unless the key has
+       URPF set or is classified)
    * - key
      - 303:288
      - Flow hash, computed by the forwarding pipe over the packet's flow (see `ECMP resolution`_)
+   * - key
+     - 311:304
+     - Protocol (ignored unless the key is classified)
+   * - key
+     - 327:312
+     - Source port (ignored unless the key is classified)
+   * - key
+     - 343:328
+     - Destination port (ignored unless the key is classified)
+   * - key
+     - 349:344
+     - ACL number (ignored unless the key is classified)
+   * - key
+     - 350
+     - CLASSIFY: 1 asks for classification against the ACL of this number and the key's family
+   * - key
+     - 351
+     - Ignored
    * - result
      - 19:0
      - Result index (0 unless the status is hit)
@@ -191,10 +222,17 @@ Key and result packing
      - 91:80
      - ECMP group number (0 unless the result is resolved or its status is empty group)
    * - result
-     - 95:92
+     - 93:92
+     - ACL status: 0 not classified, 1 match, 2 no match, 3 poison
+   * - result
+     - 95:94
      - Zero
+   * - result
+     - 111:96
+     - Rule number (0 unless the ACL status is match)
 
-Bits 79:48 are zero for a key whose URPF bit is 0. The matched length is the route's length for a hit, resolved or
+Bits 79:48 are zero for a key whose URPF bit is 0. Bits 111:92 are zero for a key that is not classified (see
+`Classified keys`_). The matched length is the route's length for a hit, resolved or
 not, and for an empty group; it is 0 for a miss and a poisoned result. Results leave in key order, one per key. A transfer on either stream follows the AXI4-Stream rules: once tvalid is high, tdata
 holds until the transfer.
 
@@ -202,8 +240,8 @@ Latency and rate
 ~~~~~~~~~~~~~~~~
 
 With ``m_res_tready`` held high, the result of a key that transfers at clock edge *n* transfers at edge *n* + 56.
-The latency is 56 cycles for every key, with or without uRPF, resolved through an ECMP group or not, and for every
-table, configuration and update activity. The key port can accept a key in every cycle. The only flow control is at the key port: ``s_key_tready``
+The latency is 56 cycles for every key, with or without uRPF, resolved through an ECMP group or not, classified or
+not, and for every table, ACL, configuration and update activity. The key port can accept a key in every cycle. The only flow control is at the key port: ``s_key_tready``
 is low when
 
 * the cycle is the second slot of a key with uRPF (see `Source lookup`_);
@@ -223,13 +261,16 @@ Reset
 The reset clears every register, counter, FIFO and queue, the tile map (to its reset value), the displacement bank
 select and the ring state. During reset ``s_key_tready``, ``m_res_tvalid``, every AXI4-Lite ready and valid, every
 AXI4 master valid and ``irq`` are low. After reset a clearing sweep writes every RAM (tiles, bin records, both
-displacement banks, VRF defaults, ECMP group entries and member words) with zero data and valid check bits, so every
-group has size 0 after reset; short-prefix entries are reset to invalid.
+displacement banks, VRF defaults, ECMP group entries and member words, ACL root entries, ACL words and rule rows)
+with zero data and valid check bits, so every group has size 0 and every ACL root entry is empty without a catch-all
+after reset; short-prefix entries are reset to invalid.
 ``STATUS.INIT_DONE`` rises when the sweep is done.
 
 During the sweep the AXI4-Lite port works normally. The AXI4 master issues nothing, and a write to ``CMD_PROD`` is
 kept, so commands posted then are fetched only after the sweep. The key port is closed until the sweep is done and
-``CTRL.LOOKUP_EN`` is 1. The sweep takes at most 8,192 cycles.
+``CTRL.LOOKUP_EN`` is 1. The sweep takes at most 8,192 cycles. The ACL RAMs are cleared in parallel with the others,
+in 2^ACL_WORD_BITS cycles for the levels, 2^ACL_ROW_BITS for the rule banks and 128 for the root table, so they do
+not lengthen it.
 
 The block has one clock domain, so a reset always resets all of it. A key, an AXI4-Lite access or a doorbell in the
 first cycle after the sweep is handled normally.
@@ -731,6 +772,431 @@ the ``ECMP_SEED`` value of the cycle after the edge at which it transfers (stage
 accepts a seed write already uses the new seed. The group table is read in stage 49 and the member table in stage 52
 (see `Versions`_ for the commits that write them).
 
+ACL classification
+------------------
+
+A key may ask to be classified against one of 64 access control lists (ACLs) of its family. An ACL is an ordered
+list of rules on the five-tuple, and its answer for a key is the first rule of the list that matches the key, or no
+match. The block returns the rule's 16-bit number in the key's result, at the same latency as every result. What a
+rule number stands for (permit, deny, police, mirror) is left to the forwarding pipe, like the next hop of a result
+index.
+
+Each ACL of each family is stored as a decision tree. A root entry names the tree's first word and may hold a
+catch-all rule. Node words cut the key space on one or two fields of the five-tuple, and leaf words name blocks of
+1 to 16 rules in the rule RAM. A key walks its tree from the root entry down to one block, and the rules of the
+block are compared with the key in parallel. The tree has eight levels, each a RAM of 2^ACL_WORD_BITS words of 256
+data bits, and the rule RAM has sixteen banks of 2^ACL_ROW_BITS rows of 384 data bits (six codewords), one rule per
+row and bank. ACL words and rule rows follow the Conventions like every other word.
+
+Classified keys
+~~~~~~~~~~~~~~~
+
+A key is classified when its CLASSIFY bit is 1 and ``ACL_CTRL.ENABLE`` is 1 in the cycle after the edge at which the
+key transfers (stage 0), so a key that transfers at the edge that accepts a write of ``ACL_CTRL`` already uses the
+new value. A key with uRPF is classified in its destination half, and its source half reads no ACL RAM. A key that is
+not classified gets ACL status 0 and rule number 0 and reads no ACL RAM.
+
+The five-tuple of a classified key is taken from its key beat: the source address, the destination address, the
+protocol, the source port and the destination port. Both addresses are normalized as in the Conventions, so an
+IPv4 address sits in positions 0 to 31 of its 128-bit field (bits 127:96, the first octet in bits 127:120) and
+positions 32 to 127 are zero. The key's family and ACL number select the root entry at index family × 64 + ACL
+number. Ports and protocol are used as given, whatever the protocol.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ACL status
+     - Meaning
+     - Rule number
+   * - 0, not classified
+     - The key did not ask for classification, or classification was disabled
+     - 0
+   * - 1, match
+     - A rule of the key's block matched, or the catch-all answered
+     - The rule's number
+   * - 2, no match
+     - No rule of the block matched, or the walk ended at an empty reference, and the root entry has no catch-all
+     - 0
+   * - 3, poison
+     - The walk met a format error or an uncorrectable word (see `ACL format checks`_)
+     - 0
+
+The ACL answer and the route lookup are independent. A poisoned ACL answer never changes the destination or source
+answer, the verdict or the ECMP resolution, and a poisoned route answer never changes the ACL answer.
+
+Rules
+~~~~~
+
+A rule belongs to one family and holds a source prefix and a destination prefix (each a value and a length, 0 to 32
+for IPv4 and 0 to 128 for IPv6), a source and a destination port range (low and high, both included), a protocol
+value or any protocol, and a rule number. A rule matches a key of its family when all of the following hold:
+
+* key source positions 0 to *Ls* − 1 equal positions 0 to *Ls* − 1 of the source prefix, where *Ls* is the source
+  length (a length of 0 matches every source);
+* key destination positions 0 to *Ld* − 1 equal positions 0 to *Ld* − 1 of the destination prefix;
+* source port low ≤ key source port ≤ source port high;
+* destination port low ≤ key destination port ≤ destination port high;
+* the rule takes any protocol, or its protocol equals the key's.
+
+Prefix bits at and beyond a prefix's length are ignored. An ACL number names one list per family, and the answer for
+a key is the first rule of its family's list that matches the key, or no match. Software numbers the rules of an ACL
+in list order, so the answer is also the matching rule with the lowest number. The block finds that rule through
+the tree and the bank order below, and gives the same answer for every image that follows the rules in `ACL
+images`_.
+
+Root entry
+~~~~~~~~~~
+
+The root table holds 128 entries of one codeword, at index family × 64 + ACL number.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 13:0
+     - Root reference (see `References`_)
+   * - 16:14
+     - Start level *s* (0 to 7), the level of the word that the root reference names
+   * - 17
+     - Catch-all valid
+   * - 33:18
+     - Catch-all rule number
+   * - 63:34
+     - Reserved, zero
+
+References
+~~~~~~~~~~
+
+A reference is 14 bits. A leaf reference names one descriptor of a leaf word, so it spends three bits on the slot,
+and the other kinds use the same three bits as their kind.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits 13:10
+     - Kind
+     - Bits 9:0
+   * - 0000
+     - Empty
+     - Ignored
+   * - 0001
+     - Node: the node word at this word address
+     - Word
+   * - 0010 to 0111
+     - Reserved
+     - Ignored
+   * - 1\ *kkk*
+     - Leaf: descriptor *kkk* of the leaf word at this word address
+     - Word
+
+The word of a root reference is read at the start level *s*. The word of a reference held in a node word at level
+*l* is read at level *l* + 1. A word address must be below 2^ACL_WORD_BITS.
+
+ACL node word
+~~~~~~~~~~~~~
+
+A node cuts on one field (cut A) or two fields (cuts A and B) of the five-tuple, taking a slice of 1 to 4 bits in
+all, and holds one reference per child, up to 16. Children that cover equal parts of the rule list share one
+reference value, so no subtree is stored twice.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 255:254
+     - Type 1
+   * - 253:251
+     - Field of cut A
+   * - 250:244
+     - Offset of cut A
+   * - 243:241
+     - Width of cut A, *wA* (1 to 4)
+   * - 240:238
+     - Field of cut B
+   * - 237:231
+     - Offset of cut B
+   * - 230:228
+     - Width of cut B, *wB* (0 to 3, 0 for a node with one cut)
+   * - 227:224
+     - Reserved, ignored
+   * - 223:0
+     - References 0 to 15, reference *i* in bits 223 − 14\ *i* to 210 − 14\ *i*
+
+The header takes 28 bits (type 2, two cuts of 13) and the references 224, which leaves 4 of the 256 data bits
+unused.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field code
+     - Field
+     - Width *F*
+     - Position *p* of the field
+   * - 0
+     - Source address
+     - 128
+     - Position *p* of the normalized source, bit 127 − *p*
+   * - 1
+     - Destination address
+     - 128
+     - Position *p* of the normalized destination, bit 127 − *p*
+   * - 2
+     - Source port
+     - 16
+     - Bit 15 − *p* of the port
+   * - 3
+     - Destination port
+     - 16
+     - Bit 15 − *p* of the port
+   * - 4
+     - Protocol
+     - 8
+     - Bit 7 − *p* of the protocol
+   * - 5 to 7
+     - Reserved
+     -
+     -
+
+ACL leaf word
+~~~~~~~~~~~~~
+
+A leaf word holds up to eight leaf descriptors, so the leaves of up to eight regions share one word. A descriptor
+names a rule block: one row of the rule RAM and a run of consecutive banks in it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 255:254
+     - Type 2
+   * - 253:250
+     - Descriptor count *n* (1 to 8)
+   * - 249:106
+     - Descriptors 0 to 7, descriptor *k* in bits 249 − 18\ *k* to 232 − 18\ *k*
+   * - 105:0
+     - Reserved, ignored
+
+Leaf descriptor (18 bits):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 17:9
+     - Row *R*
+   * - 8:5
+     - First bank *b*
+   * - 4:0
+     - Rule count *m* (1 to 16)
+
+The block is row *R* of banks *b* to *b* + *m* − 1. It must not run past bank 15, and *R* must be below
+2^ACL_ROW_BITS. Descriptors *n* to 7 are ignored.
+
+Rule row
+~~~~~~~~
+
+A rule row is 384 data bits in six codewords. Prefixes are stored in the positions of the normalized key, so
+prefix bit 255 − *p* (source) or 127 − *p* (destination) is key position *p*, and an IPv4 prefix takes positions 0
+to 31 with the first octet in the field's top eight bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 383:382
+     - Type: 0 invalid, 1 rule, 2 and 3 reserved
+   * - 381
+     - Family: 0 IPv4, 1 IPv6
+   * - 380:373
+     - Source length *Ls*
+   * - 372:365
+     - Destination length *Ld*
+   * - 364
+     - Any protocol
+   * - 363:356
+     - Protocol (ignored when any protocol is 1)
+   * - 355:340
+     - Rule number
+   * - 339:324
+     - Source port low
+   * - 323:308
+     - Source port high
+   * - 307:292
+     - Destination port low
+   * - 291:276
+     - Destination port high
+   * - 275:256
+     - Reserved, zero
+   * - 255:128
+     - Source prefix, bit 255 at key position 0
+   * - 127:0
+     - Destination prefix, bit 127 at key position 0
+
+The commands that write rule rows check the lengths, the port ranges and the reserved bits (see `Errors on the
+ring`_). Lookups check only the type and the family.
+
+ACL walk
+~~~~~~~~
+
+A classified key is answered as follows.
+
+1. Read the root entry at index family × 64 + ACL number. Let *r* be its reference and *l* its start level.
+2. While *r* is a node reference: read the node word at word *r* of level *l*, form the child index *c* from the key
+   (below), let *r* be reference *c* of the node and let *l* be *l* + 1.
+3. If *r* is a leaf reference: read the leaf word at word *r* of level *l* and take its descriptor *kkk*. Read the
+   block that the descriptor names. The answer is the rule of the lowest bank of the block whose rule matches the
+   key, with status 1 and the rule's number.
+4. If *r* is empty, or no rule of the block matches: the catch-all rule answers, with status 1 and the catch-all
+   rule number, when the root entry's catch-all valid bit is 1. Otherwise the status is 2, no match.
+
+The walk reads each level at most once, only the levels from *s* down to its leaf word, and it reads only the banks
+of its own block. A node at level 7 would have its children at level 8, which does not exist, so a node word read at
+level 7 is a format error, and a tree whose root starts at level *s* holds at most 7 − *s* node levels above its
+leaf words.
+
+Cut rule. Let *a* be the value of the *wA* bits of the cut A field at positions *oA* to *oA* + *wA* − 1, where *oA*
+is the offset of cut A and position *oA* is the most significant bit of *a*. Let *b* be the value of the *wB* bits
+of the cut B field at positions *oB* to *oB* + *wB* − 1 in the same way, and 0 when *wB* is 0. The child index is
+
+  *c* = *a* × 2^\ *wB* + *b*
+
+so the bits of cut A are the high bits of *c*. A node has 2^(*wA* + *wB*) children and uses references 0 to
+2^(*wA* + *wB*) − 1; the other references are ignored. The two cuts may take slices of the same field. For an IPv4
+key, address positions 32 to 127 are zero.
+
+Worked example. An IPv4 key with source 198.51.100.7, destination 192.0.2.10, protocol 6, source port 49,152 and
+destination port 22 meets, at level 2, the node word
+
+  0x58D60F90_10484121_04841210_4C413104_C4138292_4A4A292C_A400034A_5E2947FF
+
+(bits 255:0, underscores between groups of 32 bits). Its header gives cut A on field 3 (destination port) at offset
+13 with width 3, and cut B on field 0 (source address) at offset 31 with width 1. Destination port 22 is 0x0016,
+whose bits at positions 13, 14 and 15 are 1, 1 and 0, so *a* = 6. Source position 31 is the last bit of
+198.51.100.7, so *b* = 1. The child index is 6 × 2 + 1 = 13. The references are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - *i*
+     - 0 to 3
+     - 4 to 7
+     - 8
+     - 9
+     - 10
+     - 11
+     - 12
+     - 13
+     - 14
+     - 15
+   * - Reference
+     - 0x0412
+     - 0x0413
+     - 0x20A4
+     - 0x24A4
+     - 0x28A4
+     - 0x2CA4
+     - 0x0000
+     - 0x34A5
+     - 0x38A5
+     - 0x07FF
+   * - Meaning
+     - Node, word 0x012
+     - Node, word 0x013
+     - Leaf, word 0x0A4, slot 0
+     - Leaf, word 0x0A4, slot 1
+     - Leaf, word 0x0A4, slot 2
+     - Leaf, word 0x0A4, slot 3
+     - Empty
+     - Leaf, word 0x0A5, slot 5
+     - Leaf, word 0x0A5, slot 6
+     - Node, word 0x3FF
+
+Reference 13 is 0x34A5, a leaf reference to slot 5 of word 0x0A5 at level 3. That leaf word is
+
+  0x9C201008_810228C1_00046002_1890C62A_90000000_00000000_00000000_00000000
+
+with seven descriptors (0x02010, 0x02204, 0x0228C, 0x04001, 0x06002, 0x06243, 0x062A9). Descriptor 5 is 0x06243:
+row 0x031, first bank 2, three rules. Banks 2, 3 and 4 of row 0x031 hold, in list order, the rows below (bits 383:0,
+one group of 16 hex digits per codeword, codeword 5 first):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bank
+     - Rule
+     - Row
+     - Matches
+   * - 2
+     - 3: any protocol from 203.0.113.0/24 to 192.0.2.0/24
+     - 0x430310000030000F_FFF0000FFFF00000_CB00710000000000_0000000000000000_C000020000000000_0000000000000000
+     - No
+   * - 3
+     - 5: protocol 6 from 198.51.100.0/24, any destination, destination port 22
+     - 0x430000600050000F_FFF0016001600000_C633640000000000_0000000000000000_0000000000000000_0000000000000000
+     - Yes
+   * - 4
+     - 9: protocol 6, any source and destination, destination port 22
+     - 0x400000600090000F_FFF0016001600000_0000000000000000_0000000000000000_0000000000000000_0000000000000000
+     - Yes
+
+The lowest matching bank is 3, so the key's result carries ACL status 1 and rule number 5.
+
+ACL format checks
+~~~~~~~~~~~~~~~~~
+
+A classified key whose walk meets any of the following gets ACL status 3 (poison) with rule number 0:
+
+* a reference of a reserved kind (bits 13:10 from 0010 to 0111), in the root entry or in the child that a node
+  selects;
+* a node or leaf reference whose word is not below 2^ACL_WORD_BITS;
+* a word whose type is 0 or 3, or whose type does not match the reference that reached it (a node reference that
+  reads a word of type 2, a leaf reference that reads a word of type 1);
+* a node word read at level 7;
+* a node with a cut A field code above 4, *wA* = 0, *wA* + *wB* > 4, or an offset of cut A plus *wA* above the
+  field's width *F*, or, when *wB* > 0, a cut B field code above 4 or an offset of cut B plus *wB* above *F*;
+* a leaf word whose descriptor count *n* is 0 or above 8, or a leaf reference whose slot is not below *n*;
+* a descriptor whose rule count *m* is 0 or above 16, whose first bank plus *m* is above 16, or whose row is not
+  below 2^ACL_ROW_BITS;
+* a rule row of the block whose type is not 1, or whose family differs from the key's;
+* an uncorrectable error in the root entry, in any codeword of an ACL word that the walk reads, or in any codeword of
+  any row of the block.
+
+A poisoned classification is poisoned whatever the rows of the block hold, even when a bank below the damaged one
+matches, and the catch-all never answers for it. Reserved fields of ACL words are not checked. A word that is
+uncorrectable is not decoded. Each error is logged under the RAM where it was found (see `Registers`_): a reference
+or cut error under the level or root table that holds the word, a descriptor error under the leaf word's level, and
+a rule row error under the rule RAM with the row's rule address. Words and rows that the walk does not read are
+never checked, and the route answer of the key is not changed by any of these errors.
+
+ACL images
+~~~~~~~~~~
+
+These rules are kept by software and the builder; the block does not check them. The region of a reference is the
+set of keys of the root's family that reach it.
+
+* A catch-all is set only for a rule that matches every key of the family and comes after every other rule of the
+  list. The builder moves such a trailing rule out of the blocks into the root entry.
+* A block holds, in list order along its banks, every rule of the ACL other than the catch-all that matches some key
+  of its leaf's region, up to and including the first rule that matches every key of the region. Rules after that
+  one can never answer and are left out. A rule that falls in several regions is stored in each of their blocks.
+* An empty reference is used only for a region in which no rule other than the catch-all matches any key.
+* Rule numbers rise in list order within an ACL.
+
+Under these rules the answer of `ACL walk`_ is the first match of the list for every key.
+
+ACL timing
+~~~~~~~~~~
+
+A classified key reads the root table in stage 2, ACL level *l* in stage 7 + 5\ *l* when its walk reaches that
+level, and the rule RAM in stage 47 when its walk ends in a block, whatever its start level. A walk that reaches its
+leaf word above level 7 carries its descriptor down to stage 47. The ACL answer joins the key's result in stage 54. The commits that write the ACL RAMs write them in
+these stages (see `Versions`_).
+
 Memory and tile map
 -------------------
 
@@ -781,9 +1247,18 @@ Commands execute in ring order.
    * - 0x08
      - Write member words
      - 1 + ⌈*n* / 4⌉
+   * - 0x09
+     - Write ACL root entry
+     - 1
+   * - 0x0A
+     - Write ACL words
+     - 1 + *n*
+   * - 0x0B
+     - Write rule rows
+     - 1 + ⌈3\ *n* / 2⌉
 
-Every command begins with the opcode in bits 7:0 of its first beat. Bits that this section calls reserved must be
-zero.
+Every command begins with the opcode in bits 7:0 of its first beat. Opcodes 0x00 and 0x0C to 0xFF are unknown.
+Bits that this section calls reserved must be zero.
 
 Write node words (0x01). Bits 11:8 hold the target count *n* (1 to 8) and bits 23:12 are reserved. Target *k*
 (0 to 7) occupies the 29 bits starting at bit 24 + 29\ *k*: level in bits 3:0, tile in bits 7:4, first word in bits
@@ -817,32 +1292,60 @@ to 64\ *i* of payload beat ⌊*j* / 4⌋, with *i* = *j* mod 4. The words after 
 Each word is written whole, both slots from the command, so a member write never reads the table. Without the commit
 flag the words are posted writes. With it the command writes exactly one word, as a commit.
 
+Write ACL root entry (0x09). Bits 13:8 hold the ACL number, bit 14 the family, bits 63:15 are reserved, bits 127:64
+hold the root entry (beat bit 64 + *i* is entry bit *i*), and bits 255:128 are reserved. Reserved bits of the entry
+must be zero. The write is always a commit.
+
+Write ACL words (0x0A). Bit 8 is the commit flag, bits 11:9 are reserved, bits 15:12 hold the level, bits 25:16 the
+first word, bits 31:26 are reserved, bits 41:32 hold the word count *n* minus one (1 to 1,024 words), and bits
+255:42 are reserved. The payload follows, one beat per word in address order, each beat the 256 data bits of the word
+(beat bit *i* is word bit *i*). The words are written as given. Without the commit flag they are posted writes. With
+it the command writes exactly one word, in place, as a commit.
+
+Write rule rows (0x0B). Bit 8 is the commit flag, bits 11:9 are reserved, bits 15:12 hold the first bank, bits 24:16
+the first row, bits 31:25 are reserved, bits 44:32 hold the row count *n* minus one (1 to 8,192 rows), and bits
+255:45 are reserved. A rule row has the rule address row × 16 + bank, and the command writes the rule addresses from
+that of its first row and bank upwards, so it fills the banks of one row before it goes on to bank 0 of the next
+row, and one command can write a whole block or a run of blocks. The payload is a stream of ⌈3\ *n* / 2⌉ beats, two
+rows to three beats: stream bit 256\ *k* + *i* is bit *i* of payload beat *k*, and row *j* of the command takes
+stream bits 384\ *j* to 384\ *j* + 383, stream bit 384\ *j* + *i* being row bit *i*. When *n* is odd, bits 255:128 of
+the last beat are ignored. Without the commit flag the rows are posted writes. With it the command writes exactly
+one row, as a commit. Each row is checked before it is written: its type must be 0 or 1 and its bits 275:256 zero,
+and a row of type 1 must have lengths of at most 32 (IPv4) or 128 (IPv6) and port ranges with low at or below high.
+The other fields of a row of type 0 are written as given.
+
 Versions
 ~~~~~~~~
 
 Writes fall into two kinds.
 
-* A *posted* write is a node-word target without the commit flag, or a member word written without the commit
-  flag. It goes to a free word, one that no lookup can reach in any version that may be in force (for a member
-  word, one that no group entry in such a version covers). Posted writes land in memory cycles that lookups leave idle, in
-  command order per level and in any order across levels.
+* A *posted* write is a node-word target without the commit flag, or a member word, an ACL word or a rule row
+  written without the commit flag. It goes to a free word, one that no lookup can reach in any version that may be
+  in force (for a member word, one that no group entry in such a version covers, and for a rule row, one that no
+  reachable leaf descriptor's block covers). Posted writes land in memory cycles that lookups leave idle, in command
+  order per RAM (each memory level, the member table, each ACL level, the rule RAM) and in any order across RAMs.
 * A *commit* is a node-word target with the commit flag (an in-place rewrite of one word), a bin record, a
-  short-prefix or VRF-default entry, a tile reassign, the bank toggle of a flip, a group entry, or a member word
-  written with the commit flag.
+  short-prefix or VRF-default entry, a tile reassign, the bank toggle of a flip, a group entry, an ACL root entry, or
+  a member word, an ACL word or a rule row written with the commit flag.
 
 Commits go into force in groups. A group is a run of commits that are consecutive in ring order, carried by one
 token. The token enters the lookup pipeline at the key port's position, in a cycle in which no key is admitted, and
 each commit of the group writes its RAM in the stage at which lookups read that RAM. A group holds at most one commit
 per RAM, where the RAMs are the node words of each level (whatever the tile), the tile map of each level, the bin
 records, the short-prefix and VRF-default entries (which share one commit queue and count as one RAM), the
-displacement bank toggle, the ECMP group table and the ECMP member table. The group table is written in stage 49 and
-the member table in stage 52, the stages at which lookups read them, so a lookup reads its group entry and its
-member word from one version.
+displacement bank toggle, the ECMP group table, the ECMP member table, the ACL root table, each ACL level and the
+rule RAM (whatever the bank). The group table is written in stage 49 and the member table in stage 52, the stages at
+which lookups read them, so a lookup reads its group entry and its member word from one version. In the same way the
+ACL root table is written in stage 2, ACL level *l* in stage 7 + 5\ *l* and the rule RAM in stage 47, so a key reads
+its root entry, its ACL words and its rule rows from one version, and a route change and an ACL change in one group
+are seen together by every key.
 
 A commit joins a group only when every posted write before it in the ring, and every posted target of its own
 command, has landed. The commit targets of a node command join only after the command's last beat has arrived with
 OKAY and the command has passed every check. The block holds their words until then, which is why a node command may
 carry at most 4 of them, each at its own level. They all join one group, so a node command goes into force whole.
+The committed word or row of a member, ACL word or rule row write is held in the same way until the command's last
+beat has arrived with OKAY and passed its checks.
 Commits join the group on offer one per cycle, in ring order and a node command's in target order, and the group
 closes, so that the next commit starts a new group:
 
@@ -889,6 +1392,13 @@ Software rules. Software must follow these rules; the block does not check them.
   entry to it, and reuses the old block only after the completion of a later fence. To move only the flows of one
   member, software rewrites the member words that hold its slots with committed one-word writes, each carrying
   both slots of its word.
+* ACL words and rule rows are reused under the same rule as node words: only when unreachable in the version in
+  force when a later fence completes. A rule row is reachable when a reachable leaf descriptor's block covers it.
+* A committed rule row keeps the type, family, prefixes, lengths, port ranges, protocol fields and rule number of the
+  row that it replaces, so it can only repair a damaged row. The tree's cuts and the rule copies in other blocks
+  depend on those fields, and a rule stored in several blocks cannot change in all of them under one token. To
+  change an ACL, software writes new rule blocks, leaf words and node words posted into free rows and words, commits
+  the topmost changed word in place or the root entry, and frees the old ones after the completion of a later fence.
 
 Flip. The block reads the whole flip, checks every payload beat and entry, and only then writes its entries into the
 inactive bank, so a flip that fails changes no bank. Its toggle is a commit. After the toggle the block copies the
@@ -987,6 +1497,34 @@ Requests that meet
    * - A write of ``ECMP_SEED`` against keys in flight
      - Each key uses the value of the cycle after the edge at which it transfers. A key that transfers at the edge
        that accepts the write uses the new seed.
+   * - A lookup read, a posted write and a scrub access on one ACL level, on the root table or on one rule bank in
+       one cycle
+     - The lookup reads. The posted write and the scrub access wait for a cycle in which that level, table or bank
+       has no read; none of them is ever read and written in one cycle. A key that is not classified, a walk that has
+       not reached a level or has left it, a source half, a token and a cycle without a key leave the ACL RAMs free in
+       their stages, and a block leaves the banks outside it free.
+   * - A token's ACL commit, the posted write at the head of that RAM's queue and a scrub access on that RAM in one
+       cycle
+     - The commit writes. The posted write and the scrub access use a later free cycle. In the rule RAM this holds for
+       the committed row's bank; the other banks stay free for posted rows and scrubbing.
+   * - ACL root, word and row commits against keys in flight
+     - Each RAM is written in the token's own slot at its read stage, so a key before the token reads the old root
+       entry, words and rows and a key after it the new ones. A key never reads parts of two versions of an ACL.
+   * - A commit against earlier posted ACL words or rule rows
+     - The commit's token enters only after those writes have landed, so a committed word or root entry never links
+       in a word or a block whose posted writes are still waiting.
+   * - Two writes to one ACL word or rule row
+     - They land in command order.
+   * - A committed rule row against keys whose blocks hold the row
+     - Keys before the token read the old row and keys after it the new row. The row keeps its match fields and rule
+       number (see `Versions`_), so only a key that read the old row while it was uncorrectable sees a difference, as
+       poison.
+   * - A write of ``ACL_CTRL`` against keys in flight
+     - Each key uses the value of the cycle after the edge at which it transfers. A key that transfers at the edge that
+       accepts the write uses the new value.
+   * - A key with uRPF and CLASSIFY
+     - The destination half is classified and the source half reads no ACL RAM. The key's one result carries the
+       destination answer, the source answer, the verdict and the ACL answer.
 
 Completions
 ~~~~~~~~~~~
@@ -1059,13 +1597,14 @@ A command is checked before any of its writes is made. The first failing check, 
        flag and the same level field. Flip: *n* = 0 or *n* > 32.
    * - 3
      - LEVEL
-     - A level of 8 or more (node target or reassign)
+     - A level of 8 or more (node target, reassign or ACL word write)
    * - 4
      - TILE
      - A tile out of range for the geometry
    * - 5
      - WORD
-     - A first word out of range, or a target that runs past the end of its tile
+     - A first word out of range, or a target that runs past the end of its tile; for an ACL word write, a first word
+       not below 2^ACL_WORD_BITS, or a first word plus *n* above 2^ACL_WORD_BITS
    * - 6
      - COUNT
      - A target with the commit flag and a count other than 1
@@ -1092,6 +1631,20 @@ A command is checked before any of its writes is made. The first failing check, 
    * - 14
      - MEMBER
      - A member word index at or above 2^(SLOT_BITS − 1), or a member write that runs past the end of the member table
+   * - 6
+     - COUNT
+     - An ACL word write or a rule row write with the commit flag and a count other than 1
+   * - 15
+     - ROW
+     - A first row not below 2^ACL_ROW_BITS, or a rule row write whose first rule address plus *n* is above
+       16 × 2^ACL_ROW_BITS
+   * - 2
+     - RESERVED
+     - A rule row of type 2 or 3, or with bits 275:256 not zero
+   * - 16
+     - RULE
+     - A rule row of type 1 with a source or destination length above 32 for IPv4 or above 128 for IPv6, or with a
+       source or destination port range whose low is above its high
    * - 11
      - SLVERR
      - A beat of the command was fetched with SLVERR
@@ -1111,6 +1664,12 @@ has arrived. If a payload beat fails to fetch, or a ring reset or a write of CMD
 targets already written stay written and the held commit targets are dropped. Since posted writes go only to free
 words, a cut command changes no version. A write of member words is handled the same way: its posted words
 stream to the member table as their beats arrive, and its committed word is held until the last beat has arrived.
+A write of ACL words is handled the same way, its posted words streaming to their level.
+
+A rule row write is checked from its header, and then row by row in command order as the beats of each row arrive.
+A row whose beats include one fetched with SLVERR or DECERR fails with code 11 or 12; otherwise its own checks (code 2,
+then code 16) apply. Posted rows that passed stream to the rule RAM, so when a later row fails, the rows before it
+stay written and, being posted to free rows, change no version. A committed row is written only after it has passed.
 
 On an error the block stops fetching, waits for every outstanding read burst and discards every fetched beat. The
 error completion then takes the place of a fence: it joins a group behind every earlier commit, and it is written
@@ -1176,8 +1735,8 @@ The bubble is decided one slot early because a key with uRPF accepted in the las
 back by a cycle. While something waits, no run of lookup slots is longer than ``BUBBLE`` (or 2 when ``BUBBLE`` is
 1), and keys without uRPF see a forced bubble after ``BUBBLE`` − 1 of them (after 1 when ``BUBBLE`` is 1). The cycle
 without a key passes every RAM of the lookup path in turn, one stage per cycle, so while anything waits every tile,
-both directory RAMs, the VRF-default RAM and both ECMP tables see a cycle without a lookup at least once in every
-``BUBBLE`` + 1
+both directory RAMs, the VRF-default RAM, both ECMP tables, the ACL root table, every ACL level and every rule bank
+see a cycle without a lookup at least once in every ``BUBBLE`` + 1
 cycles (3 when ``BUBBLE`` is 1), and a token can enter. Below that load the natural gaps serve. A forced bubble is
 counted as a stall. These bounds hold while ``BUBBLE`` keeps its value; a run under way when ``BUBBLE`` is lowered
 can go on for up to two slots past the new bound.
@@ -1211,7 +1770,7 @@ cycle *t* + 2, so a read accepted in cycle *t* + 2 or later returns it.
    * - 0x004
      - VERSION
      - RO
-     - 0x00010002
+     - 0x00010003
      - Major in 31:16, minor in 15:0
    * - 0x008
      - GEOMETRY
@@ -1330,6 +1889,16 @@ cycle *t* + 2, so a read accepted in cycle *t* + 2 or later returns it.
      - RO
      - per build
      - 3:0 GROUP_BITS, 7:4 SLOT_BITS
+   * - 0x084
+     - ACL_CTRL
+     - RW
+     - 0
+     - 0 ENABLE: classify the keys that ask for it (see `Classified keys`_)
+   * - 0x088
+     - ACL_GEOMETRY
+     - RO
+     - per build
+     - 3:0 ACL levels (8), 7:4 ACL_WORD_BITS, 15:8 rule banks (16), 19:16 ACL_ROW_BITS
    * - 0x100 + 8 *i*
      - COUNTER *i* LO, HI at +4
      - RO
@@ -1344,12 +1913,12 @@ cycle *t* + 2, so a read accepted in cycle *t* + 2 or later returns it.
      - ERRLOG_DATA0
      - RO
      - 0
-     - Head entry: 19:0 address, 27:20 syndrome, 29:28 codeword
+     - Head entry: 19:0 address, 27:20 syndrome, 30:28 codeword
    * - 0x208
      - ERRLOG_DATA1
      - RO
      - 0
-     - Head entry: 3:0 RAM, 5:4 kind, 6 scrub; 31 valid
+     - Head entry: 3:0 RAM below 15, else 15; 5:4 kind; 6 scrub; 12:8 RAM; 31 valid
    * - 0x20C
      - ERRLOG_POP
      - WO
@@ -1380,15 +1949,18 @@ Interrupt. ``irq`` is high while any bit of INT_STATUS & INT_ENABLE is set. COMP
 completions have been written since it was last set (a COUNT of 0 acts as 1), or when TIMER cycles have passed since
 the first completion that has not yet set it (TIMER 0 disables the timer). The other causes are set by their events.
 
-Counters. Counter *i* is 64 bits; reading LO captures HI for the next read of HI. Counters clear on reset and wrap.
+Counters. Counter *i* is 64 bits; reading LO captures HI for the next read of HI. The 23 counters take offsets
+0x100 to 0x1B7, and the rest of the page up to 0x1FF is unmapped. Counters clear on reset and wrap.
 Counters 0 to 4 count the destination answer of each key, so a key with uRPF counts once. Hits (counter 1) are
 the results with status hit, resolved or not; a result with status empty group is counted in counter 18 only, so
 counters 1, 2, 3 and 18 add up to counter 0. A result poisoned by the group or member table counts in counter 3.
-Counter 4 counts the results whose route came from the short-prefix table and whose status is hit or empty group. Counters 0 to 4, 13 to 15, 17
-and 18 count a result when it leaves the lookup pipeline for the result FIFO, not when it transfers on the result port, so a
+Counter 4 counts the results whose route came from the short-prefix table and whose status is hit or empty group. Counters 0 to 4, 13 to 15 and
+17 to 22 count a result when it leaves the lookup pipeline for the result FIFO, not when it transfers on the result port, so a
 result that ``m_res_tready`` holds back is already counted. A cycle with tvalid high and ``s_key_tready`` low counts
 in exactly one of counters 5, 6, 7 and 16, by the first reason that applies in the order 16 (second slot), 7, 5, 6.
 Counter 16 is not a stall: it is the cost of the second slot, which a forwarding pipe avoids by offering no key in it.
+Counters 19 to 22 count the ACL answer of each classified key, so counters 20, 21 and 22 add up to counter 19. The ACL
+answer changes none of counters 0 to 18.
 
 .. list-table::
    :header-rows: 1
@@ -1420,7 +1992,7 @@ Counter 16 is not a stall: it is the cost of the second slot, which a forwarding
    * - 11
      - Uncorrectable errors
    * - 12
-     - Scrub passes completed, one for each pass of each of the 13 scrubbers (see `Scrubbing`_)
+     - Scrub passes completed, one for each pass of each of the 23 scrubbers (see `Scrubbing`_)
    * - 13
      - Keys checked by uRPF (results with a verdict other than 0)
    * - 14
@@ -1433,15 +2005,63 @@ Counter 16 is not a stall: it is the cost of the second slot, which a forwarding
      - Results resolved through an ECMP group (status hit with the resolved bit)
    * - 18
      - Results with status empty group
+   * - 19
+     - Keys classified (results with an ACL status other than 0)
+   * - 20
+     - ACL matches (ACL status 1, the catch-all included)
+   * - 21
+     - ACL answers no match (ACL status 2)
+   * - 22
+     - Poisoned classifications (ACL status 3)
 
 Error log. Every corrected or uncorrectable error, format error and map fault found by a lookup or the scrubber is
-reported with its RAM (0 to 7 the memory levels, 8 bin records, 9 displacement, 10 VRF defaults, 11 ECMP group table, 12 ECMP
-member table), address (pointer, slot, bank × 2^BUCKET_BITS + bucket, index, group number or member word index), kind (0 corrected, 1 uncorrectable, 2 format, 3 map fault), source
-(scrub or lookup), syndrome and codeword. Each RAM has one staging entry in front of a 16-entry FIFO, which takes one
+reported with its RAM, address, kind (0 corrected, 1 uncorrectable, 2 format, 3 map fault), source (scrub or
+lookup), syndrome and codeword (0 to 3, or 0 to 5 in a rule row).
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Contents
+     - Address
+   * - 0 to 7
+     - Memory levels
+     - Pointer
+   * - 8
+     - Bin records
+     - Slot
+   * - 9
+     - Displacement
+     - Bank × 2^BUCKET_BITS + bucket
+   * - 10
+     - VRF defaults
+     - Index
+   * - 11
+     - ECMP group table
+     - Group number
+   * - 12
+     - ECMP member table
+     - Member word index
+   * - 13
+     - ACL root table
+     - Family × 64 + ACL number
+   * - 14 to 21
+     - ACL levels 0 to 7 (RAM 14 + *l*)
+     - Word
+   * - 22
+     - Rule RAM
+     - Rule address, row × 16 + bank
+
+The RAM field of ERRLOG_DATA1 is five bits wide, in bits 12:8. Bits 3:0 repeat the RAM number when it is below 15 and
+read 15 for an ACL RAM, so software that reads only those bits, as in earlier releases, never takes an ACL RAM for a
+memory level. Each RAM has one staging entry in front of a 16-entry FIFO, which takes one
 staged entry per cycle, lowest RAM first, and is read through ERRLOG_DATA0, ERRLOG_DATA1 and ERRLOG_POP. A staged
 entry waits while the FIFO is full. A corrected error at an address of the same RAM that is already in the FIFO is
 not entered again. A memory level reports at most one error per cycle: a memory error first, otherwise the format
-error of the lowest engine at that level, whose address is the pointer of the word. An error that finds its RAM's
+error of the lowest engine at that level, whose address is the pointer of the word. The rule RAM reports at most one
+error per cycle in the same way: a memory error of the lowest bank that has one, otherwise the format error of the
+lowest bank. An ACL level and the ACL root table have one reader, so a lookup reports at most one error there per
+cycle. An error that finds its RAM's
 staging entry still occupied is counted in the overflow count and
 sets LOG_OVERFLOW; the corrected and uncorrectable counters and interrupt causes count every error. Independently, the first uncorrectable address of
 each RAM is held in UELOG_ADDR until software clears its pending bit, so a full FIFO cannot hide an uncorrectable word.
@@ -1449,30 +2069,34 @@ each RAM is held in UELOG_ADDR until software clears its pending bit, so a full 
 Scrubbing
 ---------
 
-Every memory level, the record RAM, the displacement RAM, the VRF-default RAM and the two ECMP tables has a scrubber
-of its own. A scrubber reads the words of its RAM in address order and starts again at address 0 after the last one. The
+Every memory level, the record RAM, the displacement RAM, the VRF-default RAM, the two ECMP tables, the ACL root
+table, every ACL level and the rule RAM has a scrubber of its own, 23 in all. A scrubber reads the words of its RAM in address order and starts again at address 0 after the last one. The
 addresses are the ones of the error log: a memory level is read tile by tile (2^(TILE_BITS + WORD_BITS) words), the
 records by slot (2^RECORD_BITS), the displacement RAM over both banks (2^(BUCKET_BITS + 1) words), the VRF
-defaults by index (8,192), the group table by group number (2^GROUP_BITS) and the member table by word
-(2^(SLOT_BITS − 1)). Every error found is logged with the scrub source. A correctable word is written back
+defaults by index (8,192), the group table by group number (2^GROUP_BITS), the member table by word
+(2^(SLOT_BITS − 1)), the ACL root table by index (128), an ACL level by word (2^ACL_WORD_BITS) and the rule RAM by
+rule address (16 × 2^ACL_ROW_BITS, every bank of a row before the next row). A rule row is read and checked as six
+codewords. Every error found is logged with the scrub source. A correctable word is written back
 corrected, and an uncorrectable word is left alone.
 
 A read is due ``SCRUB`` cycles after the scrubber's previous read, but not while a write-back waits. The directory,
-VRF-default and ECMP scrubbers have one access in flight, so for them a read is also due no earlier than 3 cycles after
-the previous read. A write-back is due 4 cycles after its read in a memory level and 3 cycles after it in the other
+VRF-default, ECMP and ACL scrubbers have one access in flight, so for them a read is also due no earlier than 3 cycles
+after the previous read. A write-back is due 4 cycles after its read in a memory level and 3 cycles after it in the other
 RAMs. It is dropped when a commit, a posted write or a flip entry has written the word since the scrub read.
-In the member table a posted member word to the word that waits at the head of the posted queue drops it too. In a
+In the member table, an ACL level and the rule RAM, a posted write to the word or row that waits at the head of the
+posted queue drops it too. In a
 memory level a posted write to the word that waits at the head of the posted queue drops it too. ``SCRUB`` = 0
 stops the reads, and a write-back that is already due still completes.
 
-A due access is made in the first cycle in which its tile or RAM is free: no lookup reads it, no commit writes it
-and, in a memory level or the member table, the posted-queue head does not target that tile or table (an aged
-access excepted, see below). A due
+A due access is made in the first cycle in which its tile, RAM or bank is free: no lookup reads it, no commit writes it
+and, in a memory level, the member table, an ACL level or the rule RAM, the posted-queue head does not target that
+tile, table, level or bank (an aged access excepted, see below). In the rule RAM a scrub access uses the bank of its
+row only. A due
 access counts as waiting in the bubble rule (see `Write slots`_), so the scrubbers also make progress at 100% offered
 load.
 
-The bounds below hold with a key offered in every cycle and no update waiting. In a memory level and in the ECMP group table they
-also assume that no lookup reports an error in that RAM meanwhile, because a lookup's error event goes ahead of the
+The bounds below hold with a key offered in every cycle and no update waiting. In a memory level, in the ECMP group
+table and in the ACL RAMs they also assume that no lookup reports an error in that RAM meanwhile, because a lookup's error event goes ahead of the
 scrubber's in the RAM's error report, and the scrubber waits for its own report to go out. (A lookup whose group
 number is out of range reads nothing, so a scrub read can take its cycle and meet its format event.) Keys with uRPF change
 them only when ``BUBBLE`` is 1, where a run can be two slots long: read ``BUBBLE`` as 2 then. Here *s* is the stage
@@ -1493,6 +2117,12 @@ at which lookups read the RAM.
      - 49
    * - ECMP member table
      - 52
+   * - ACL root table
+     - 2
+   * - ACL level *l*
+     - 7 + 5\ *l*
+   * - Rule RAM
+     - 47
 
 * A due access is made within ``BUBBLE`` + 1 + *s* cycles.
 * A correctable word is written back within ``BUBBLE`` + *s* + 5 cycles of its scrub read.
@@ -1506,21 +2136,25 @@ entries are written into the displacement RAM are not counted in these bounds.
 
 Updates take free cycles from a due access only a limited number of times. Each scrubber counts the free cycles
 that updates take from its due access. In a memory level these are the cycles in which the posted-queue head lands
-on the tile of the due access, in the record, VRF-default and ECMP group RAMs the cycles without a lookup in which a commit
-writes the RAM, and in the member table both of these: the cycles in which a posted member word lands and the cycles
-without a lookup in which a committed member word is written. The count returns to 0 when the scrubber makes an access, and once it reaches 4 the access has
+on the tile of the due access, in the record, VRF-default, ECMP group and ACL root RAMs the cycles without a lookup in
+which a commit writes the RAM, and in the member table, an ACL level and the rule RAM both of these: the cycles in
+which a posted write lands on the RAM (in the rule RAM, on the bank of the due access) and the cycles without a lookup
+in which a commit writes it. The count returns to 0 when the scrubber makes an access, and once it reaches 4 the access has
 aged. An aged access in a memory level takes the next cycle in which no lookup reads its tile and no commit writes
 it, and the posted-queue head waits. While an aged access waits in the record or VRF-default RAM, the block takes no
 further record write, or no further short-prefix or VRF-default entry write, into that RAM's commit queue, and the
 commits already queued keep their token cycles. An aged access in an ECMP table takes the next cycle in which no
 lookup reads the table and no commit writes it; in the member table the posted-queue head waits, and in both tables
-the block takes no further commit into the table's commit queue of 4 entries while the access waits. The displacement scrubber has no count, because no flip entry is
+the block takes no further commit into the table's commit queue of 4 entries while the access waits. An aged access
+in an ACL RAM behaves in the same way: it takes the next cycle in which no lookup reads its level, table or bank and
+no commit writes it, the posted-queue head of an ACL level or the rule RAM waits, and the block takes no further
+commit into that RAM's commit queue of 4 entries while the access waits. The displacement scrubber has no count, because no flip entry is
 written and no lookup reads the RAM in the cycle of a flip's toggle token.
 
 With updates waiting the bounds below hold, under the assumptions above and, in a memory level, with no commit to
 the tile of the due access meanwhile. Here *K* is 5 in a memory level, 14 for the records, 13 for the VRF
-defaults and 9 for each ECMP table: 4 cycles before the access ages, the 9 record commits, 8 entries or 4 ECMP
-commits that a commit queue can hold, and the access itself.
+defaults and 9 for each ECMP table and each ACL RAM: 4 cycles before the access ages, the 9 record commits, 8 entries
+or 4 ECMP or ACL commits that a commit queue can hold, and the access itself.
 
 * A due access is made within *K* × (``BUBBLE`` + 1) + *s* cycles.
 * A correctable word is written back within *K* × (``BUBBLE`` + 1) + *s* + 4 cycles of its scrub read.

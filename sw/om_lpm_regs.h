@@ -31,6 +31,8 @@
 #define OM_REG_ECMP_WINDOW      0x078u
 #define OM_REG_ECMP_SEED        0x07Cu
 #define OM_REG_ECMP_GEOMETRY    0x080u
+#define OM_REG_ACL_CTRL         0x084u
+#define OM_REG_ACL_GEOMETRY     0x088u
 #define OM_REG_COUNTER_LO(i)    (0x100u + 8u * (uint32_t)(i))
 #define OM_REG_COUNTER_HI(i)    (0x104u + 8u * (uint32_t)(i))
 #define OM_REG_ERRLOG_STATUS    0x200u
@@ -41,7 +43,7 @@
 #define OM_REG_UELOG_ADDR(r)    (0x240u + 4u * (uint32_t)(r))
 
 #define OM_ID_VALUE             0x4F4C504Du
-#define OM_VERSION_VALUE        0x00010002u
+#define OM_VERSION_VALUE        0x00010003u
 
 /* CTRL */
 #define OM_CTRL_LOOKUP_EN       (1u << 0)
@@ -90,6 +92,24 @@
 #define OM_ECMP_GEOMETRY_GROUP_BITS(r) ((uint32_t)(r) & 0xFu)
 #define OM_ECMP_GEOMETRY_SLOT_BITS(r)  (((uint32_t)(r) >> 4) & 0xFu)
 
+/* ACL_CTRL */
+#define OM_ACL_CTRL_ENABLE      (1u << 0)
+
+/* ACL_GEOMETRY */
+#define OM_ACL_GEOMETRY_LEVELS(r)    ((uint32_t)(r) & 0xFu)
+#define OM_ACL_GEOMETRY_WORD_BITS(r) (((uint32_t)(r) >> 4) & 0xFu)
+#define OM_ACL_GEOMETRY_BANKS(r)     (((uint32_t)(r) >> 8) & 0xFFu)
+#define OM_ACL_GEOMETRY_ROW_BITS(r)  (((uint32_t)(r) >> 16) & 0xFu)
+
+/* ERRLOG_DATA0 and ERRLOG_DATA1 of the head entry */
+#define OM_ERRLOG_ADDR(d0)      ((uint32_t)(d0) & 0xFFFFFu)
+#define OM_ERRLOG_SYNDROME(d0)  (((uint32_t)(d0) >> 20) & 0xFFu)
+#define OM_ERRLOG_CODEWORD(d0)  (((uint32_t)(d0) >> 28) & 0x7u)
+#define OM_ERRLOG_KIND(d1)      (((uint32_t)(d1) >> 4) & 0x3u)
+#define OM_ERRLOG_SCRUB         (1u << 6)
+#define OM_ERRLOG_RAM(d1)       (((uint32_t)(d1) >> 8) & 0x1Fu)
+#define OM_ERRLOG_VALID         (1u << 31)
+
 /* counters */
 enum om_counter {
   OM_CNT_LOOKUPS = 0,
@@ -110,13 +130,17 @@ enum om_counter {
   OM_CNT_URPF_UNKNOWN = 15,
   OM_CNT_STALL_SECOND_SLOT = 16,
   OM_CNT_ECMP_RESOLVED = 17,
-  OM_CNT_ECMP_EMPTY = 18
+  OM_CNT_ECMP_EMPTY = 18,
+  OM_CNT_ACL_CLASSIFIED = 19,
+  OM_CNT_ACL_MATCHES = 20,
+  OM_CNT_ACL_NO_MATCH = 21,
+  OM_CNT_ACL_POISONED = 22
 };
 
-#define OM_COUNTERS             19u
+#define OM_COUNTERS             23u
 
 /* key beat, bit positions in s_key_tdata */
-#define OM_KEY_TDATA_BITS       304u
+#define OM_KEY_TDATA_BITS       352u
 #define OM_KEY_ADDR_LSB         0u
 #define OM_KEY_ADDR_MSB         127u
 #define OM_KEY_TAG_LSB          128u
@@ -130,9 +154,18 @@ enum om_counter {
 #define OM_KEY_SOURCE_MSB       287u
 #define OM_KEY_HASH_LSB         288u
 #define OM_KEY_HASH_MSB         303u
+#define OM_KEY_PROTO_LSB        304u
+#define OM_KEY_PROTO_MSB        311u
+#define OM_KEY_SPORT_LSB        312u
+#define OM_KEY_SPORT_MSB        327u
+#define OM_KEY_DPORT_LSB        328u
+#define OM_KEY_DPORT_MSB        343u
+#define OM_KEY_ACL_LSB          344u
+#define OM_KEY_ACL_MSB          349u
+#define OM_KEY_CLASSIFY_BIT     350u
 
 /* result beat, bit positions in m_res_tdata */
-#define OM_RES_TDATA_BITS       96u
+#define OM_RES_TDATA_BITS       112u
 #define OM_RES_RESULT_LSB       0u
 #define OM_RES_RESULT_MSB       19u
 #define OM_RES_LEN_LSB          20u
@@ -152,6 +185,10 @@ enum om_counter {
 #define OM_RES_VERDICT_MSB      79u
 #define OM_RES_GROUP_LSB        80u
 #define OM_RES_GROUP_MSB        91u
+#define OM_RES_ACL_STATUS_LSB   92u
+#define OM_RES_ACL_STATUS_MSB   93u
+#define OM_RES_RULE_LSB         96u
+#define OM_RES_RULE_MSB         111u
 
 /* result status, destination and source; a source answer is never an empty group */
 enum om_res_status {
@@ -169,17 +206,32 @@ enum om_verdict {
   OM_VERDICT_UNKNOWN = 3
 };
 
-/* RAM identifiers in the error logs */
+/* ACL status of a result */
+enum om_acl_status {
+  OM_ACL_NOT_CLASSIFIED = 0,
+  OM_ACL_MATCH = 1,
+  OM_ACL_NO_MATCH = 2,
+  OM_ACL_POISON = 3
+};
+
+/* RAM identifiers in the error logs; ACL level l is OM_RAM_ACL_LEVEL0 + l */
 enum om_ram {
   OM_RAM_LEVEL0 = 0,
   OM_RAM_RECORD = 8,
   OM_RAM_DISP = 9,
   OM_RAM_VDEF = 10,
   OM_RAM_GROUP = 11,
-  OM_RAM_MEMBER = 12
+  OM_RAM_MEMBER = 12,
+  OM_RAM_ACL_ROOT = 13,
+  OM_RAM_ACL_LEVEL0 = 14,
+  OM_RAM_ACL_RULE = 22
 };
 
-#define OM_RAMS                 13u
+#define OM_RAMS                 23u
+
+/* bits 3:0 of ERRLOG_DATA1 hold the RAM below 15 and this value for an ACL RAM */
+#define OM_ERRLOG_RAM_OLD(d1)   ((uint32_t)(d1) & 0xFu)
+#define OM_ERRLOG_RAM_OLD_ACL   15u
 
 /* command opcodes and completion codes */
 #define OM_OP_NODE              0x01u
@@ -190,6 +242,9 @@ enum om_ram {
 #define OM_OP_FENCE             0x06u
 #define OM_OP_GROUP             0x07u
 #define OM_OP_MEMBER            0x08u
+#define OM_OP_ACL_ROOT          0x09u
+#define OM_OP_ACL_WORDS         0x0Au
+#define OM_OP_RULES             0x0Bu
 
 enum om_code {
   OM_ERR_NONE = 0,
@@ -206,7 +261,9 @@ enum om_code {
   OM_ERR_SLVERR = 11,
   OM_ERR_DECERR = 12,
   OM_ERR_GROUP = 13,
-  OM_ERR_MEMBER = 14
+  OM_ERR_MEMBER = 14,
+  OM_ERR_ROW = 15,
+  OM_ERR_RULE = 16
 };
 
 /* completion record, 32 bytes, little-endian */

@@ -12,6 +12,9 @@ localparam [7:0] OM_OP_FLIP = 8'h05;
 localparam [7:0] OM_OP_FENCE = 8'h06;
 localparam [7:0] OM_OP_GROUP = 8'h07;
 localparam [7:0] OM_OP_MEMBER = 8'h08;
+localparam [7:0] OM_OP_ACL_ROOT = 8'h09;
+localparam [7:0] OM_OP_ACL_WORDS = 8'h0A;
+localparam [7:0] OM_OP_RULES = 8'h0B;
 
 // node write header and its targets
 localparam OM_NODE_NTGT_MSB = 11;
@@ -107,6 +110,49 @@ localparam OM_MBRW_RSVD2_LSB = 41;
 localparam OM_MBRW_PER_BEAT = 4;
 localparam OM_MBRW_WORDS_MAX = 512;
 
+// ACL root entry write, always a commit
+localparam OM_ROOTW_ACL_MSB = 13;
+localparam OM_ROOTW_ACL_LSB = 8;
+localparam OM_ROOTW_FAMILY_BIT = 14;
+localparam OM_ROOTW_RSVD0_MSB = 63;
+localparam OM_ROOTW_RSVD0_LSB = 15;
+localparam OM_ROOTW_DATA_MSB = 127;
+localparam OM_ROOTW_DATA_LSB = 64;
+localparam OM_ROOTW_RSVD1_LSB = 128;
+
+// ACL word write, posted or one committed word
+localparam OM_ACLW_COMMIT_BIT = 8;
+localparam OM_ACLW_RSVD0_MSB = 11;
+localparam OM_ACLW_RSVD0_LSB = 9;
+localparam OM_ACLW_LEVEL_MSB = 15;
+localparam OM_ACLW_LEVEL_LSB = 12;
+localparam OM_ACLW_WORD_MSB = 25;
+localparam OM_ACLW_WORD_LSB = 16;
+localparam OM_ACLW_RSVD1_MSB = 31;
+localparam OM_ACLW_RSVD1_LSB = 26;
+localparam OM_ACLW_CNTM1_MSB = 41;
+localparam OM_ACLW_CNTM1_LSB = 32;
+localparam OM_ACLW_RSVD2_LSB = 42;
+localparam OM_ACLW_WORDS_MAX = 1024;
+
+// rule row write, posted or one committed row; rows run over the banks of a row first
+localparam OM_RULEW_COMMIT_BIT = 8;
+localparam OM_RULEW_RSVD0_MSB = 11;
+localparam OM_RULEW_RSVD0_LSB = 9;
+localparam OM_RULEW_BANK_MSB = 15;
+localparam OM_RULEW_BANK_LSB = 12;
+localparam OM_RULEW_ROW_MSB = 24;
+localparam OM_RULEW_ROW_LSB = 16;
+localparam OM_RULEW_RSVD1_MSB = 31;
+localparam OM_RULEW_RSVD1_LSB = 25;
+localparam OM_RULEW_CNTM1_MSB = 44;
+localparam OM_RULEW_CNTM1_LSB = 32;
+localparam OM_RULEW_RSVD2_LSB = 45;
+localparam OM_RULEW_ROWS_MAX = 8192;
+// two rows to three payload beats
+localparam OM_RULEW_STREAM_ROWS = 2;
+localparam OM_RULEW_STREAM_BEATS = 3;
+
 // completion record, one beat
 localparam OM_CPL_COOKIE_MSB = 63;
 localparam OM_CPL_COOKIE_LSB = 0;
@@ -134,6 +180,8 @@ localparam [7:0] OM_ERR_SLVERR = 8'd11;
 localparam [7:0] OM_ERR_DECERR = 8'd12;
 localparam [7:0] OM_ERR_GROUP = 8'd13;
 localparam [7:0] OM_ERR_MEMBER = 8'd14;
+localparam [7:0] OM_ERR_ROW = 8'd15;
+localparam [7:0] OM_ERR_RULE = 8'd16;
 
 // host memory master
 localparam OM_AXI_ADDR_BITS = 64;

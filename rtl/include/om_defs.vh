@@ -198,7 +198,7 @@ localparam OM_VDEF_RESULT_LSB = 0;
 localparam OM_VDEF_ENTRIES = 8192;
 
 // key stream
-localparam OM_KEY_TDATA_BITS = 304;
+localparam OM_KEY_TDATA_BITS = 352;
 localparam OM_KEY_ADDR_MSB = 127;
 localparam OM_KEY_ADDR_LSB = 0;
 localparam OM_KEY_TAG_MSB = 143;
@@ -212,9 +212,18 @@ localparam OM_KEY_SOURCE_MSB = 287;
 localparam OM_KEY_SOURCE_LSB = 160;
 localparam OM_KEY_HASH_MSB = 303;
 localparam OM_KEY_HASH_LSB = 288;
+localparam OM_KEY_PROTO_MSB = 311;
+localparam OM_KEY_PROTO_LSB = 304;
+localparam OM_KEY_SPORT_MSB = 327;
+localparam OM_KEY_SPORT_LSB = 312;
+localparam OM_KEY_DPORT_MSB = 343;
+localparam OM_KEY_DPORT_LSB = 328;
+localparam OM_KEY_ACL_MSB = 349;
+localparam OM_KEY_ACL_LSB = 344;
+localparam OM_KEY_CLASSIFY_BIT = 350;
 
 // result stream
-localparam OM_RES_TDATA_BITS = 96;
+localparam OM_RES_TDATA_BITS = 112;
 localparam OM_RES_RESULT_MSB = 19;
 localparam OM_RES_RESULT_LSB = 0;
 localparam OM_RES_LEN_MSB = 27;
@@ -234,6 +243,10 @@ localparam OM_RES_VERDICT_MSB = 79;
 localparam OM_RES_VERDICT_LSB = 78;
 localparam OM_RES_GROUP_MSB = 91;
 localparam OM_RES_GROUP_LSB = 80;
+localparam OM_RES_ACL_STATUS_MSB = 93;
+localparam OM_RES_ACL_STATUS_LSB = 92;
+localparam OM_RES_RULE_MSB = 111;
+localparam OM_RES_RULE_LSB = 96;
 localparam [1:0] OM_STATUS_MISS = 2'd0;
 localparam [1:0] OM_STATUS_HIT = 2'd1;
 localparam [1:0] OM_STATUS_POISON = 2'd2;
@@ -269,7 +282,7 @@ localparam OM_MIX_S2 = 9;
 localparam OM_MIX_S3 = 8;
 
 // commit tokens in the lookup pipeline: one bit per RAM that the token's group commits to
-localparam OM_TOK_MASK_BITS = 23;
+localparam OM_TOK_MASK_BITS = 33;
 localparam OM_TOK_NODE_LSB = 0;
 localparam OM_TOK_MAP_LSB = 8;
 localparam OM_TOK_RECORD_BIT = 16;
@@ -279,15 +292,18 @@ localparam OM_TOK_FLIP_BIT = 19;
 localparam OM_TOK_FENCE_BIT = 20;
 localparam OM_TOK_GROUP_BIT = 21;
 localparam OM_TOK_MEMBER_BIT = 22;
+localparam OM_TOK_ACL_ROOT_BIT = 23;
+localparam OM_TOK_ACL_LEVEL_LSB = 24;
+localparam OM_TOK_ACL_RULE_BIT = 32;
 
 // error event from a RAM to the error log
-localparam OM_ERR_INFO_BITS = 33;
+localparam OM_ERR_INFO_BITS = 34;
 localparam OM_ERRI_ADDR_MSB = 19;
 localparam OM_ERRI_ADDR_LSB = 0;
 localparam OM_ERRI_SYND_MSB = 27;
 localparam OM_ERRI_SYND_LSB = 20;
-localparam OM_ERRI_CW_MSB = 29;
+localparam OM_ERRI_CW_MSB = 30;
 localparam OM_ERRI_CW_LSB = 28;
-localparam OM_ERRI_SCRUB_BIT = 30;
-localparam OM_ERRI_KIND_MSB = 32;
-localparam OM_ERRI_KIND_LSB = 31;
+localparam OM_ERRI_SCRUB_BIT = 31;
+localparam OM_ERRI_KIND_MSB = 33;
+localparam OM_ERRI_KIND_LSB = 32;

@@ -26,6 +26,8 @@ localparam [11:0] OM_REG_URPF_DISCARD_HI = 12'h074;
 localparam [11:0] OM_REG_ECMP_WINDOW = 12'h078;
 localparam [11:0] OM_REG_ECMP_SEED = 12'h07C;
 localparam [11:0] OM_REG_ECMP_GEOMETRY = 12'h080;
+localparam [11:0] OM_REG_ACL_CTRL = 12'h084;
+localparam [11:0] OM_REG_ACL_GEOMETRY = 12'h088;
 localparam [11:0] OM_REG_COUNTER_BASE = 12'h100;
 localparam [11:0] OM_REG_ERRLOG_STATUS = 12'h200;
 localparam [11:0] OM_REG_ERRLOG_DATA0 = 12'h204;
@@ -36,7 +38,7 @@ localparam [11:0] OM_REG_UELOG_BASE = 12'h240;
 
 // register values
 localparam [31:0] OM_ID_VALUE = 32'h4F4C504D;
-localparam [31:0] OM_VERSION_VALUE = 32'h0001_0002;
+localparam [31:0] OM_VERSION_VALUE = 32'h0001_0003;
 
 // CTRL fields
 localparam OM_CTRL_LOOKUP_EN = 0;
@@ -82,7 +84,11 @@ localparam OM_CNT_URPF_UNKNOWN = 15;
 localparam OM_CNT_STALL_SECOND_SLOT = 16;
 localparam OM_CNT_ECMP_RESOLVED = 17;
 localparam OM_CNT_ECMP_EMPTY = 18;
-localparam OM_COUNTERS = 19;
+localparam OM_CNT_ACL_CLASSIFIED = 19;
+localparam OM_CNT_ACL_MATCHES = 20;
+localparam OM_CNT_ACL_NO_MATCH = 21;
+localparam OM_CNT_ACL_POISONED = 22;
+localparam OM_COUNTERS = 23;
 
 // discard range of source results, empty (first above last) after reset
 localparam [19:0] OM_DISCARD_LO_RESET = 20'hFFFFF;
@@ -93,14 +99,36 @@ localparam OM_ECMP_WINDOW_ENABLE = 0;
 localparam OM_ECMP_WINDOW_BASE_MSB = 19;
 localparam OM_ECMP_WINDOW_BASE_LSB = 12;
 
+// ACL_CTRL and ACL_GEOMETRY fields
+localparam OM_ACL_CTRL_ENABLE = 0;
+localparam OM_ACL_GEOM_LEVELS_LSB = 0;
+localparam OM_ACL_GEOM_WORD_BITS_LSB = 4;
+localparam OM_ACL_GEOM_BANKS_LSB = 8;
+localparam OM_ACL_GEOM_ROW_BITS_LSB = 16;
+
 // RAM identifiers in the error logs
-localparam [3:0] OM_RAM_LEVEL0 = 4'd0;
-localparam [3:0] OM_RAM_RECORD = 4'd8;
-localparam [3:0] OM_RAM_DISP = 4'd9;
-localparam [3:0] OM_RAM_VDEF = 4'd10;
-localparam [3:0] OM_RAM_GROUP = 4'd11;
-localparam [3:0] OM_RAM_MEMBER = 4'd12;
-localparam OM_RAMS = 13;
+localparam OM_RAM_BITS = 5;
+localparam [4:0] OM_RAM_LEVEL0 = 5'd0;
+localparam [4:0] OM_RAM_RECORD = 5'd8;
+localparam [4:0] OM_RAM_DISP = 5'd9;
+localparam [4:0] OM_RAM_VDEF = 5'd10;
+localparam [4:0] OM_RAM_GROUP = 5'd11;
+localparam [4:0] OM_RAM_MEMBER = 5'd12;
+localparam [4:0] OM_RAM_ACL_ROOT = 5'd13;
+localparam [4:0] OM_RAM_ACL_LEVEL0 = 5'd14;
+localparam [4:0] OM_RAM_ACL_RULE = 5'd22;
+localparam OM_RAMS = 23;
+
+// ERRLOG_DATA0 and ERRLOG_DATA1 fields; bits 3:0 of DATA1 keep the codes of earlier releases and read 15 for an ACL RAM
+localparam OM_ERRLOG_ADDR_LSB = 0;
+localparam OM_ERRLOG_SYND_LSB = 20;
+localparam OM_ERRLOG_CW_LSB = 28;
+localparam OM_ERRLOG_RAM_OLD_LSB = 0;
+localparam OM_ERRLOG_KIND_LSB = 4;
+localparam OM_ERRLOG_SCRUB_BIT = 6;
+localparam OM_ERRLOG_RAM_LSB = 8;
+localparam OM_ERRLOG_VALID_BIT = 31;
+localparam [3:0] OM_ERRLOG_RAM_OLD_ACL = 4'd15;
 
 // error kinds
 localparam [1:0] OM_ERRK_CORRECTED = 2'd0;
