@@ -24,8 +24,14 @@ rtl/res/om_res.v
 rtl/ecmp/om_ecmp_mix.v
 rtl/ecmp/om_ecmp_table.v
 rtl/ecmp/om_ecmp.v
+rtl/acl/om_acl_queue.v
+rtl/acl/om_acl_table.v
+rtl/acl/om_acl_level.v
+rtl/acl/om_acl_rules.v
+rtl/acl/om_acl.v
 rtl/upd/om_upd_check.v
 rtl/upd/om_upd_fetch.v
+rtl/upd/om_upd_acl.v
 rtl/upd/om_upd_dec.v
 rtl/upd/om_upd_seq.v
 rtl/upd/om_upd_cpl.v
