@@ -2,6 +2,7 @@
 -f rtl/common/om_common.f
 rtl/upd/om_upd_check.v
 rtl/upd/om_upd_fetch.v
+rtl/upd/om_upd_acl.v
 rtl/upd/om_upd_dec.v
 rtl/upd/om_upd_seq.v
 rtl/upd/om_upd_cpl.v

@@ -1,9 +1,11 @@
 module om_upd_check #(
-    parameter TILE_BITS   = 4,
-    parameter WORD_BITS   = 10,
+    parameter TILE_BITS = 4,
+    parameter WORD_BITS = 10,
     parameter RECORD_BITS = 14,
-    parameter GROUP_BITS  = 12,
-    parameter SLOT_BITS   = 14
+    parameter GROUP_BITS = 12,
+    parameter SLOT_BITS = 14,
+    parameter ACL_WORD_BITS = 10,
+    parameter ACL_ROW_BITS = 9
 ) (
     input  wire [255:0] check_beat,
     output reg  [  7:0] check_code
@@ -11,6 +13,7 @@ module om_upd_check #(
 
   `include "om_defs.vh"
   `include "om_cmd.vh"
+  `include "om_acl_defs.vh"
 
   localparam BEAT_MSB = OM_BEAT_BITS - 1;
   localparam TARGET_FIELDS = OM_NODE_TGT_MAX * OM_NODE_TGT_BITS;
@@ -21,6 +24,10 @@ module om_upd_check #(
   localparam [15:0] SLOT_LIMIT = 16'd1 << SLOT_BITS;
   localparam [14:0] MEMBER_WORD_LIMIT = 15'd1 << (SLOT_BITS - 1);
   localparam GROUP_ENTRY_BITS = OM_GRPW_DATA_MSB - OM_GRPW_DATA_LSB + 1;
+  localparam [10:0] ACL_WORD_LIMIT = 11'd1 << ACL_WORD_BITS;
+  localparam [9:0] ACL_ROW_LIMIT = 10'd1 << ACL_ROW_BITS;
+  localparam [14:0] RULE_LIMIT = 15'd1 << (ACL_ROW_BITS + OM_ACL_BANK_BITS);
+  localparam ROOT_ENTRY_LSB = OM_ROOTW_DATA_LSB + OM_ACLR_RSVD_LSB;
 
   wire    [                 7:0] opcode = check_beat[OM_OPCODE_MSB:OM_OPCODE_LSB];
 
@@ -152,6 +159,33 @@ module om_upd_check #(
   wire member_count_bad = member_commit && member_count_m1 != 9'd0;
   wire member_bad = {2'b0, member_first} >= MEMBER_WORD_LIMIT || member_end > MEMBER_WORD_LIMIT;
 
+  // ACL root entry
+  wire root_reserved = check_beat[OM_ROOTW_RSVD0_MSB:OM_ROOTW_RSVD0_LSB] != 0 ||
+      check_beat[OM_ROOTW_DATA_MSB:ROOT_ENTRY_LSB] != 0 ||
+      check_beat[BEAT_MSB:OM_ROOTW_RSVD1_LSB] != 0;
+
+  // ACL words
+  wire acl_commit = check_beat[OM_ACLW_COMMIT_BIT];
+  wire [3:0] acl_level = check_beat[OM_ACLW_LEVEL_MSB:OM_ACLW_LEVEL_LSB];
+  wire [9:0] acl_first = check_beat[OM_ACLW_WORD_MSB:OM_ACLW_WORD_LSB];
+  wire [9:0] acl_count_m1 = check_beat[OM_ACLW_CNTM1_MSB:OM_ACLW_CNTM1_LSB];
+  wire [11:0] acl_end = {2'b0, acl_first} + {2'b0, acl_count_m1} + 12'd1;
+  wire acl_reserved = check_beat[OM_ACLW_RSVD0_MSB:OM_ACLW_RSVD0_LSB] != 0 ||
+      check_beat[OM_ACLW_RSVD1_MSB:OM_ACLW_RSVD1_LSB] != 0 ||
+      check_beat[BEAT_MSB:OM_ACLW_RSVD2_LSB] != 0;
+  wire acl_word_bad = {1'b0, acl_first} >= ACL_WORD_LIMIT || acl_end > {1'b0, ACL_WORD_LIMIT};
+
+  // rule rows, addressed row by row over the sixteen banks
+  wire rule_commit = check_beat[OM_RULEW_COMMIT_BIT];
+  wire [8:0] rule_row = check_beat[OM_RULEW_ROW_MSB:OM_RULEW_ROW_LSB];
+  wire [3:0] rule_bank = check_beat[OM_RULEW_BANK_MSB:OM_RULEW_BANK_LSB];
+  wire [12:0] rule_count_m1 = check_beat[OM_RULEW_CNTM1_MSB:OM_RULEW_CNTM1_LSB];
+  wire [14:0] rule_end = {2'b0, rule_row, rule_bank} + {2'b0, rule_count_m1} + 15'd1;
+  wire rule_reserved = check_beat[OM_RULEW_RSVD0_MSB:OM_RULEW_RSVD0_LSB] != 0 ||
+      check_beat[OM_RULEW_RSVD1_MSB:OM_RULEW_RSVD1_LSB] != 0 ||
+      check_beat[BEAT_MSB:OM_RULEW_RSVD2_LSB] != 0;
+  wire rule_row_bad = {1'b0, rule_row} >= ACL_ROW_LIMIT || rule_end > RULE_LIMIT;
+
   // first failing check wins
   always @(*) begin
     check_code = OM_ERR_NONE;
@@ -193,6 +227,20 @@ module om_upd_check #(
         if (member_reserved) check_code = OM_ERR_RESERVED;
         else if (member_count_bad) check_code = OM_ERR_COUNT;
         else if (member_bad) check_code = OM_ERR_MEMBER;
+      end
+      OM_OP_ACL_ROOT: begin
+        if (root_reserved) check_code = OM_ERR_RESERVED;
+      end
+      OM_OP_ACL_WORDS: begin
+        if (acl_reserved) check_code = OM_ERR_RESERVED;
+        else if (acl_level >= OM_ACL_LEVELS) check_code = OM_ERR_LEVEL;
+        else if (acl_word_bad) check_code = OM_ERR_WORD;
+        else if (acl_commit && acl_count_m1 != 10'd0) check_code = OM_ERR_COUNT;
+      end
+      OM_OP_RULES: begin
+        if (rule_reserved) check_code = OM_ERR_RESERVED;
+        else if (rule_commit && rule_count_m1 != 13'd0) check_code = OM_ERR_COUNT;
+        else if (rule_row_bad) check_code = OM_ERR_ROW;
       end
       default: check_code = OM_ERR_OPCODE;
     endcase

@@ -1,10 +1,12 @@
 module om_upd_dec #(
-    parameter TILE_BITS   = 4,
-    parameter WORD_BITS   = 10,
+    parameter TILE_BITS = 4,
+    parameter WORD_BITS = 10,
     parameter RECORD_BITS = 14,
     parameter BUCKET_BITS = 12,
-    parameter GROUP_BITS  = 12,
-    parameter SLOT_BITS   = 14
+    parameter GROUP_BITS = 12,
+    parameter SLOT_BITS = 14,
+    parameter ACL_WORD_BITS = 10,
+    parameter ACL_ROW_BITS = 9
 ) (
     input  wire         clk,
     input  wire         rst_n,
@@ -54,11 +56,29 @@ module om_upd_dec #(
     output wire [ 12:0] ecmp_mbr_wr_word,
     output wire [ 63:0] ecmp_mbr_wr_data,
     output wire         ecmp_mbr_wr_commit,
+    output wire         acl_root_wr_valid,
+    input  wire         acl_root_wr_ready,
+    output wire [  6:0] acl_root_wr_index,
+    output wire [ 63:0] acl_root_wr_data,
+    output wire         acl_word_wr_valid,
+    input  wire         acl_word_wr_ready,
+    output wire [  2:0] acl_word_wr_level,
+    output wire [  9:0] acl_word_wr_word,
+    output wire [255:0] acl_word_wr_data,
+    output wire         acl_word_wr_commit,
+    output wire         acl_rule_wr_valid,
+    input  wire         acl_rule_wr_ready,
+    output wire [ 12:0] acl_rule_wr_addr,
+    output wire [383:0] acl_rule_wr_data,
+    output wire         acl_rule_wr_commit,
     output wire         dec_posted_valid,
     output wire [  2:0] dec_posted_level,
     output wire         dec_member_posted,
+    output wire         dec_acl_posted_valid,
+    output wire [  2:0] dec_acl_posted_level,
+    output wire         dec_rule_posted,
     output wire         dec_tok_push,
-    output reg  [  4:0] dec_tok_bit,
+    output reg  [  5:0] dec_tok_bit,
     output wire         dec_tok_first,
     output wire         dec_tok_link,
     input  wire         seq_room,
@@ -100,6 +120,7 @@ module om_upd_dec #(
   localparam [3:0] ST_ERR_PUSH = 4'd10;
   localparam [3:0] ST_ERR_WAIT = 4'd11;
   localparam [3:0] ST_MEMBER = 4'd12;
+  localparam [3:0] ST_ACL = 4'd13;
 
   localparam TGT_BITS = OM_NODE_TGT_BITS;
   localparam REST_BITS = (OM_NODE_TGT_MAX - 1) * TGT_BITS;
@@ -196,11 +217,13 @@ module om_upd_dec #(
   reg mbr_commit_q;
 
   om_upd_check #(
-      .TILE_BITS  (TILE_BITS),
-      .WORD_BITS  (WORD_BITS),
+      .TILE_BITS(TILE_BITS),
+      .WORD_BITS(WORD_BITS),
       .RECORD_BITS(RECORD_BITS),
-      .GROUP_BITS (GROUP_BITS),
-      .SLOT_BITS  (SLOT_BITS)
+      .GROUP_BITS(GROUP_BITS),
+      .SLOT_BITS(SLOT_BITS),
+      .ACL_WORD_BITS(ACL_WORD_BITS),
+      .ACL_ROW_BITS(ACL_ROW_BITS)
   ) u_check (
       .check_beat(hdr_q),
       .check_code(check_code)
@@ -217,7 +240,9 @@ module om_upd_dec #(
   wire mem_free = !mem_valid_q || mem_wr_ready;
   wire flip_free = !flip_valid_q || dir_flip_wr_ready;
   wire mbr_free = !mbr_valid_q || ecmp_mbr_wr_ready;
-  wire one_fire = map_fire || rec_fire || spt_fire || grp_fire || mbr_commit_fire;
+  wire acl_commit_fire;
+  wire one_fire = map_fire || rec_fire || spt_fire || grp_fire || mbr_commit_fire ||
+      acl_commit_fire;
 
   wire beat_failed = dec_beat_resp[1];
   wire [7:0] beat_fail_code = dec_beat_resp == AXI_RESP_DECERR ? OM_ERR_DECERR : OM_ERR_SLVERR;
@@ -252,6 +277,59 @@ module om_upd_dec #(
   wire [MEMBER_WORD_BITS-1:0] member_lane_word =
       dec_beat_data[member_lane_q*MEMBER_WORD_BITS+:MEMBER_WORD_BITS];
 
+  // ACL root entries, words and rule rows
+  wire act_ok = state_q == ST_ACT && !dec_stop && !cpl_hold && !hdr_failed_q &&
+      check_code_q == OM_ERR_NONE;
+  wire acl_run = state_q == ST_ACL && !dec_stop;
+  wire acl_beat_ok = dec_beat_valid && !beat_failed;
+  wire acl_root_load = act_ok && seq_room && hdr_opcode == OM_OP_ACL_ROOT;
+  wire acl_start = act_ok && (hdr_opcode == OM_OP_ACL_WORDS || hdr_opcode == OM_OP_RULES);
+  wire acl_pop;
+  wire acl_last;
+  wire acl_row_bad;
+  wire [7:0] acl_row_code;
+  wire acl_commit_valid;
+  wire [5:0] acl_commit_bit;
+  wire acl_busy;
+
+  om_upd_acl u_acl (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .acl_header           (hdr_q),
+      .acl_root_load        (acl_root_load),
+      .acl_start            (acl_start),
+      .acl_run              (acl_run),
+      .acl_beat_valid       (acl_beat_ok),
+      .acl_beat_data        (dec_beat_data),
+      .acl_seq_room         (seq_room),
+      .acl_beat_pop         (acl_pop),
+      .acl_last             (acl_last),
+      .acl_row_bad          (acl_row_bad),
+      .acl_row_code         (acl_row_code),
+      .acl_word_posted      (dec_acl_posted_valid),
+      .acl_word_posted_level(dec_acl_posted_level),
+      .acl_rule_posted      (dec_rule_posted),
+      .acl_commit_fire      (acl_commit_fire),
+      .acl_commit_valid     (acl_commit_valid),
+      .acl_commit_bit       (acl_commit_bit),
+      .acl_busy             (acl_busy),
+      .acl_root_wr_valid    (acl_root_wr_valid),
+      .acl_root_wr_ready    (acl_root_wr_ready),
+      .acl_root_wr_index    (acl_root_wr_index),
+      .acl_root_wr_data     (acl_root_wr_data),
+      .acl_word_wr_valid    (acl_word_wr_valid),
+      .acl_word_wr_ready    (acl_word_wr_ready),
+      .acl_word_wr_level    (acl_word_wr_level),
+      .acl_word_wr_word     (acl_word_wr_word),
+      .acl_word_wr_data     (acl_word_wr_data),
+      .acl_word_wr_commit   (acl_word_wr_commit),
+      .acl_rule_wr_valid    (acl_rule_wr_valid),
+      .acl_rule_wr_ready    (acl_rule_wr_ready),
+      .acl_rule_wr_addr     (acl_rule_wr_addr),
+      .acl_rule_wr_data     (acl_rule_wr_data),
+      .acl_rule_wr_commit   (acl_rule_wr_commit)
+  );
+
   // flip payload checks of the beat at the head
   reg flip_beat_reserved;
   reg flip_beat_bucket_bad;
@@ -279,13 +357,11 @@ module om_upd_dec #(
       (state_q == ST_HEAD || state_q == ST_ACT || state_q == ST_ERR_PUSH || state_q == ST_ERR_WAIT);
 
   // posted writes and commits for the sequencer
-  assign dec_beat_pop = head_pop || node_pop || flip_pop || member_pop;
+  assign dec_beat_pop = head_pop || node_pop || flip_pop || member_pop || acl_pop;
   assign dec_posted_valid = node_pop && !cur_commit_q;
   assign dec_posted_level = cur_level_q;
   assign dec_member_posted = member_load && !member_commit_q;
 
-  wire act_ok = state_q == ST_ACT && !dec_stop && !cpl_hold && !hdr_failed_q &&
-      check_code_q == OM_ERR_NONE;
   wire fence_push = act_ok && hdr_opcode == OM_OP_FENCE && seq_room && cpl_room;
   // The error completion waits until no read burst is outstanding, so it is written only after
   // every beat fetched for the ring so far has arrived and been discarded.
@@ -294,21 +370,23 @@ module om_upd_dec #(
   assign dec_tok_push = (mem_fire && mem_commit_q) || one_fire || (flip_fire && flip_last_q) ||
       fence_push || error_push;
   always @(*) begin
-    dec_tok_bit = OM_TOK_FENCE_BIT[4:0];
+    dec_tok_bit = OM_TOK_FENCE_BIT[5:0];
     if (mem_valid_q && mem_commit_q) begin
-      dec_tok_bit = OM_TOK_NODE_LSB[4:0] + {2'd0, mem_level_q};
+      dec_tok_bit = OM_TOK_NODE_LSB[5:0] + {3'd0, mem_level_q};
     end else if (map_valid_q) begin
-      dec_tok_bit = OM_TOK_MAP_LSB[4:0] + {2'd0, map_level_q};
+      dec_tok_bit = OM_TOK_MAP_LSB[5:0] + {3'd0, map_level_q};
     end else if (rec_valid_q) begin
-      dec_tok_bit = OM_TOK_RECORD_BIT[4:0];
+      dec_tok_bit = OM_TOK_RECORD_BIT[5:0];
     end else if (spt_valid_q) begin
-      dec_tok_bit = spt_table_q == OM_ENTW_TABLE_VDEF ? OM_TOK_VDEF_BIT[4:0] : OM_TOK_SPT_BIT[4:0];
+      dec_tok_bit = spt_table_q == OM_ENTW_TABLE_VDEF ? OM_TOK_VDEF_BIT[5:0] : OM_TOK_SPT_BIT[5:0];
     end else if (flip_valid_q) begin
-      dec_tok_bit = OM_TOK_FLIP_BIT[4:0];
+      dec_tok_bit = OM_TOK_FLIP_BIT[5:0];
     end else if (grp_valid_q) begin
-      dec_tok_bit = OM_TOK_GROUP_BIT[4:0];
+      dec_tok_bit = OM_TOK_GROUP_BIT[5:0];
     end else if (mbr_valid_q && mbr_commit_q) begin
-      dec_tok_bit = OM_TOK_MEMBER_BIT[4:0];
+      dec_tok_bit = OM_TOK_MEMBER_BIT[5:0];
+    end else if (acl_commit_valid) begin
+      dec_tok_bit = acl_commit_bit;
     end
   end
 
@@ -428,6 +506,9 @@ module om_upd_dec #(
                   flip_bucket_bad_q <= 1'b0;
                   state_q           <= ST_FLIP_LOAD;
                 end
+                OM_OP_ACL_WORDS, OM_OP_RULES: begin
+                  state_q <= ST_ACL;
+                end
                 OM_OP_MEMBER: begin
                   member_next_q    <= hdr_q[OM_MBRW_WORD_MSB:OM_MBRW_WORD_LSB];
                   member_left_m1_q <= {1'b0, hdr_q[OM_MBRW_CNTM1_MSB:OM_MBRW_CNTM1_LSB]};
@@ -503,6 +584,30 @@ module om_upd_dec #(
                   dec_cmd_done <= 1'b1;
                   state_q      <= ST_HEAD;
                 end
+              end
+            end
+          end
+
+          ST_ACL: begin
+            if (dec_stop) begin
+              state_q <= ST_HEAD;
+            end else if (dec_beat_valid && beat_failed) begin
+              err_code_q       <= beat_fail_code;
+              err_opcode_q     <= hdr_opcode;
+              dec_error_detect <= 1'b1;
+              state_q          <= ST_ERR_PUSH;
+            end else if (acl_row_bad) begin
+              err_code_q       <= acl_row_code;
+              err_opcode_q     <= hdr_opcode;
+              dec_error_detect <= 1'b1;
+              state_q          <= ST_ERR_PUSH;
+            end else if (acl_last) begin
+              if (hdr_q[OM_ACLW_COMMIT_BIT]) begin
+                state_q <= ST_ONE_WAIT;
+              end else begin
+                cons_q       <= index_next;
+                dec_cmd_done <= 1'b1;
+                state_q      <= ST_HEAD;
               end
             end
           end
@@ -740,6 +845,6 @@ module om_upd_dec #(
 
   assign dec_cmd_cons = cons_q;
   assign dec_idle = state_q == ST_HEAD && !mem_valid_q && !map_valid_q && !rec_valid_q &&
-      !spt_valid_q && !flip_valid_q && !grp_valid_q && !mbr_valid_q;
+      !spt_valid_q && !flip_valid_q && !grp_valid_q && !mbr_valid_q && !acl_busy;
 
 endmodule

@@ -6,14 +6,18 @@ module om_upd_seq (
     input  wire [ 7:0] mem_posted_landed,
     input  wire        seq_member_posted,
     input  wire        ecmp_posted_landed,
+    input  wire        seq_acl_posted_valid,
+    input  wire [ 2:0] seq_acl_posted_level,
+    input  wire        seq_rule_posted,
+    input  wire [ 8:0] acl_posted_landed,
     input  wire        seq_push,
-    input  wire [ 4:0] seq_push_bit,
+    input  wire [ 5:0] seq_push_bit,
     input  wire        seq_push_first,
     input  wire        seq_push_link,
     output wire        seq_room,
     output wire        seq_room_two,
     output wire        upd_tok_valid,
-    output wire [22:0] upd_tok_mask,
+    output wire [32:0] upd_tok_mask,
     input  wire        upd_tok_ready,
     input  wire        dir_flip_staged,
     input  wire        dir_flip_busy,
@@ -25,12 +29,14 @@ module om_upd_seq (
   `include "om_defs.vh"
 
   localparam COUNT_BITS = 12;
-  localparam COUNTERS = OM_LEVELS + 1;
   localparam MEMBER_COUNTER = OM_LEVELS;
+  localparam ACL_COUNTER = OM_LEVELS + 1;
+  localparam RULE_COUNTER = ACL_COUNTER + OM_LEVELS;
+  localparam COUNTERS = RULE_COUNTER + 1;
   localparam SNAP_BITS = COUNTERS * COUNT_BITS;
   localparam QUEUE_BITS = 3;
   localparam QUEUE_DEPTH = 1 << QUEUE_BITS;
-  localparam BIT_BITS = 5;
+  localparam BIT_BITS = 6;
   localparam ENTRY_BITS = BIT_BITS + 2 + SNAP_BITS;
   localparam MASK_BITS = OM_TOK_MASK_BITS;
 
@@ -38,7 +44,8 @@ module om_upd_seq (
   // entry per token, so a group holds at most one of either.
   localparam [MASK_BITS-1:0] SHARED_MASK = (1 << OM_TOK_SPT_BIT) | (1 << OM_TOK_VDEF_BIT);
 
-  // posted writes per level and to the member table, counted when sequenced and when landed
+  // posted writes per memory level, to the member table, per ACL level and to the rule RAM,
+  // counted when sequenced and when landed
   reg     [ SNAP_BITS-1:0] issued_q;
   reg     [ SNAP_BITS-1:0] landed_q;
 
@@ -79,6 +86,15 @@ module om_upd_seq (
       if (ecmp_posted_landed)
         landed_q[MEMBER_COUNTER*COUNT_BITS+:COUNT_BITS] <=
             landed_q[MEMBER_COUNTER*COUNT_BITS+:COUNT_BITS] + 1'b1;
+      for (level = 0; level <= OM_LEVELS; level = level + 1) begin
+        if ((level < OM_LEVELS) ? seq_acl_posted_valid && {29'd0, seq_acl_posted_level} == level :
+            seq_rule_posted)
+          issued_q[(ACL_COUNTER+level)*COUNT_BITS+:COUNT_BITS] <=
+              issued_q[(ACL_COUNTER+level)*COUNT_BITS+:COUNT_BITS] + 1'b1;
+        if (acl_posted_landed[level])
+          landed_q[(ACL_COUNTER+level)*COUNT_BITS+:COUNT_BITS] <=
+              landed_q[(ACL_COUNTER+level)*COUNT_BITS+:COUNT_BITS] + 1'b1;
+      end
     end
   end
 

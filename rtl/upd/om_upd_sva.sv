@@ -1,6 +1,8 @@
 module om_upd_sva #(
     parameter GROUP_BITS = 12,
-    parameter SLOT_BITS  = 14
+    parameter SLOT_BITS = 14,
+    parameter ACL_WORD_BITS = 10,
+    parameter ACL_ROW_BITS = 9
 ) (
     input logic         clk,
     input logic         rst_n,
@@ -33,7 +35,7 @@ module om_upd_sva #(
     input logic [  1:0] m_axi_bresp,
     input logic         upd_init_done,
     input logic         upd_tok_valid,
-    input logic [ 22:0] upd_tok_mask,
+    input logic [ 32:0] upd_tok_mask,
     input logic         upd_tok_ready,
     input logic         upd_fence_drained,
     input logic         mem_wr_valid,
@@ -76,6 +78,22 @@ module om_upd_sva #(
     input logic [ 63:0] ecmp_mbr_wr_data,
     input logic         ecmp_mbr_wr_commit,
     input logic         ecmp_posted_landed,
+    input logic         acl_root_wr_valid,
+    input logic         acl_root_wr_ready,
+    input logic [  6:0] acl_root_wr_index,
+    input logic [ 63:0] acl_root_wr_data,
+    input logic         acl_word_wr_valid,
+    input logic         acl_word_wr_ready,
+    input logic [  2:0] acl_word_wr_level,
+    input logic [  9:0] acl_word_wr_word,
+    input logic [255:0] acl_word_wr_data,
+    input logic         acl_word_wr_commit,
+    input logic         acl_rule_wr_valid,
+    input logic         acl_rule_wr_ready,
+    input logic [ 12:0] acl_rule_wr_addr,
+    input logic [383:0] acl_rule_wr_data,
+    input logic         acl_rule_wr_commit,
+    input logic [  8:0] acl_posted_landed,
     input logic         upd_write_waiting,
     input logic         upd_cnt_command,
     input logic         fetch_push,
@@ -99,11 +117,15 @@ module om_upd_sva #(
     input logic [255:0] dec_beat_data,
     input logic         dec_member_load,
     input logic         dec_member_pop,
-    input logic         dec_member_last
+    input logic         dec_member_last,
+    input logic         dec_acl_word_load,
+    input logic         dec_acl_row_load,
+    input logic         dec_acl_last
 );
 
   `include "om_defs.vh"
   `include "om_cmd.vh"
+  `include "om_acl_defs.vh"
 
   localparam SHADOW = 64;
   localparam MAX_BURSTS = 16;
@@ -182,6 +204,27 @@ module om_upd_sva #(
   assert property (ecmp_mbr_wr_valid && !ecmp_mbr_wr_ready |=> ecmp_mbr_wr_valid && $stable(
       {ecmp_mbr_wr_word, ecmp_mbr_wr_data, ecmp_mbr_wr_commit}
   ));
+  a_acl_root_stable :
+  assert property (acl_root_wr_valid && !acl_root_wr_ready |=> acl_root_wr_valid && $stable(
+      {acl_root_wr_index, acl_root_wr_data}
+  ));
+  a_acl_word_stable :
+  assert property (acl_word_wr_valid && !acl_word_wr_ready |=> acl_word_wr_valid && $stable(
+      {acl_word_wr_level, acl_word_wr_word, acl_word_wr_data, acl_word_wr_commit}
+  ));
+  a_acl_rule_stable :
+  assert property (acl_rule_wr_valid && !acl_rule_wr_ready |=> acl_rule_wr_valid && $stable(
+      {acl_rule_wr_addr, acl_rule_wr_data, acl_rule_wr_commit}
+  ));
+  // a word or row taken leaves the channel unless the next one was loaded behind it
+  a_acl_word_once :
+  assert property (acl_word_wr_valid && acl_word_wr_ready |=> !acl_word_wr_valid || $past(
+      dec_acl_word_load
+  ));
+  a_acl_rule_once :
+  assert property (acl_rule_wr_valid && acl_rule_wr_ready |=> !acl_rule_wr_valid || $past(
+      dec_acl_row_load
+  ));
   // a member word taken leaves the channel unless the next word was loaded behind it
   a_mbr_once :
   assert property (ecmp_mbr_wr_valid && ecmp_mbr_wr_ready |=> !ecmp_mbr_wr_valid || $past(
@@ -189,7 +232,8 @@ module om_upd_sva #(
   ));
   a_write_waiting :
   assert property (upd_tok_valid || mem_wr_valid || mem_map_wr_valid || dir_rec_wr_valid ||
-      dir_flip_wr_valid || spt_wr_valid || ecmp_grp_wr_valid || ecmp_mbr_wr_valid |->
+      dir_flip_wr_valid || spt_wr_valid || ecmp_grp_wr_valid || ecmp_mbr_wr_valid ||
+      acl_root_wr_valid || acl_word_wr_valid || acl_rule_wr_valid |->
       upd_write_waiting);
   // a group on offer only grows until intake takes it
   a_tok_grows :
@@ -265,13 +309,15 @@ module om_upd_sva #(
   // every member of a group, in ring order, after the posted writes before it landed
   localparam MASK_BITS = OM_TOK_MASK_BITS;
 
-  // posted writes per level, and to the member table as one more counter
-  localparam COUNTERS = OM_LEVELS + 1;
+  // posted writes per level, to the member table, per ACL level and to the rule RAM
   localparam MEMBER_COUNTER = OM_LEVELS;
+  localparam ACL_COUNTER = OM_LEVELS + 1;
+  localparam RULE_COUNTER = ACL_COUNTER + OM_LEVELS;
+  localparam COUNTERS = RULE_COUNTER + 1;
 
   logic [31:0] posted_taken                                       [0:COUNTERS-1];
   logic [31:0] posted_landed                                      [0:COUNTERS-1];
-  logic [ 4:0] shadow_bit                                         [  0:SHADOW-1];
+  logic [ 5:0] shadow_bit                                         [  0:SHADOW-1];
   logic [31:0] shadow_snap                                        [  0:SHADOW-1] [0:COUNTERS-1];
   logic [31:0] shadow_command                                     [  0:SHADOW-1];
   logic [ 6:0] shadow_wr;
@@ -285,52 +331,70 @@ module om_upd_sva #(
   wire         flip_fire = dir_flip_wr_valid && dir_flip_wr_ready;
   wire         grp_fire = ecmp_grp_wr_valid && ecmp_grp_wr_ready;
   wire         mbr_fire = ecmp_mbr_wr_valid && ecmp_mbr_wr_ready;
+  wire         root_fire = acl_root_wr_valid && acl_root_wr_ready;
+  wire         word_fire = acl_word_wr_valid && acl_word_wr_ready;
+  wire         rule_fire = acl_rule_wr_valid && acl_rule_wr_ready;
 
   logic        commit_fire;
-  logic [ 4:0] commit_bit;
+  logic [ 5:0] commit_bit;
   logic [ 2:0] commit_sources;
   always_comb begin
     commit_fire    = 1'b0;
-    commit_bit     = 5'(OM_TOK_FENCE_BIT);
+    commit_bit     = 6'(OM_TOK_FENCE_BIT);
     commit_sources = 3'd0;
     if (mem_fire && mem_wr_commit) begin
       commit_fire    = 1'b1;
-      commit_bit     = 5'(OM_TOK_NODE_LSB) + 5'(mem_wr_level);
+      commit_bit     = 6'(OM_TOK_NODE_LSB) + 6'(mem_wr_level);
       commit_sources = commit_sources + 3'd1;
     end
     if (mem_map_wr_valid && mem_map_wr_ready) begin
       commit_fire    = 1'b1;
-      commit_bit     = 5'(OM_TOK_MAP_LSB) + 5'(mem_map_wr_level);
+      commit_bit     = 6'(OM_TOK_MAP_LSB) + 6'(mem_map_wr_level);
       commit_sources = commit_sources + 3'd1;
     end
     if (dir_rec_wr_valid && dir_rec_wr_ready) begin
       commit_fire    = 1'b1;
-      commit_bit     = 5'(OM_TOK_RECORD_BIT);
+      commit_bit     = 6'(OM_TOK_RECORD_BIT);
       commit_sources = commit_sources + 3'd1;
     end
     if (spt_wr_valid && spt_wr_ready) begin
       commit_fire    = 1'b1;
-      commit_bit     = spt_wr_table ? 5'(OM_TOK_VDEF_BIT) : 5'(OM_TOK_SPT_BIT);
+      commit_bit     = spt_wr_table ? 6'(OM_TOK_VDEF_BIT) : 6'(OM_TOK_SPT_BIT);
       commit_sources = commit_sources + 3'd1;
     end
     if (flip_fire && dir_flip_wr_last) begin
       commit_fire    = 1'b1;
-      commit_bit     = 5'(OM_TOK_FLIP_BIT);
+      commit_bit     = 6'(OM_TOK_FLIP_BIT);
       commit_sources = commit_sources + 3'd1;
     end
     if (grp_fire) begin
       commit_fire    = 1'b1;
-      commit_bit     = 5'(OM_TOK_GROUP_BIT);
+      commit_bit     = 6'(OM_TOK_GROUP_BIT);
       commit_sources = commit_sources + 3'd1;
     end
     if (mbr_fire && ecmp_mbr_wr_commit) begin
       commit_fire    = 1'b1;
-      commit_bit     = 5'(OM_TOK_MEMBER_BIT);
+      commit_bit     = 6'(OM_TOK_MEMBER_BIT);
+      commit_sources = commit_sources + 3'd1;
+    end
+    if (root_fire) begin
+      commit_fire    = 1'b1;
+      commit_bit     = 6'(OM_TOK_ACL_ROOT_BIT);
+      commit_sources = commit_sources + 3'd1;
+    end
+    if (word_fire && acl_word_wr_commit) begin
+      commit_fire    = 1'b1;
+      commit_bit     = 6'(OM_TOK_ACL_LEVEL_LSB) + 6'(acl_word_wr_level);
+      commit_sources = commit_sources + 3'd1;
+    end
+    if (rule_fire && acl_rule_wr_commit) begin
+      commit_fire    = 1'b1;
+      commit_bit     = 6'(OM_TOK_ACL_RULE_BIT);
       commit_sources = commit_sources + 3'd1;
     end
     if (cpl_push) begin
       commit_fire    = 1'b1;
-      commit_bit     = 5'(OM_TOK_FENCE_BIT);
+      commit_bit     = 6'(OM_TOK_FENCE_BIT);
       commit_sources = commit_sources + 3'd1;
     end
   end
@@ -352,7 +416,7 @@ module om_upd_sva #(
         for (int level = 0; level < COUNTERS; level++) begin
           if (posted_landed[level] < shadow_snap[6'(shadow_rd+7'(k))][level]) tok_landed = 1'b0;
         end
-        if (shadow_bit[6'(shadow_rd+7'(k))] == 5'(OM_TOK_FENCE_BIT) && k + 1 != 32'(tok_members))
+        if (shadow_bit[6'(shadow_rd+7'(k))] == 6'(OM_TOK_FENCE_BIT) && k + 1 != 32'(tok_members))
           tok_fence_last = 1'b0;
       end
     end
@@ -396,6 +460,16 @@ module om_upd_sva #(
       if (mbr_fire && !ecmp_mbr_wr_commit)
         posted_taken[MEMBER_COUNTER] <= posted_taken[MEMBER_COUNTER] + 1;
       if (ecmp_posted_landed) posted_landed[MEMBER_COUNTER] <= posted_landed[MEMBER_COUNTER] + 1;
+      for (int level = 0; level < OM_LEVELS; level++) begin
+        if (word_fire && !acl_word_wr_commit && acl_word_wr_level == 3'(level))
+          posted_taken[ACL_COUNTER+level] <= posted_taken[ACL_COUNTER+level] + 1;
+      end
+      if (rule_fire && !acl_rule_wr_commit)
+        posted_taken[RULE_COUNTER] <= posted_taken[RULE_COUNTER] + 1;
+      for (int level = 0; level <= OM_LEVELS; level++) begin
+        if (acl_posted_landed[level])
+          posted_landed[ACL_COUNTER+level] <= posted_landed[ACL_COUNTER+level] + 1;
+      end
       if (commit_fire) begin
         shadow_bit[shadow_wr[5:0]] <= commit_bit;
         shadow_command[shadow_wr[5:0]] <= command_number;
@@ -405,6 +479,12 @@ module om_upd_sva #(
         end
         shadow_snap[shadow_wr[5:0]][MEMBER_COUNTER] <= posted_taken[MEMBER_COUNTER] +
             ((ecmp_mbr_wr_valid && !ecmp_mbr_wr_commit) ? 1 : 0);
+        for (int level = 0; level < OM_LEVELS; level++) begin
+          shadow_snap[shadow_wr[5:0]][ACL_COUNTER+level] <= posted_taken[ACL_COUNTER+level] +
+              ((acl_word_wr_valid && !acl_word_wr_commit && acl_word_wr_level == 3'(level)) ? 1 : 0);
+        end
+        shadow_snap[shadow_wr[5:0]][RULE_COUNTER] <= posted_taken[RULE_COUNTER] +
+            ((acl_rule_wr_valid && !acl_rule_wr_commit) ? 1 : 0);
         shadow_wr <= shadow_wr + 7'd1;
       end
       if (tok_fire) shadow_rd <= shadow_rd + 7'(tok_members);
@@ -506,6 +586,84 @@ module om_upd_sva #(
       ecmp_grp_wr_group == header[OM_GRPW_GROUP_MSB:OM_GRPW_GROUP_LSB] &&
       ecmp_grp_wr_data == header[OM_GRPW_DATA_MSB:OM_GRPW_DATA_LSB]);
 
+  // ACL writes against the header of their command: every word and row once, in order, in
+  // range and checked, a commit only as the single write of its command
+  localparam [10:0] ACL_WORD_LIMIT = 11'd1 << ACL_WORD_BITS;
+  localparam [14:0] RULE_LIMIT = 15'd1 << (ACL_ROW_BITS + OM_ACL_BANK_BITS);
+
+  logic [13:0] acl_loads;
+  logic acl_word_new;
+  logic acl_row_new;
+  wire [9:0] header_acl_first = header[OM_ACLW_WORD_MSB:OM_ACLW_WORD_LSB];
+  wire [13:0] header_acl_count = 14'(header[OM_ACLW_CNTM1_MSB:OM_ACLW_CNTM1_LSB]) + 14'd1;
+  wire [12:0] header_rule_first = {
+    header[OM_RULEW_ROW_MSB:OM_RULEW_ROW_LSB], header[OM_RULEW_BANK_MSB:OM_RULEW_BANK_LSB]
+  };
+  wire [13:0] header_rule_count = 14'(header[OM_RULEW_CNTM1_MSB:OM_RULEW_CNTM1_LSB]) + 14'd1;
+  wire  [13:0] header_acl_total = header_opcode == OM_OP_RULES ? header_rule_count :
+      header_acl_count;
+  wire  [ 7:0] rule_len_max = acl_rule_wr_data[OM_RULE_FAMILY_BIT] ? 8'(OM_RULE_LEN_MAX_IPV6) :
+      8'(OM_RULE_LEN_MAX_IPV4);
+  wire         rule_fields_ok =
+      acl_rule_wr_data[OM_RULE_SLEN_MSB:OM_RULE_SLEN_LSB] <= rule_len_max &&
+      acl_rule_wr_data[OM_RULE_DLEN_MSB:OM_RULE_DLEN_LSB] <= rule_len_max &&
+      acl_rule_wr_data[OM_RULE_SPORT_LO_MSB:OM_RULE_SPORT_LO_LSB] <=
+      acl_rule_wr_data[OM_RULE_SPORT_HI_MSB:OM_RULE_SPORT_HI_LSB] &&
+      acl_rule_wr_data[OM_RULE_DPORT_LO_MSB:OM_RULE_DPORT_LO_LSB] <=
+      acl_rule_wr_data[OM_RULE_DPORT_HI_MSB:OM_RULE_DPORT_HI_LSB];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acl_loads    <= '0;
+      acl_word_new <= 1'b0;
+      acl_row_new  <= 1'b0;
+    end else begin
+      acl_word_new <= dec_acl_word_load;
+      acl_row_new  <= dec_acl_row_load;
+      if (dec_head_pop) acl_loads <= '0;
+      else if (dec_acl_word_load || dec_acl_row_load) acl_loads <= acl_loads + 14'd1;
+    end
+  end
+
+  a_acl_word_load_kind :
+  assert property (dec_acl_word_load |-> header_opcode == OM_OP_ACL_WORDS &&
+      acl_loads < header_acl_count);
+  a_acl_row_load_kind :
+  assert property (dec_acl_row_load |-> header_opcode == OM_OP_RULES &&
+      acl_loads < header_rule_count);
+  a_acl_word :
+  assert property (acl_word_new |-> acl_word_wr_valid &&
+      acl_word_wr_commit == header[OM_ACLW_COMMIT_BIT] &&
+      acl_word_wr_level == header[OM_ACLW_LEVEL_LSB+:3] &&
+      11'(acl_word_wr_word) == 11'(header_acl_first) + 11'(acl_loads) - 11'd1);
+  a_acl_row :
+  assert property (acl_row_new |-> acl_rule_wr_valid &&
+      acl_rule_wr_commit == header[OM_RULEW_COMMIT_BIT] &&
+      14'(acl_rule_wr_addr) == 14'(header_rule_first) + acl_loads - 14'd1);
+  a_acl_word_range :
+  assert property (acl_word_wr_valid |-> 11'(acl_word_wr_word) < ACL_WORD_LIMIT);
+  a_acl_rule_range :
+  assert property (acl_rule_wr_valid |-> 15'(acl_rule_wr_addr) < RULE_LIMIT);
+  a_acl_rule_checked :
+  assert property (acl_rule_wr_valid |-> !acl_rule_wr_data[OM_RULE_TYPE_MSB] &&
+      acl_rule_wr_data[OM_RULE_RSVD_MSB:OM_RULE_RSVD_LSB] == '0 &&
+      (acl_rule_wr_data[OM_RULE_TYPE_MSB:OM_RULE_TYPE_LSB] != OM_RULE_TYPE_RULE || rule_fields_ok));
+  a_acl_commit_whole :
+  assert property ((acl_word_new && acl_word_wr_commit) || (acl_row_new && acl_rule_wr_commit) |->
+      $past(
+      dec_acl_last
+  ) && acl_loads == 14'd1 && header_acl_total == 14'd1);
+  a_acl_done :
+  assert property (upd_cnt_command && (header_opcode == OM_OP_ACL_WORDS ||
+      header_opcode == OM_OP_RULES) |-> acl_loads == header_acl_total);
+  a_acl_root_header :
+  assert property (acl_root_wr_valid && !$past(
+      acl_root_wr_valid
+  ) |-> header_opcode == OM_OP_ACL_ROOT && acl_root_wr_index ==
+      {header[OM_ROOTW_FAMILY_BIT], header[OM_ROOTW_ACL_MSB:OM_ROOTW_ACL_LSB]} &&
+      acl_root_wr_data == header[OM_ROOTW_DATA_MSB:OM_ROOTW_DATA_LSB] &&
+      acl_root_wr_data[OM_ACLR_RSVD_MSB:OM_ACLR_RSVD_LSB] == '0);
+
   // pending completions: each waits for its own drain and they are written in ring order
   logic [63:0] pend_cookie[0:7];
   logic [19:0] pend_index[0:7];
@@ -565,29 +723,34 @@ endmodule
 
 bind om_upd om_upd_sva #(
     .GROUP_BITS(GROUP_BITS),
-    .SLOT_BITS (SLOT_BITS)
+    .SLOT_BITS(SLOT_BITS),
+    .ACL_WORD_BITS(ACL_WORD_BITS),
+    .ACL_ROW_BITS(ACL_ROW_BITS)
 ) u_om_upd_sva (
-    .fetch_push     (u_fetch.push),
-    .fetch_ram_read (u_fetch.ram_read),
-    .fetch_pop      (u_fetch.pop),
-    .fetch_ram_count(u_fetch.ram_count),
-    .fetch_reserved (u_fetch.reserved_q),
-    .fetch_out_count(u_fetch.out_count_q),
-    .fetch_read_busy(u_fetch.read_busy_q),
-    .seq_push       (u_seq.seq_push),
-    .seq_pop        (u_seq.queue_pop),
-    .seq_count      (u_seq.queue_count_q),
-    .cpl_push       (u_dec.cpl_push),
-    .cpl_cookie     (u_dec.cpl_cookie),
-    .cpl_index      (u_dec.cpl_index),
-    .cpl_code       (u_dec.cpl_code),
-    .cpl_opcode     (u_dec.cpl_opcode),
-    .cpl_pop        (u_cpl.pop),
-    .dec_release    (u_dec.release_load),
-    .dec_head_pop   (u_dec.head_pop),
-    .dec_beat_data  (u_dec.dec_beat_data),
-    .dec_member_load(u_dec.member_load),
-    .dec_member_pop (u_dec.member_pop),
-    .dec_member_last(u_dec.member_last_word),
+    .fetch_push       (u_fetch.push),
+    .fetch_ram_read   (u_fetch.ram_read),
+    .fetch_pop        (u_fetch.pop),
+    .fetch_ram_count  (u_fetch.ram_count),
+    .fetch_reserved   (u_fetch.reserved_q),
+    .fetch_out_count  (u_fetch.out_count_q),
+    .fetch_read_busy  (u_fetch.read_busy_q),
+    .seq_push         (u_seq.seq_push),
+    .seq_pop          (u_seq.queue_pop),
+    .seq_count        (u_seq.queue_count_q),
+    .cpl_push         (u_dec.cpl_push),
+    .cpl_cookie       (u_dec.cpl_cookie),
+    .cpl_index        (u_dec.cpl_index),
+    .cpl_code         (u_dec.cpl_code),
+    .cpl_opcode       (u_dec.cpl_opcode),
+    .cpl_pop          (u_cpl.pop),
+    .dec_release      (u_dec.release_load),
+    .dec_head_pop     (u_dec.head_pop),
+    .dec_beat_data    (u_dec.dec_beat_data),
+    .dec_member_load  (u_dec.member_load),
+    .dec_member_pop   (u_dec.member_pop),
+    .dec_member_last  (u_dec.member_last_word),
+    .dec_acl_word_load(u_dec.u_acl.word_load),
+    .dec_acl_row_load (u_dec.u_acl.row_load),
+    .dec_acl_last     (u_dec.u_acl.acl_last),
     .*
 );
