@@ -5,7 +5,9 @@ module om_csr #(
     parameter BUCKET_BITS = 12,
     parameter GROUP_BITS  = 12,
     parameter SLOT_BITS   = 14,
-    parameter COUNTERS    = 19
+    parameter ACL_WORD_BITS = 10,
+    parameter ACL_ROW_BITS  = 9,
+    parameter COUNTERS    = 23
 ) (
     input  wire                clk,
     input  wire                rst_n,
@@ -51,6 +53,7 @@ module om_csr #(
     output wire                csr_ecmp_enable,
     output wire [         7:0] csr_ecmp_base,
     output wire [        15:0] csr_ecmp_seed,
+    output wire                csr_acl_enable,
     input  wire                csr_init_done,
     input  wire                csr_pipe_empty,
     input  wire                csr_halted,
@@ -64,21 +67,24 @@ module om_csr #(
     input  wire                csr_halt_event,
     input  wire                csr_cpl_wr_error_event,
     input  wire                csr_reset_done_event,
-    input  wire [        12:0] csr_err_valid,
-    input  wire [       428:0] csr_err_info,
+    input  wire [        22:0] csr_err_valid,
+    input  wire [       781:0] csr_err_info,
     input  wire [COUNTERS-1:0] csr_cnt_inc,
-    input  wire [        12:0] csr_scrub_pass
+    input  wire [        22:0] csr_scrub_pass
 );
 
   `include "om_defs.vh"
   `include "om_regs.vh"
   `include "om_cmd.vh"
+  `include "om_acl_defs.vh"
 
   localparam [1:0] RESP_OKAY = 2'b00;
   localparam [1:0] RESP_SLVERR = 2'b10;
   localparam LOG_DEPTH_BITS = 4;
   localparam LOG_DEPTH = 16;
-  localparam LOG_ENTRY_BITS = 4 + OM_ERR_INFO_BITS;
+  localparam LOG_ENTRY_BITS = OM_RAM_BITS + OM_ERR_INFO_BITS;
+  localparam EVENT_BITS = 5;
+  localparam [OM_RAM_BITS-1:0] RAM_OLD_LAST = {1'b0, OM_ERRLOG_RAM_OLD_ACL};
 
   integer i;
 
@@ -151,6 +157,7 @@ module om_csr #(
   reg        csr_ecmp_enable_q;
   reg [ 7:0] csr_ecmp_base_q;
   reg [15:0] csr_ecmp_seed_q;
+  reg        csr_acl_enable_q;
 
   // merged write value of a register
   function [31:0] merge;
@@ -184,6 +191,7 @@ module om_csr #(
   wire [31:0] ecmp_window_now = {12'd0, csr_ecmp_base_q, 11'd0, csr_ecmp_enable_q};
   wire [31:0] ecmp_window_new = merge(ecmp_window_now, s_axil_wdata, csr_wr_mask);
   wire [31:0] ecmp_seed_new = merge({16'd0, csr_ecmp_seed_q}, s_axil_wdata, csr_wr_mask);
+  wire [31:0] acl_ctrl_new = merge({31'd0, csr_acl_enable_q}, s_axil_wdata, csr_wr_mask);
 
   // write decode
   reg wr_err_c;
@@ -194,12 +202,13 @@ module om_csr #(
     wr_shape_refused_c = 1'b0;
     case (csr_wr_addr)
       OM_REG_ID, OM_REG_VERSION, OM_REG_GEOMETRY, OM_REG_STATUS, OM_REG_HALT_INFO, OM_REG_CPL_PROD,
-      OM_REG_ECMP_GEOMETRY, OM_REG_ERRLOG_STATUS, OM_REG_ERRLOG_DATA0, OM_REG_ERRLOG_DATA1:
+      OM_REG_ECMP_GEOMETRY, OM_REG_ACL_GEOMETRY, OM_REG_ERRLOG_STATUS, OM_REG_ERRLOG_DATA0,
+      OM_REG_ERRLOG_DATA1:
       wr_err_c = 1'b0;
       OM_REG_CTRL, OM_REG_SCRUB, OM_REG_CMD_BASE_LO, OM_REG_CMD_BASE_HI, OM_REG_CMD_PROD, OM_REG_CPL_BASE_LO,
       OM_REG_CPL_BASE_HI, OM_REG_CPL_CONS, OM_REG_INT_STATUS, OM_REG_INT_ENABLE, OM_REG_INT_COALESCE,
       OM_REG_ERRLOG_POP, OM_REG_UELOG_PENDING, OM_REG_URPF_DISCARD_LO, OM_REG_URPF_DISCARD_HI,
-      OM_REG_ECMP_WINDOW, OM_REG_ECMP_SEED:
+      OM_REG_ECMP_WINDOW, OM_REG_ECMP_SEED, OM_REG_ACL_CTRL:
       wr_err_c = 1'b0;
       OM_REG_SHAPE: begin
         wr_err_c = !shape_ok;
@@ -266,47 +275,47 @@ module om_csr #(
   reg [         OM_RAMS-1:0] stage_valid_q;
   reg [OM_ERR_INFO_BITS-1:0] stage_info_q   [  0:OM_RAMS-1];
   reg                        ev_valid_c;
-  reg [                 3:0] ev_ram_c;
+  reg [     OM_RAM_BITS-1:0] ev_ram_c;
   reg [OM_ERR_INFO_BITS-1:0] ev_info_c;
-  reg [                 3:0] ev_corr_c;
-  reg [                 3:0] ev_unc_c;
+  reg [      EVENT_BITS-1:0] ev_corr_c;
+  reg [      EVENT_BITS-1:0] ev_unc_c;
+  reg [         OM_RAMS-1:0] ev_first_c;
   reg [         OM_RAMS-1:0] ev_lost_ram_c;
-  reg [                 3:0] ev_lost_c;
+  reg [      EVENT_BITS-1:0] ev_lost_c;
   reg                        ev_dup_c;
   reg [    LOG_DEPTH_BITS:0] k;
 
   // new events by kind, for the counters and the interrupt causes
   always @(*) begin
-    ev_corr_c = 4'd0;
-    ev_unc_c  = 4'd0;
+    ev_corr_c = {EVENT_BITS{1'b0}};
+    ev_unc_c  = {EVENT_BITS{1'b0}};
     for (i = 0; i < OM_RAMS; i = i + 1) begin
       if (csr_err_valid[i] &&
           (csr_err_info[OM_ERR_INFO_BITS*i+OM_ERRI_KIND_LSB+:2] == OM_ERRK_CORRECTED)) begin
-        ev_corr_c = ev_corr_c + 4'd1;
+        ev_corr_c = ev_corr_c + 1'b1;
       end
       if (csr_err_valid[i] &&
           (csr_err_info[OM_ERR_INFO_BITS*i+OM_ERRI_KIND_LSB+:2] == OM_ERRK_UNCORRECTABLE)) begin
-        ev_unc_c = ev_unc_c + 4'd1;
+        ev_unc_c = ev_unc_c + 1'b1;
       end
     end
   end
 
-  // lowest staged RAM goes to the FIFO
+  // Lowest staged RAM goes to the FIFO. Each RAM is tested against a mask of those below it and
+  // the picked fields are or-ed, because a chain of choices over the RAMs missed the clock.
   always @(*) begin
-    ev_valid_c = 1'b0;
-    ev_ram_c   = 4'd0;
+    ev_valid_c = |stage_valid_q;
+    ev_ram_c   = {OM_RAM_BITS{1'b0}};
     ev_info_c  = {OM_ERR_INFO_BITS{1'b0}};
-    for (i = OM_RAMS - 1; i >= 0; i = i - 1) begin
-      if (stage_valid_q[i]) begin
-        ev_valid_c = 1'b1;
-        ev_ram_c   = i[3:0];
-        ev_info_c  = stage_info_q[i];
-      end
+    for (i = 0; i < OM_RAMS; i = i + 1) begin
+      ev_first_c[i] = stage_valid_q[i] && !(|(stage_valid_q & ~({OM_RAMS{1'b1}} << i)));
+      ev_ram_c = ev_ram_c | ({OM_RAM_BITS{ev_first_c[i]}} & i[OM_RAM_BITS-1:0]);
+      ev_info_c = ev_info_c | ({OM_ERR_INFO_BITS{ev_first_c[i]}} & stage_info_q[i]);
     end
     ev_dup_c = 1'b0;
     for (i = 0; i < LOG_DEPTH; i = i + 1) begin
       k = {1'b0, log_head_q} + i[LOG_DEPTH_BITS:0];
-      if ((i < log_count_q) && (log_mem[k[LOG_DEPTH_BITS-1:0]][OM_ERR_INFO_BITS+:4] == ev_ram_c) &&
+      if ((i < log_count_q) && (log_mem[k[LOG_DEPTH_BITS-1:0]][OM_ERR_INFO_BITS+:OM_RAM_BITS] == ev_ram_c) &&
           (log_mem[k[LOG_DEPTH_BITS-1:0]][OM_ERRI_ADDR_MSB:OM_ERRI_ADDR_LSB] ==
            ev_info_c[OM_ERRI_ADDR_MSB:OM_ERRI_ADDR_LSB])) begin
         ev_dup_c = 1'b1;
@@ -322,26 +331,26 @@ module om_csr #(
 
   // an event whose RAM still has one staged is lost
   always @(*) begin
-    ev_lost_c = 4'd0;
+    ev_lost_c = {EVENT_BITS{1'b0}};
     for (i = 0; i < OM_RAMS; i = i + 1) begin
-      ev_lost_ram_c[i] = csr_err_valid[i] && stage_valid_q[i] && !(ev_drain && (ev_ram_c == i[3:0]));
-      ev_lost_c = ev_lost_c + {3'd0, ev_lost_ram_c[i]};
+      ev_lost_ram_c[i] = csr_err_valid[i] && stage_valid_q[i] && !(ev_drain && ev_first_c[i]);
+      ev_lost_c = ev_lost_c + {{(EVENT_BITS - 1) {1'b0}}, ev_lost_ram_c[i]};
     end
   end
 
   // Lost events reach the overflow count a cycle after they are found, to keep the staging and
   // duplicate search off its adder.
-  reg  [3:0] log_lost_q;
-  wire [8:0] log_overflow_sum = {1'b0, log_overflow_q} + {5'd0, log_lost_q};
+  reg  [EVENT_BITS-1:0] log_lost_q;
+  wire [           8:0] log_overflow_sum = {1'b0, log_overflow_q} + {4'd0, log_lost_q};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage_valid_q <= {OM_RAMS{1'b0}};
     end else begin
       for (i = 0; i < OM_RAMS; i = i + 1) begin
-        if (csr_err_valid[i] && (!stage_valid_q[i] || (ev_drain && (ev_ram_c == i[3:0])))) begin
+        if (csr_err_valid[i] && (!stage_valid_q[i] || (ev_drain && ev_first_c[i]))) begin
           stage_valid_q[i] <= 1'b1;
-        end else if (ev_drain && (ev_ram_c == i[3:0])) begin
+        end else if (ev_drain && ev_first_c[i]) begin
           stage_valid_q[i] <= 1'b0;
         end
       end
@@ -350,7 +359,7 @@ module om_csr #(
 
   always @(posedge clk) begin
     for (i = 0; i < OM_RAMS; i = i + 1) begin
-      if (csr_err_valid[i] && (!stage_valid_q[i] || (ev_drain && (ev_ram_c == i[3:0])))) begin
+      if (csr_err_valid[i] && (!stage_valid_q[i] || (ev_drain && ev_first_c[i]))) begin
         stage_info_q[i] <= csr_err_info[OM_ERR_INFO_BITS*i+:OM_ERR_INFO_BITS];
       end
     end
@@ -363,7 +372,7 @@ module om_csr #(
       log_tail_q <= {LOG_DEPTH_BITS{1'b0}};
       log_overflow_q <= 8'd0;
       log_pop_q <= 1'b0;
-      log_lost_q <= 4'd0;
+      log_lost_q <= {EVENT_BITS{1'b0}};
     end else begin
       log_count_q <= log_count_q + {{LOG_DEPTH_BITS{1'b0}}, log_push} - {{LOG_DEPTH_BITS{1'b0}}, log_pop};
       if (log_push) log_tail_q <= log_tail_q + 1'b1;
@@ -402,30 +411,30 @@ module om_csr #(
   assign int_set[OM_INT_COMPLETION] = coal_fire;
   assign int_set[OM_INT_RING_HALT] = csr_halt_event;
   assign int_set[OM_INT_CPL_WRITE_ERROR] = csr_cpl_wr_error_event;
-  assign int_set[OM_INT_ECC_CORRECTED] = (ev_corr_c != 4'd0);
-  assign int_set[OM_INT_ECC_UNCORRECTABLE] = (ev_unc_c != 4'd0);
+  assign int_set[OM_INT_ECC_CORRECTED] = (ev_corr_c != {EVENT_BITS{1'b0}});
+  assign int_set[OM_INT_ECC_UNCORRECTABLE] = (ev_unc_c != {EVENT_BITS{1'b0}});
   assign int_set[OM_INT_LOG_OVERFLOW] = |ev_lost_ram_c;
   assign int_set[OM_INT_SHAPE_REFUSED] = csr_wr_fire && wr_shape_refused_c;
   assign int_set[OM_INT_RING_RESET_DONE] = csr_reset_done_event;
 
   // passes ended this cycle, one bit per RAM
-  reg     [3:0] scrub_pass_c;
-  integer       pass_ram;
+  reg     [EVENT_BITS-1:0] scrub_pass_c;
+  integer                  pass_ram;
 
   always @(*) begin
-    scrub_pass_c = 4'd0;
+    scrub_pass_c = {EVENT_BITS{1'b0}};
     for (pass_ram = 0; pass_ram < OM_RAMS; pass_ram = pass_ram + 1) begin
-      scrub_pass_c = scrub_pass_c + {3'd0, csr_scrub_pass[pass_ram]};
+      scrub_pass_c = scrub_pass_c + {{(EVENT_BITS - 1) {1'b0}}, csr_scrub_pass[pass_ram]};
     end
   end
 
   // counters
-  reg  [31:0] cnt_low_q      [0:OM_COUNTERS-1];
-  reg  [31:0] cnt_high_q     [0:OM_COUNTERS-1];
-  reg         cnt_carry_q    [0:OM_COUNTERS-1];
-  reg  [31:0] cnt_hi_latch_q;
-  reg         cnt_hi_carry_q;
-  wire [ 3:0] cnt_step       [0:OM_COUNTERS-1];
+  reg  [          31:0] cnt_low_q      [0:OM_COUNTERS-1];
+  reg  [          31:0] cnt_high_q     [0:OM_COUNTERS-1];
+  reg                   cnt_carry_q    [0:OM_COUNTERS-1];
+  reg  [          31:0] cnt_hi_latch_q;
+  reg                   cnt_hi_carry_q;
+  wire [EVENT_BITS-1:0] cnt_step       [0:OM_COUNTERS-1];
 
   genvar c;
   generate
@@ -437,7 +446,7 @@ module om_csr #(
       end else if (c == OM_CNT_SCRUB_PASSES) begin : g_scrub
         assign cnt_step[c] = scrub_pass_c;
       end else begin : g_inc
-        assign cnt_step[c] = {3'd0, csr_cnt_inc[c]};
+        assign cnt_step[c] = {{(EVENT_BITS - 1) {1'b0}}, csr_cnt_inc[c]};
       end
     end
   endgenerate
@@ -446,12 +455,12 @@ module om_csr #(
   // the scrubbers, and a carry out of the low half reaches the high half a cycle later, to keep each
   // adder to 32 bits. A counter therefore shows an event one cycle later. A read of LO latches the
   // high half with its pending carry, so LO and HI always form one value.
-  reg [ 3:0] cnt_step_q [0:OM_COUNTERS-1];
+  reg [EVENT_BITS-1:0] cnt_step_q[0:OM_COUNTERS-1];
   reg [32:0] cnt_low_sum[0:OM_COUNTERS-1];
 
   always @(*) begin
     for (i = 0; i < OM_COUNTERS; i = i + 1) begin
-      cnt_low_sum[i] = {1'b0, cnt_low_q[i]} + {29'd0, cnt_step_q[i]};
+      cnt_low_sum[i] = {1'b0, cnt_low_q[i]} + {{(33 - EVENT_BITS) {1'b0}}, cnt_step_q[i]};
     end
   end
 
@@ -461,7 +470,7 @@ module om_csr #(
         cnt_low_q[i]   <= 32'd0;
         cnt_high_q[i]  <= 32'd0;
         cnt_carry_q[i] <= 1'b0;
-        cnt_step_q[i]  <= 4'd0;
+        cnt_step_q[i]  <= {EVENT_BITS{1'b0}};
       end
     end else begin
       for (i = 0; i < OM_COUNTERS; i = i + 1) begin
@@ -505,6 +514,7 @@ module om_csr #(
       csr_ecmp_enable_q <= 1'b0;
       csr_ecmp_base_q <= 8'd0;
       csr_ecmp_seed_q <= 16'd0;
+      csr_acl_enable_q <= 1'b0;
     end else begin
       csr_live_q <= 1'b1;
       csr_ring_reset_q <= 1'b0;
@@ -569,6 +579,7 @@ module om_csr #(
             csr_ecmp_base_q   <= ecmp_window_new[OM_ECMP_WINDOW_BASE_MSB:OM_ECMP_WINDOW_BASE_LSB];
           end
           OM_REG_ECMP_SEED: csr_ecmp_seed_q <= ecmp_seed_new[15:0];
+          OM_REG_ACL_CTRL: csr_acl_enable_q <= acl_ctrl_new[OM_ACL_CTRL_ENABLE];
           default: ;
         endcase
       end
@@ -589,6 +600,8 @@ module om_csr #(
   wire [11:0] cnt_offset = csr_rd_addr - OM_REG_COUNTER_BASE;
   wire [11:0] ue_offset = csr_rd_addr - OM_REG_UELOG_BASE;
   wire [3:0] cnt_row = cnt_offset[6:3];
+  wire [OM_RAM_BITS-1:0] log_head_ram = log_head_entry[OM_ERR_INFO_BITS+:OM_RAM_BITS];
+  wire [3:0] log_head_ram_old = (log_head_ram < RAM_OLD_LAST) ? log_head_ram[3:0] : OM_ERRLOG_RAM_OLD_ACL;
   wire cnt_second_ok = CNT_SECOND_ROWS[cnt_row];
 
   // Counters are read in groups of 16, each through one mux on offset bits 6:3. The read mux decodes the first
@@ -661,20 +674,25 @@ module om_csr #(
       OM_REG_ECMP_WINDOW: rd_data_c = ecmp_window_now;
       OM_REG_ECMP_SEED: rd_data_c = {16'd0, csr_ecmp_seed_q};
       OM_REG_ECMP_GEOMETRY: rd_data_c = {24'd0, SLOT_BITS[3:0], GROUP_BITS[3:0]};
+      OM_REG_ACL_CTRL: rd_data_c = {31'd0, csr_acl_enable_q};
+      OM_REG_ACL_GEOMETRY:
+      rd_data_c = {
+        12'd0, ACL_ROW_BITS[3:0], OM_ACL_BANKS[7:0], ACL_WORD_BITS[3:0], OM_ACL_LEVELS[3:0]
+      };
       OM_REG_ERRLOG_STATUS: rd_data_c = {8'd0, log_overflow_q, 8'd0, 3'd0, log_count_q};
       OM_REG_ERRLOG_DATA0:
-      rd_data_c = (log_count_q != 0) ? {2'd0, log_head_entry[OM_ERRI_CW_MSB:OM_ERRI_ADDR_LSB]} : 32'd0;
+      rd_data_c = (log_count_q != 0) ? {1'b0, log_head_entry[OM_ERRI_CW_MSB:OM_ERRI_ADDR_LSB]} : 32'd0;
       OM_REG_ERRLOG_DATA1:
       rd_data_c = (log_count_q != 0) ?
-          {1'b1, 24'd0, log_head_entry[OM_ERRI_SCRUB_BIT], log_head_entry[OM_ERRI_KIND_MSB:OM_ERRI_KIND_LSB],
-           log_head_entry[OM_ERR_INFO_BITS+:4]} : 32'd0;
+          {1'b1, 18'd0, log_head_ram, 1'b0, log_head_entry[OM_ERRI_SCRUB_BIT],
+           log_head_entry[OM_ERRI_KIND_MSB:OM_ERRI_KIND_LSB], log_head_ram_old} : 32'd0;
       OM_REG_ERRLOG_POP: rd_data_c = 32'd0;
       OM_REG_UELOG_PENDING: rd_data_c = {{(32 - OM_RAMS) {1'b0}}, ue_pending_q};
       default: begin
         if (csr_rd_addr >= OM_REG_COUNTER_BASE && csr_rd_addr < CNT_SECOND) begin
           rd_data_c = cnt_offset[2] ? cnt_hi_value : cnt_low_slot[{1'b0, cnt_row}];
         end else if (csr_rd_addr >= OM_REG_UELOG_BASE && csr_rd_addr < OM_REG_UELOG_BASE + 4 * OM_RAMS) begin
-          rd_data_c = {12'd0, ue_addr_q[ue_offset[5:2]]};
+          rd_data_c = {12'd0, ue_addr_q[ue_offset[6:2]]};
         end else begin
           rd_err_c = 1'b1;
         end
@@ -715,8 +733,8 @@ module om_csr #(
                       cmd_size_new[31:5], cpl_size_new[31:5], cmd_cons_new[31:20], scrub_new[31:16],
                       cmd_prod_new[31:20], cpl_cons_new[31:20], int_enable_new[31:8], coalesce_new[15:8], k[LOG_DEPTH_BITS],
                       discard_lo_new[31:20], discard_hi_new[31:20],
-                      ecmp_window_new[31:20], ecmp_window_new[11:1], ecmp_seed_new[31:16],
-                      cnt_offset[11:8], cnt_offset[1:0], ue_offset[11:6], ue_offset[1:0]};
+                      ecmp_window_new[31:20], ecmp_window_new[11:1], ecmp_seed_new[31:16], acl_ctrl_new[31:1],
+                      cnt_offset[11:8], cnt_offset[1:0], ue_offset[11:7], ue_offset[1:0]};
 
   // outputs
   assign irq = |(csr_int_status_q & csr_int_enable_q);
@@ -742,5 +760,6 @@ module om_csr #(
   assign csr_ecmp_enable = csr_ecmp_enable_q;
   assign csr_ecmp_base = csr_ecmp_base_q;
   assign csr_ecmp_seed = csr_ecmp_seed_q;
+  assign csr_acl_enable = csr_acl_enable_q;
 
 endmodule

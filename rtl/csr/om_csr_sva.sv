@@ -1,6 +1,8 @@
 module om_csr_sva #(
-    parameter GROUP_BITS = 12,
-    parameter SLOT_BITS  = 14
+    parameter GROUP_BITS    = 12,
+    parameter SLOT_BITS     = 14,
+    parameter ACL_WORD_BITS = 10,
+    parameter ACL_ROW_BITS  = 9
 ) (
     input logic         clk,
     input logic         rst_n,
@@ -40,33 +42,35 @@ module om_csr_sva #(
     input logic         csr_ecmp_enable,
     input logic [  7:0] csr_ecmp_base,
     input logic [ 15:0] csr_ecmp_seed,
+    input logic         csr_acl_enable,
     input logic         csr_pipe_empty,
     input logic         csr_halted,
     input logic         csr_halt_event,
     input logic         csr_cpl_wr_error_event,
     input logic         csr_reset_done_event,
-    input logic [ 12:0] csr_err_valid,
-    input logic [428:0] csr_err_info,
-    input logic [ 12:0] csr_scrub_pass,
+    input logic [ 22:0] csr_err_valid,
+    input logic [781:0] csr_err_info,
+    input logic [ 22:0] csr_scrub_pass,
     input logic [  7:0] csr_int_status_q,
     input logic [  7:0] csr_int_enable_q,
     input logic [  7:0] int_set,
     input logic [  4:0] log_count_q,
     input logic         log_pop_q,
     input logic [  7:0] log_overflow_q,
-    input logic [ 12:0] ue_pending_q,
-    input logic [259:0] ue_addr,
-    input logic [ 12:0] stage_valid_q,
+    input logic [ 22:0] ue_pending_q,
+    input logic [459:0] ue_addr,
+    input logic [ 22:0] stage_valid_q,
     input logic         ev_valid_c,
-    input logic [  3:0] ev_ram_c,
-    input logic [  3:0] ev_corr_c,
-    input logic [  3:0] ev_unc_c,
-    input logic [  3:0] scrub_pass_c
+    input logic [  4:0] ev_ram_c,
+    input logic [  4:0] ev_corr_c,
+    input logic [  4:0] ev_unc_c,
+    input logic [  4:0] scrub_pass_c
 );
 
   `include "om_defs.vh"
   `include "om_regs.vh"
   `include "om_cmd.vh"
+  `include "om_acl_defs.vh"
 
   localparam [1:0] OKAY = 2'b00;
   localparam [1:0] SLVERR = 2'b10;
@@ -103,7 +107,8 @@ module om_csr_sva #(
       OM_REG_HALT_INFO, OM_REG_CPL_BASE_LO, OM_REG_CPL_BASE_HI, OM_REG_CPL_SIZE, OM_REG_CPL_PROD, OM_REG_CPL_CONS,
       OM_REG_INT_STATUS, OM_REG_INT_ENABLE, OM_REG_INT_COALESCE, OM_REG_ERRLOG_STATUS, OM_REG_ERRLOG_DATA0,
       OM_REG_ERRLOG_DATA1, OM_REG_ERRLOG_POP, OM_REG_UELOG_PENDING, OM_REG_URPF_DISCARD_LO,
-      OM_REG_URPF_DISCARD_HI, OM_REG_ECMP_WINDOW, OM_REG_ECMP_SEED, OM_REG_ECMP_GEOMETRY:
+      OM_REG_URPF_DISCARD_HI, OM_REG_ECMP_WINDOW, OM_REG_ECMP_SEED, OM_REG_ECMP_GEOMETRY, OM_REG_ACL_CTRL,
+      OM_REG_ACL_GEOMETRY:
       mapped = 1'b1;
       default:
       mapped = (word >= OM_REG_COUNTER_BASE && word < OM_REG_COUNTER_BASE + 12'(8 * OM_COUNTERS)) ||
@@ -116,7 +121,8 @@ module om_csr_sva #(
     word = {address, 2'b00};
     case (word)
       OM_REG_ID, OM_REG_VERSION, OM_REG_GEOMETRY, OM_REG_STATUS, OM_REG_HALT_INFO, OM_REG_CPL_PROD,
-      OM_REG_ECMP_GEOMETRY, OM_REG_ERRLOG_STATUS, OM_REG_ERRLOG_DATA0, OM_REG_ERRLOG_DATA1:
+      OM_REG_ECMP_GEOMETRY, OM_REG_ACL_GEOMETRY, OM_REG_ERRLOG_STATUS, OM_REG_ERRLOG_DATA0,
+      OM_REG_ERRLOG_DATA1:
       read_only = 1'b1;
       default:
       read_only = (word >= OM_REG_COUNTER_BASE && word < OM_REG_COUNTER_BASE + 12'(8 * OM_COUNTERS)) ||
@@ -417,6 +423,45 @@ module om_csr_sva #(
       s_axil_rdata == {24'd0, 4'(SLOT_BITS), 4'(GROUP_BITS)})
   else $error("ECMP_GEOMETRY read differs from the build");
 
+  // classification enable and ACL geometry
+  logic [31:0] acl_ctrl_merged;
+
+  assign acl_ctrl_merged = ({31'd0, csr_acl_enable} & ~write_mask) | (s_axil_wdata & write_mask);
+
+  a_acl_reset :
+  assert property (disable iff (1'b0) !rst_n && edge_seen |-> !csr_acl_enable)
+  else $error("ACL_CTRL.ENABLE not zero in reset");
+
+  a_acl_ctrl_write :
+  assert property (write_to && write_word == OM_REG_ACL_CTRL |=> s_axil_bresp == OKAY &&
+      csr_acl_enable == $past(
+      acl_ctrl_merged[OM_ACL_CTRL_ENABLE]
+  ))
+  else $error("ACL_CTRL write not taken at its accepting edge");
+
+  a_acl_ctrl_held :
+  assert property (!(write_to && write_word == OM_REG_ACL_CTRL) |=> $stable(csr_acl_enable))
+  else $error("ACL_CTRL changed without a write");
+
+  a_acl_ctrl_read :
+  assert property (ar_fire && read_word == OM_REG_ACL_CTRL |=> s_axil_rdata == {31'd0, $past(
+      csr_acl_enable
+  )})
+  else $error("ACL_CTRL read differs from the register");
+
+  a_acl_geometry_read :
+  assert property (ar_fire && read_word == OM_REG_ACL_GEOMETRY |=> s_axil_rdata == {
+      12'd0, 4'(ACL_ROW_BITS), 8'(OM_ACL_BANKS), 4'(ACL_WORD_BITS), 4'(OM_ACL_LEVELS)})
+  else $error("ACL_GEOMETRY read differs from the build");
+
+  // the low RAM field of an error log entry keeps the earlier codes and reads 15 for an ACL RAM
+  a_errlog_ram_fields :
+  assert property (ar_fire && read_word == OM_REG_ERRLOG_DATA1 && log_count_q != 0 |=>
+      s_axil_rdata[3:0] == ((s_axil_rdata[12:8] < 5'(OM_ERRLOG_RAM_OLD_ACL)) ? s_axil_rdata[11:8] :
+                            OM_ERRLOG_RAM_OLD_ACL) && s_axil_rdata[12:8] < 5'(OM_RAMS) &&
+      s_axil_rdata[30:13] == '0 && s_axil_rdata[7] == 1'b0)
+  else $error("ERRLOG_DATA1 RAM fields %h disagree", s_axil_rdata);
+
   // consumer index writes and control pulses
   a_cons_refused :
   assert property (write_to && write_word == OM_REG_CMD_CONS && csr_ring_en && !csr_halted |=>
@@ -514,7 +559,7 @@ module om_csr_sva #(
   logic [OM_RAMS-1:0] ue_clear;
   logic [OM_RAMS-1:0] ue_event;
   logic [OM_RAMS-1:0] ce_event;
-  logic [      259:0] ue_addr_before;
+  logic [      459:0] ue_addr_before;
 
   always_comb begin
     for (int r = 0; r < OM_RAMS; r++) begin
@@ -538,11 +583,11 @@ module om_csr_sva #(
 
   // counter steps of the error and scrub counters, one per RAM
   a_error_steps :
-  assert property (ev_corr_c == 4'($countones(ce_event)) && ev_unc_c == 4'($countones(ue_event)))
+  assert property (ev_corr_c == 5'($countones(ce_event)) && ev_unc_c == 5'($countones(ue_event)))
   else $error("error counter steps differ from the events of the cycle");
 
   a_scrub_steps :
-  assert property (scrub_pass_c == 4'($countones(csr_scrub_pass)))
+  assert property (scrub_pass_c == 5'($countones(csr_scrub_pass)))
   else $error("scrub pass step differs from the passes ended in the cycle");
 
   // the lowest staged RAM goes to the FIFO
@@ -551,7 +596,7 @@ module om_csr_sva #(
   assign staged_below = stage_valid_q & ((OM_RAMS'(1) << ev_ram_c) - OM_RAMS'(1));
 
   a_lowest_first :
-  assert property (ev_valid_c == |stage_valid_q && (!ev_valid_c || (ev_ram_c < 4'(OM_RAMS) &&
+  assert property (ev_valid_c == |stage_valid_q && (!ev_valid_c || (ev_ram_c < 5'(OM_RAMS) &&
       stage_valid_q[ev_ram_c] && staged_below == '0)))
   else $error("error log offered RAM %0d with a lower RAM staged", ev_ram_c);
 
@@ -585,8 +630,10 @@ module om_csr_sva #(
 endmodule
 
 bind om_csr om_csr_sva #(
-    .GROUP_BITS(GROUP_BITS),
-    .SLOT_BITS (SLOT_BITS)
+    .GROUP_BITS   (GROUP_BITS),
+    .SLOT_BITS    (SLOT_BITS),
+    .ACL_WORD_BITS(ACL_WORD_BITS),
+    .ACL_ROW_BITS (ACL_ROW_BITS)
 ) u_om_csr_sva (
     .clk                   (clk),
     .rst_n                 (rst_n),
@@ -626,6 +673,7 @@ bind om_csr om_csr_sva #(
     .csr_ecmp_enable       (csr_ecmp_enable),
     .csr_ecmp_base         (csr_ecmp_base),
     .csr_ecmp_seed         (csr_ecmp_seed),
+    .csr_acl_enable        (csr_acl_enable),
     .csr_pipe_empty        (csr_pipe_empty),
     .csr_halted            (csr_halted),
     .csr_halt_event        (csr_halt_event),

@@ -33,7 +33,7 @@ module om_dir #(
     output wire         dir_write_waiting,
     output wire [  1:0] dir_scrub_pass,
     output wire [  1:0] dir_err_valid,
-    output wire [ 65:0] dir_err_info
+    output wire [ 67:0] dir_err_info
 );
 
   `include "om_defs.vh"

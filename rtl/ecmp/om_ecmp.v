@@ -28,7 +28,7 @@ module om_ecmp #(
     output wire        ecmp_write_waiting,
     output wire [ 1:0] ecmp_scrub_pass,
     output wire [ 1:0] ecmp_err_valid,
-    output wire [65:0] ecmp_err_info
+    output wire [67:0] ecmp_err_info
 );
 
   `include "om_defs.vh"

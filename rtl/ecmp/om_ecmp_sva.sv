@@ -35,7 +35,7 @@ module om_ecmp_sva #(
     input logic        ecmp_write_waiting,
     input logic [ 1:0] ecmp_scrub_pass,
     input logic [ 1:0] ecmp_err_valid,
-    input logic [65:0] ecmp_err_info
+    input logic [67:0] ecmp_err_info
 );
 
   `include "om_defs.vh"

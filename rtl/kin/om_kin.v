@@ -3,19 +3,20 @@ module om_kin (
     input  wire         rst_n,
     input  wire         s_key_tvalid,
     output wire         s_key_tready,
-    input  wire [303:0] s_key_tdata,
+    input  wire [351:0] s_key_tdata,
     input  wire         kin_lookup_en,
+    input  wire         kin_acl_enable,
     input  wire         kin_init_done,
     input  wire [  5:0] kin_bubble_limit,
     input  wire [  4:0] kin_w_ipv4,
     input  wire [  4:0] kin_w_ipv6,
     input  wire         kin_write_waiting,
     input  wire         kin_tok_valid,
-    input  wire [ 22:0] kin_tok_mask,
+    input  wire [ 32:0] kin_tok_mask,
     output wire         kin_tok_ready,
     input  wire         kin_credit_return,
     output wire         kin_valid_s1,
-    output wire [ 22:0] kin_tok_mask_s1,
+    output wire [ 32:0] kin_tok_mask_s1,
     output wire [127:0] kin_key_s1,
     output wire [ 15:0] kin_tag_s1,
     output wire [ 15:0] kin_hash_s1,
@@ -25,6 +26,12 @@ module om_kin (
     output wire         kin_urpf_s1,
     output wire         kin_source_s1,
     output wire         kin_allow_default_s1,
+    output wire         kin_classify_s1,
+    output wire [  5:0] kin_acl_number_s1,
+    output wire [127:0] kin_acl_src_s1,
+    output wire [  7:0] kin_acl_proto_s1,
+    output wire [ 15:0] kin_acl_sport_s1,
+    output wire [ 15:0] kin_acl_dport_s1,
     output wire         kin_stall_second,
     output wire         kin_stall_credit,
     output wire         kin_stall_bubble,
@@ -33,6 +40,7 @@ module om_kin (
 );
 
   `include "om_defs.vh"
+  `include "om_acl_defs.vh"
 
   localparam CREDIT_BITS = 7;
 
@@ -109,17 +117,25 @@ module om_kin (
   assign kin_stall_bubble = s_key_tvalid && !kin_tready_q && kin_why_bubble_q;
 
   // stage 0: intake register
-  reg                         kin_valid_s0;
-  reg                         kin_source_s0;
-  reg [ OM_TOK_MASK_BITS-1:0] kin_tok_mask_s0;
-  reg [      OM_KEY_BITS-1:0] kin_addr_s0;
-  reg [      OM_KEY_BITS-1:0] kin_src_addr_s0;
-  reg [      OM_TAG_BITS-1:0] kin_tag_s0;
-  reg [OM_FLOW_HASH_BITS-1:0] kin_hash_s0;
-  reg [      OM_VRF_BITS-1:0] kin_vrf_s0;
-  reg                         kin_family_s0;
-  reg                         kin_urpf_s0;
-  reg                         kin_allow_default_s0;
+  reg                          kin_valid_s0;
+  reg                          kin_source_s0;
+  reg  [ OM_TOK_MASK_BITS-1:0] kin_tok_mask_s0;
+  reg  [      OM_KEY_BITS-1:0] kin_addr_s0;
+  reg  [      OM_KEY_BITS-1:0] kin_src_addr_s0;
+  reg  [      OM_TAG_BITS-1:0] kin_tag_s0;
+  reg  [OM_FLOW_HASH_BITS-1:0] kin_hash_s0;
+  reg  [      OM_VRF_BITS-1:0] kin_vrf_s0;
+  reg                          kin_family_s0;
+  reg                          kin_urpf_s0;
+  reg                          kin_allow_default_s0;
+  reg                          kin_classify_s0;
+  reg  [  OM_ACL_NUM_BITS-1:0] kin_acl_number_s0;
+  reg  [OM_ACL_PROTO_BITS-1:0] kin_proto_s0;
+  reg  [ OM_ACL_PORT_BITS-1:0] kin_sport_s0;
+  reg  [ OM_ACL_PORT_BITS-1:0] kin_dport_s0;
+  wire                         kin_wants_source;
+
+  assign kin_wants_source = s_key_tdata[OM_KEY_URPF_BIT] || s_key_tdata[OM_KEY_CLASSIFY_BIT];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -137,13 +153,26 @@ module om_kin (
   always @(posedge clk) begin
     if (kin_admit) begin
       kin_addr_s0 <= s_key_tdata[OM_KEY_ADDR_MSB:OM_KEY_ADDR_LSB];
-      kin_src_addr_s0 <= s_key_tdata[OM_KEY_SOURCE_MSB:OM_KEY_SOURCE_LSB];
       kin_tag_s0 <= s_key_tdata[OM_KEY_TAG_MSB:OM_KEY_TAG_LSB];
       kin_hash_s0 <= s_key_tdata[OM_KEY_HASH_MSB:OM_KEY_HASH_LSB];
       kin_vrf_s0 <= s_key_tdata[OM_KEY_VRF_MSB:OM_KEY_VRF_LSB];
       kin_family_s0 <= s_key_tdata[OM_KEY_FAMILY_BIT];
       kin_urpf_s0 <= s_key_tdata[OM_KEY_URPF_BIT];
       kin_allow_default_s0 <= s_key_tdata[OM_KEY_URPF_BIT] && s_key_tdata[OM_KEY_ALLOW_DEFAULT_BIT];
+      kin_classify_s0 <= s_key_tdata[OM_KEY_CLASSIFY_BIT];
+    end
+  end
+
+  // source bits only for a key with uRPF or classification, five-tuple fields only when classified
+  always @(posedge clk) begin
+    if (kin_admit && kin_wants_source) begin
+      kin_src_addr_s0 <= s_key_tdata[OM_KEY_SOURCE_MSB:OM_KEY_SOURCE_LSB];
+    end
+    if (kin_admit && s_key_tdata[OM_KEY_CLASSIFY_BIT]) begin
+      kin_acl_number_s0 <= s_key_tdata[OM_KEY_ACL_MSB:OM_KEY_ACL_LSB];
+      kin_proto_s0 <= s_key_tdata[OM_KEY_PROTO_MSB:OM_KEY_PROTO_LSB];
+      kin_sport_s0 <= s_key_tdata[OM_KEY_SPORT_MSB:OM_KEY_SPORT_LSB];
+      kin_dport_s0 <= s_key_tdata[OM_KEY_DPORT_MSB:OM_KEY_DPORT_LSB];
     end
   end
 
@@ -160,6 +189,13 @@ module om_kin (
   assign kin_bin_shift = OM_BIN_BITS[4:0] - kin_width;
   assign kin_bin = kin_key_norm[OM_KEY_BITS-1-:OM_BIN_BITS] >> kin_bin_shift;
 
+  // classification context; the enable of the stage-0 cycle decides, and only the destination half asks
+  wire                   kin_classify_c;
+  wire [OM_KEY_BITS-1:0] kin_src_norm;
+
+  assign kin_classify_c = kin_valid_s0 && !kin_source_s0 && kin_classify_s0 && kin_acl_enable;
+  assign kin_src_norm = (kin_family_s0 == OM_FAMILY_IPV4) ? {kin_src_addr_s0[31:0], 96'd0} : kin_src_addr_s0;
+
   reg                         kin_valid_q1;
   reg                         kin_urpf_q1;
   reg                         kin_source_q1;
@@ -171,6 +207,12 @@ module om_kin (
   reg [      OM_VRF_BITS-1:0] kin_vrf_q1;
   reg                         kin_family_q1;
   reg [      OM_BIN_BITS-1:0] kin_bin_q1;
+  reg                         kin_classify_q1;
+  reg [  OM_ACL_NUM_BITS-1:0] kin_acl_number_q1;
+  reg [      OM_KEY_BITS-1:0] kin_acl_src_q1;
+  reg [OM_ACL_PROTO_BITS-1:0] kin_acl_proto_q1;
+  reg [ OM_ACL_PORT_BITS-1:0] kin_acl_sport_q1;
+  reg [ OM_ACL_PORT_BITS-1:0] kin_acl_dport_q1;
 
   // the slot flags are zero in a slot without a lookup
   always @(posedge clk or negedge rst_n) begin
@@ -180,12 +222,14 @@ module om_kin (
       kin_source_q1 <= 1'b0;
       kin_allow_default_q1 <= 1'b0;
       kin_tok_mask_q1 <= {OM_TOK_MASK_BITS{1'b0}};
+      kin_classify_q1 <= 1'b0;
     end else begin
       kin_valid_q1 <= kin_valid_s0;
       kin_urpf_q1 <= kin_valid_s0 && kin_urpf_s0;
       kin_source_q1 <= kin_valid_s0 && kin_source_s0;
       kin_allow_default_q1 <= kin_valid_s0 && kin_allow_default_s0;
       kin_tok_mask_q1 <= kin_tok_mask_s0;
+      kin_classify_q1 <= kin_classify_c;
     end
   end
 
@@ -196,6 +240,16 @@ module om_kin (
     kin_vrf_q1 <= kin_vrf_s0;
     kin_family_q1 <= kin_family_s0;
     kin_bin_q1 <= kin_bin;
+  end
+
+  always @(posedge clk) begin
+    if (kin_classify_c) begin
+      kin_acl_number_q1 <= kin_acl_number_s0;
+      kin_acl_src_q1 <= kin_src_norm;
+      kin_acl_proto_q1 <= kin_proto_s0;
+      kin_acl_sport_q1 <= kin_sport_s0;
+      kin_acl_dport_q1 <= kin_dport_s0;
+    end
   end
 
   assign kin_valid_s1 = kin_valid_q1;
@@ -209,6 +263,12 @@ module om_kin (
   assign kin_urpf_s1 = kin_urpf_q1;
   assign kin_source_s1 = kin_source_q1;
   assign kin_allow_default_s1 = kin_allow_default_q1;
+  assign kin_classify_s1 = kin_classify_q1;
+  assign kin_acl_number_s1 = kin_acl_number_q1;
+  assign kin_acl_src_s1 = kin_acl_src_q1;
+  assign kin_acl_proto_s1 = kin_acl_proto_q1;
+  assign kin_acl_sport_s1 = kin_acl_sport_q1;
+  assign kin_acl_dport_s1 = kin_acl_dport_q1;
 
   assign kin_busy = kin_second_q || kin_valid_s0 || kin_valid_q1 ||
       (kin_tok_mask_s0 != {OM_TOK_MASK_BITS{1'b0}}) || (kin_tok_mask_q1 != {OM_TOK_MASK_BITS{1'b0}});

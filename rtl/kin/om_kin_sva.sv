@@ -3,19 +3,20 @@ module om_kin_sva (
     input logic         rst_n,
     input logic         s_key_tvalid,
     input logic         s_key_tready,
-    input logic [303:0] s_key_tdata,
+    input logic [351:0] s_key_tdata,
     input logic         kin_lookup_en,
+    input logic         kin_acl_enable,
     input logic         kin_init_done,
     input logic [  5:0] kin_bubble_limit,
     input logic         kin_write_waiting,
     input logic         kin_tok_valid,
-    input logic [ 22:0] kin_tok_mask,
+    input logic [ 32:0] kin_tok_mask,
     input logic         kin_tok_ready,
     input logic         kin_credit_return,
     input logic         kin_second_q,
     input logic         kin_valid_s0,
     input logic         kin_source_s0,
-    input logic [ 22:0] kin_tok_mask_s0,
+    input logic [ 32:0] kin_tok_mask_s0,
     input logic [127:0] kin_addr_s0,
     input logic [127:0] kin_src_addr_s0,
     input logic [ 15:0] kin_tag_s0,
@@ -24,12 +25,19 @@ module om_kin_sva (
     input logic         kin_family_s0,
     input logic         kin_urpf_s0,
     input logic         kin_allow_default_s0,
+    input logic         kin_classify_s0,
     input logic         kin_valid_s1,
     input logic [ 15:0] kin_hash_s1,
-    input logic [ 22:0] kin_tok_mask_s1,
+    input logic [ 32:0] kin_tok_mask_s1,
     input logic         kin_urpf_s1,
     input logic         kin_source_s1,
     input logic         kin_allow_default_s1,
+    input logic         kin_classify_s1,
+    input logic [  5:0] kin_acl_number_s1,
+    input logic [127:0] kin_acl_src_s1,
+    input logic [  7:0] kin_acl_proto_s1,
+    input logic [ 15:0] kin_acl_sport_s1,
+    input logic [ 15:0] kin_acl_dport_s1,
     input logic [  6:0] kin_credits_q,
     input logic         kin_stall_second,
     input logic         kin_stall_credit,
@@ -39,6 +47,7 @@ module om_kin_sva (
 );
 
   `include "om_defs.vh"
+  `include "om_acl_defs.vh"
 
   `include "om_sva_reset.vh"
 
@@ -61,8 +70,8 @@ module om_kin_sva (
 
   default disable iff (in_reset);
 
-  // key bit 159 is ignored
-  wire unused_tdata = &{1'b0, s_key_tdata[OM_KEY_ALLOW_DEFAULT_BIT+1]};
+  // key bits 159 and 351 are ignored
+  wire unused_tdata = &{1'b0, s_key_tdata[OM_KEY_ALLOW_DEFAULT_BIT+1], s_key_tdata[OM_KEY_CLASSIFY_BIT+1]};
 
   function automatic logic [5:0] run_limit(input logic [5:0] bubble);
     return (bubble > 6'd1) ? bubble - 6'd1 : 6'd1;
@@ -262,8 +271,6 @@ module om_kin_sva (
   a_stage0_key :
   assert property (admit |=> kin_addr_s0 == $past(
       s_key_tdata[OM_KEY_ADDR_MSB:OM_KEY_ADDR_LSB]
-  ) && kin_src_addr_s0 == $past(
-      s_key_tdata[OM_KEY_SOURCE_MSB:OM_KEY_SOURCE_LSB]
   ) && kin_tag_s0 == $past(
       s_key_tdata[OM_KEY_TAG_MSB:OM_KEY_TAG_LSB]
   ) && kin_vrf_s0 == $past(
@@ -279,6 +286,18 @@ module om_kin_sva (
     $error(
         "stage 0 key, source, tag, VRF, family, uRPF flag or flow hash differs from the key transferred"
     );
+
+  // the source bits are read for a key with uRPF or classification
+  a_stage0_source :
+  assert property (admit && (s_key_tdata[OM_KEY_URPF_BIT] || s_key_tdata[OM_KEY_CLASSIFY_BIT]) |=>
+                   kin_src_addr_s0 == $past(
+      s_key_tdata[OM_KEY_SOURCE_MSB:OM_KEY_SOURCE_LSB]
+  ))
+  else $error("stage 0 source differs from the key transferred");
+
+  a_stage0_classify :
+  assert property (admit |=> kin_classify_s0 == $past(s_key_tdata[OM_KEY_CLASSIFY_BIT]))
+  else $error("stage 0 classify flag differs from the key transferred");
 
   // the flow hash of a destination half reaches stage 1; a source half's is not used
   a_stage1_hash :
@@ -309,6 +328,62 @@ module om_kin_sva (
         s1_source,
         s1_allow
     );
+
+  // Classification context of stage 1, from the key port alone: the request of a destination half,
+  // with the enable of the cycle after the transfer, and the key's normalized source and five-tuple.
+  logic         cls_req_s0;
+  logic         cls_family_s0;
+  logic [  5:0] cls_number_s0;
+  logic [127:0] cls_src_s0;
+  logic [  7:0] cls_proto_s0;
+  logic [ 15:0] cls_sport_s0;
+  logic [ 15:0] cls_dport_s0;
+  logic         cls_expect_s1;
+  logic [  5:0] cls_number_s1;
+  logic [127:0] cls_src_s1;
+  logic [  7:0] cls_proto_s1;
+  logic [ 15:0] cls_sport_s1;
+  logic [ 15:0] cls_dport_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cls_req_s0 <= 1'b0;
+      cls_expect_s1 <= 1'b0;
+    end else begin
+      cls_req_s0 <= admit && s_key_tdata[OM_KEY_CLASSIFY_BIT];
+      cls_expect_s1 <= cls_req_s0 && kin_acl_enable;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (admit) begin
+      cls_family_s0 <= s_key_tdata[OM_KEY_FAMILY_BIT];
+      cls_number_s0 <= s_key_tdata[OM_KEY_ACL_MSB:OM_KEY_ACL_LSB];
+      cls_src_s0 <= s_key_tdata[OM_KEY_SOURCE_MSB:OM_KEY_SOURCE_LSB];
+      cls_proto_s0 <= s_key_tdata[OM_KEY_PROTO_MSB:OM_KEY_PROTO_LSB];
+      cls_sport_s0 <= s_key_tdata[OM_KEY_SPORT_MSB:OM_KEY_SPORT_LSB];
+      cls_dport_s0 <= s_key_tdata[OM_KEY_DPORT_MSB:OM_KEY_DPORT_LSB];
+    end
+    cls_number_s1 <= cls_number_s0;
+    cls_src_s1 <= (cls_family_s0 == OM_FAMILY_IPV4) ? {cls_src_s0[31:0], 96'd0} : cls_src_s0;
+    cls_proto_s1 <= cls_proto_s0;
+    cls_sport_s1 <= cls_sport_s0;
+    cls_dport_s1 <= cls_dport_s0;
+  end
+
+  a_classify_request :
+  assert property (kin_classify_s1 == cls_expect_s1)
+  else $error("stage 1 classify request %0b, expected %0b", kin_classify_s1, cls_expect_s1);
+
+  a_classify_destination_half :
+  assert property (kin_classify_s1 |-> kin_valid_s1 && !kin_source_s1 && kin_tok_mask_s1 == '0)
+  else $error("classify request outside a key's destination half");
+
+  a_classify_context :
+  assert property (kin_classify_s1 |-> kin_acl_number_s1 == cls_number_s1 && kin_acl_src_s1 == cls_src_s1 &&
+                   kin_acl_proto_s1 == cls_proto_s1 && kin_acl_sport_s1 == cls_sport_s1 &&
+                   kin_acl_dport_s1 == cls_dport_s1)
+  else $error("stage 1 classification context differs from the key transferred");
 
   // stall causes, in order of precedence: second slot, disabled, credit, bubble
   a_stall_second :
@@ -357,6 +432,7 @@ module om_kin_sva (
         kin_urpf_s1,
         kin_source_s1,
         kin_allow_default_s1,
+        kin_classify_s1,
         kin_stall_second,
         kin_stall_credit,
         kin_stall_bubble,
@@ -370,6 +446,7 @@ module om_kin_sva (
       {
         s_key_tvalid,
         kin_lookup_en,
+        kin_acl_enable,
         kin_init_done,
         kin_write_waiting,
         kin_tok_valid,
@@ -382,6 +459,10 @@ module om_kin_sva (
   a_urpf_known :
   assert property (s_key_tvalid |-> !$isunknown(s_key_tdata[OM_KEY_URPF_BIT]))
   else $error("uRPF bit unknown on an offered key");
+
+  a_classify_known :
+  assert property (s_key_tvalid |-> !$isunknown(s_key_tdata[OM_KEY_CLASSIFY_BIT]))
+  else $error("classify bit unknown on an offered key");
 
   // closed in reset
   // from the second clock edge on: a random start state has no falling reset edge, so the
@@ -400,6 +481,7 @@ bind om_kin om_kin_sva u_om_kin_sva (
     .s_key_tready        (s_key_tready),
     .s_key_tdata         (s_key_tdata),
     .kin_lookup_en       (kin_lookup_en),
+    .kin_acl_enable      (kin_acl_enable),
     .kin_init_done       (kin_init_done),
     .kin_bubble_limit    (kin_bubble_limit),
     .kin_write_waiting   (kin_write_waiting),
@@ -419,12 +501,19 @@ bind om_kin om_kin_sva u_om_kin_sva (
     .kin_family_s0       (kin_family_s0),
     .kin_urpf_s0         (kin_urpf_s0),
     .kin_allow_default_s0(kin_allow_default_s0),
+    .kin_classify_s0     (kin_classify_s0),
     .kin_valid_s1        (kin_valid_s1),
     .kin_hash_s1         (kin_hash_s1),
     .kin_tok_mask_s1     (kin_tok_mask_s1),
     .kin_urpf_s1         (kin_urpf_s1),
     .kin_source_s1       (kin_source_s1),
     .kin_allow_default_s1(kin_allow_default_s1),
+    .kin_classify_s1     (kin_classify_s1),
+    .kin_acl_number_s1   (kin_acl_number_s1),
+    .kin_acl_src_s1      (kin_acl_src_s1),
+    .kin_acl_proto_s1    (kin_acl_proto_s1),
+    .kin_acl_sport_s1    (kin_acl_sport_s1),
+    .kin_acl_dport_s1    (kin_acl_dport_s1),
     .kin_credits_q       (kin_credits_q),
     .kin_stall_second    (kin_stall_second),
     .kin_stall_credit    (kin_stall_credit),

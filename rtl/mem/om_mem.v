@@ -34,7 +34,7 @@ module om_mem #(
     output wire          mem_write_waiting,
     output wire [   7:0] mem_scrub_pass,
     output wire [   7:0] mem_err_valid,
-    output wire [ 263:0] mem_err_info,
+    output wire [ 271:0] mem_err_info,
     output wire          mem_cnt_node_word
 );
 

@@ -30,7 +30,7 @@ module om_mem_level #(
     output wire                 level_write_waiting,
     output wire                 level_scrub_pass,
     output reg                  level_err_valid,
-    output reg  [         32:0] level_err_info
+    output reg  [         33:0] level_err_info
 );
 
   `include "om_defs.vh"
@@ -488,7 +488,7 @@ module om_mem_level #(
           lookup_info[OM_ERRI_KIND_MSB:OM_ERRI_KIND_LSB] = OM_ERRK_MAP_FAULT;
         end else begin
           lookup_info[OM_ERRI_SYND_MSB:OM_ERRI_SYND_LSB] = picked[7:0];
-          lookup_info[OM_ERRI_CW_MSB:OM_ERRI_CW_LSB] = picked[9:8];
+          lookup_info[OM_ERRI_CW_MSB:OM_ERRI_CW_LSB] = {1'b0, picked[9:8]};
           lookup_info[OM_ERRI_KIND_MSB:OM_ERRI_KIND_LSB] =
               level_resp_ue[engine] ? OM_ERRK_UNCORRECTABLE : OM_ERRK_CORRECTED;
         end

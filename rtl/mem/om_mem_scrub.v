@@ -21,7 +21,7 @@ module om_mem_scrub #(
     input  wire [       TILE_BITS-1:0] scrub_commit_tile,
     input  wire [       WORD_BITS-1:0] scrub_commit_word,
     output reg                         scrub_event_valid,
-    output reg  [                32:0] scrub_event_info,
+    output reg  [                33:0] scrub_event_info,
     input  wire                        scrub_event_taken,
     output reg                         scrub_pass
 );
@@ -146,7 +146,7 @@ module om_mem_scrub #(
     {(OM_ERRI_ADDR_MSB - OM_ERRI_ADDR_LSB + 1 - OM_PTR_BITS) {1'b0}}, event_tile, event_word
   };
   assign event_info[OM_ERRI_SYND_MSB:OM_ERRI_SYND_LSB] = syndrome_s3;
-  assign event_info[OM_ERRI_CW_MSB:OM_ERRI_CW_LSB] = codeword_s3;
+  assign event_info[OM_ERRI_CW_MSB:OM_ERRI_CW_LSB] = {1'b0, codeword_s3};
   assign event_info[OM_ERRI_SCRUB_BIT] = 1'b1;
   assign event_info[OM_ERRI_KIND_MSB:OM_ERRI_KIND_LSB] =
       ue_s3 ? OM_ERRK_UNCORRECTABLE : OM_ERRK_CORRECTED;

@@ -1,61 +1,72 @@
 module om_res (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        res_valid_s48,
-    input  wire [15:0] res_tag_s48,
-    input  wire [ 3:0] res_eng_hit_s48,
-    input  wire [31:0] res_eng_len_s48,
-    input  wire [79:0] res_eng_result_s48,
-    input  wire [ 3:0] res_eng_poison_s48,
-    input  wire        res_bin_hit_s48,
-    input  wire        res_dir_poison_s48,
-    input  wire        res_def_valid_s48,
-    input  wire [ 7:0] res_def_len_s48,
-    input  wire [19:0] res_def_result_s48,
-    input  wire        res_spt_hit_s48,
-    input  wire [ 7:0] res_spt_len_s48,
-    input  wire [19:0] res_spt_result_s48,
-    input  wire        res_vdef_valid_s48,
-    input  wire [19:0] res_vdef_result_s48,
-    input  wire        res_vdef_poison_s48,
-    input  wire        res_urpf_s48,
-    input  wire        res_source_s48,
-    input  wire        res_allow_default_s48,
-    input  wire [19:0] res_discard_lo,
-    input  wire [19:0] res_discard_hi,
-    input  wire        res_ecmp_enable,
-    input  wire [ 7:0] res_ecmp_base,
-    output wire        res_ecmp_lookup_s49,
-    output wire [11:0] res_ecmp_group_s49,
-    input  wire        res_ecmp_valid_s54,
-    input  wire        res_ecmp_poison_s54,
-    input  wire        res_ecmp_empty_s54,
-    input  wire [19:0] res_ecmp_member_s54,
-    output wire        m_res_tvalid,
-    input  wire        m_res_tready,
-    output wire [95:0] m_res_tdata,
-    output wire        res_credit_return,
-    output wire        res_empty,
-    output wire        res_cnt_lookup,
-    output wire        res_cnt_hit,
-    output wire        res_cnt_miss,
-    output wire        res_cnt_poison,
-    output wire        res_cnt_spt,
-    output wire        res_cnt_urpf_checked,
-    output wire        res_cnt_urpf_fail,
-    output wire        res_cnt_urpf_unknown,
-    output wire        res_cnt_resolved,
-    output wire        res_cnt_empty
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         res_valid_s48,
+    input  wire [ 15:0] res_tag_s48,
+    input  wire [  3:0] res_eng_hit_s48,
+    input  wire [ 31:0] res_eng_len_s48,
+    input  wire [ 79:0] res_eng_result_s48,
+    input  wire [  3:0] res_eng_poison_s48,
+    input  wire         res_bin_hit_s48,
+    input  wire         res_dir_poison_s48,
+    input  wire         res_def_valid_s48,
+    input  wire [  7:0] res_def_len_s48,
+    input  wire [ 19:0] res_def_result_s48,
+    input  wire         res_spt_hit_s48,
+    input  wire [  7:0] res_spt_len_s48,
+    input  wire [ 19:0] res_spt_result_s48,
+    input  wire         res_vdef_valid_s48,
+    input  wire [ 19:0] res_vdef_result_s48,
+    input  wire         res_vdef_poison_s48,
+    input  wire         res_urpf_s48,
+    input  wire         res_source_s48,
+    input  wire         res_allow_default_s48,
+    input  wire [ 19:0] res_discard_lo,
+    input  wire [ 19:0] res_discard_hi,
+    input  wire         res_ecmp_enable,
+    input  wire [  7:0] res_ecmp_base,
+    output wire         res_ecmp_lookup_s49,
+    output wire [ 11:0] res_ecmp_group_s49,
+    input  wire         res_ecmp_valid_s54,
+    input  wire         res_ecmp_poison_s54,
+    input  wire         res_ecmp_empty_s54,
+    input  wire [ 19:0] res_ecmp_member_s54,
+    input  wire         res_acl_classify_s54,
+    input  wire [  1:0] res_acl_status_s54,
+    input  wire [ 15:0] res_acl_rule_s54,
+    output wire         m_res_tvalid,
+    input  wire         m_res_tready,
+    output wire [111:0] m_res_tdata,
+    output wire         res_credit_return,
+    output wire         res_empty,
+    output wire         res_cnt_lookup,
+    output wire         res_cnt_hit,
+    output wire         res_cnt_miss,
+    output wire         res_cnt_poison,
+    output wire         res_cnt_spt,
+    output wire         res_cnt_urpf_checked,
+    output wire         res_cnt_urpf_fail,
+    output wire         res_cnt_urpf_unknown,
+    output wire         res_cnt_resolved,
+    output wire         res_cnt_empty,
+    output wire         res_cnt_acl_classified,
+    output wire         res_cnt_acl_match,
+    output wire         res_cnt_acl_no_match,
+    output wire         res_cnt_acl_poison
 );
 
   `include "om_defs.vh"
+  `include "om_acl_defs.vh"
 
   localparam FIFO_DEPTH_BITS = 6;
   localparam DEST_BITS = OM_RES_TAG_MSB + 1;
   localparam MERGED_BITS = OM_RES_VERDICT_MSB + 1;
   localparam SOURCE_BITS = MERGED_BITS - DEST_BITS;
-  localparam STORED_BITS = OM_RES_GROUP_MSB + 1;
-  localparam UPPER_BITS = STORED_BITS - DEST_BITS;
+  localparam GROUP_END = OM_RES_GROUP_MSB + 1;
+  localparam ACL_STATUS_BITS = OM_RES_ACL_STATUS_MSB - OM_RES_ACL_STATUS_LSB + 1;
+  localparam RULE_BITS = OM_RES_RULE_MSB - OM_RES_RULE_LSB + 1;
+  localparam STORED_BITS = OM_RES_RULE_MSB + 1;
+  localparam UPPER_BITS = GROUP_END - DEST_BITS + ACL_STATUS_BITS + RULE_BITS;
   localparam GROUP_BITS = OM_GROUP_NUM_BITS;
   localparam CARRY_FIRST = OM_STAGE_GROUP_READ + 2;
   localparam CARRY_LAST = OM_STAGE_MEMBER_DONE;
@@ -362,7 +373,18 @@ module om_res (
       res_resolve_s54 ? {OM_RESULT_BITS{1'b0}} : res_merged_s54[OM_RES_RESULT_MSB:OM_RES_RESULT_LSB];
   assign res_final_group_c = (res_member_c || res_group_empty_c) ? res_group_s54 : {GROUP_BITS{1'b0}};
 
+  // the ACL answer of the key's destination half, status 0 and rule 0 for a key not classified
+  wire [ACL_STATUS_BITS-1:0] res_acl_status_c;
+  wire [      RULE_BITS-1:0] res_acl_rule_c;
+
+  assign res_acl_status_c = res_acl_classify_s54 ? res_acl_status_s54 : OM_ACL_NONE;
+  assign res_acl_rule_c = (res_acl_classify_s54 && (res_acl_status_s54 == OM_ACL_MATCH)) ?
+      res_acl_rule_s54 : {RULE_BITS{1'b0}};
+
   assign res_push_data = {
+    res_acl_rule_c,
+    2'b00,
+    res_acl_status_c,
     res_final_group_c,
     res_merged_s54[OM_RES_VERDICT_MSB:OM_RES_TAG_LSB],
     1'b0,
@@ -386,6 +408,10 @@ module om_res (
   assign res_cnt_urpf_checked = res_push_s54 && (res_verdict_s54 != OM_VERDICT_NONE);
   assign res_cnt_urpf_fail = res_push_s54 && (res_verdict_s54 == OM_VERDICT_FAIL);
   assign res_cnt_urpf_unknown = res_push_s54 && (res_verdict_s54 == OM_VERDICT_UNKNOWN);
+  assign res_cnt_acl_classified = res_push_s54 && (res_acl_status_c != OM_ACL_NONE);
+  assign res_cnt_acl_match = res_push_s54 && (res_acl_status_c == OM_ACL_MATCH);
+  assign res_cnt_acl_no_match = res_push_s54 && (res_acl_status_c == OM_ACL_NO_MATCH);
+  assign res_cnt_acl_poison = res_push_s54 && (res_acl_status_c == OM_ACL_POISON);
 
   // output register with the FIFO behind it; an empty FIFO is bypassed
   reg                      res_out_valid_q;
@@ -406,8 +432,24 @@ module om_res (
   assign res_fifo_pop  = res_out_free && !res_fifo_empty;
   assign res_fifo_push = res_push_s54 && !(res_out_free && res_fifo_empty);
 
-  // The source and group fields have a FIFO of their own beside the destination fields, so
+  // The source, group and ACL fields have a FIFO of their own beside the destination fields, so
   // that neither array exceeds the size that synthesis builds from flops. Both move together.
+  // The upper FIFO leaves out the two zero bits between the group and the ACL status.
+  wire [ UPPER_BITS-1:0] res_push_upper;
+  wire [STORED_BITS-1:0] res_fifo_data;
+
+  assign res_push_upper = {
+    res_push_data[OM_RES_RULE_MSB:OM_RES_RULE_LSB],
+    res_push_data[OM_RES_ACL_STATUS_MSB:OM_RES_ACL_STATUS_LSB],
+    res_push_data[GROUP_END-1:DEST_BITS]
+  };
+  assign res_fifo_data = {
+    res_fifo_upper_head[UPPER_BITS-1:GROUP_END-DEST_BITS+ACL_STATUS_BITS],
+    2'b00,
+    res_fifo_upper_head[GROUP_END-DEST_BITS+ACL_STATUS_BITS-1:0],
+    res_fifo_head
+  };
+
   om_fifo #(
       .WIDTH     (DEST_BITS),
       .DEPTH_BITS(FIFO_DEPTH_BITS)
@@ -430,7 +472,7 @@ module om_res (
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (res_fifo_push),
-      .push_data(res_push_data[STORED_BITS-1:DEST_BITS]),
+      .push_data(res_push_upper),
       .full     (res_fifo_upper_full),
       .pop      (res_fifo_pop),
       .pop_data (res_fifo_upper_head),
@@ -448,12 +490,13 @@ module om_res (
 
   always @(posedge clk) begin
     if (res_out_free) begin
-      res_out_data_q <= !res_fifo_empty ? {res_fifo_upper_head, res_fifo_head} : res_push_data;
+      res_out_data_q <= !res_fifo_empty ? res_fifo_data : res_push_data;
     end
   end
 
   // fullness is checked by the FIFO's own assertions
-  // the carried word's bits 31:30 are always zero and are rebuilt at the push
+  // the carried word's bits 31:30 are always zero and are rebuilt at the push, and bits 95:94 are
+  // zero and left out of the upper FIFO
   wire res_unused = &{
     1'b0,
     res_fifo_full,
@@ -461,7 +504,8 @@ module om_res (
     res_fifo_upper_full,
     res_fifo_upper_empty,
     res_fifo_upper_count,
-    res_merged_s54[OM_RES_RESOLVED_BIT+1:OM_RES_RESOLVED_BIT]
+    res_merged_s54[OM_RES_RESOLVED_BIT+1:OM_RES_RESOLVED_BIT],
+    res_push_data[OM_RES_RULE_LSB-1:OM_RES_ACL_STATUS_MSB+1]
   };
 
   // pipeline empty
@@ -475,7 +519,7 @@ module om_res (
   end
 
   assign m_res_tvalid = res_out_valid_q;
-  assign m_res_tdata = {{(OM_RES_TDATA_BITS - STORED_BITS) {1'b0}}, res_out_data_q};
+  assign m_res_tdata = res_out_data_q;
   assign res_credit_return = res_out_valid_q && m_res_tready;
   assign res_empty = !res_valid_s49 && !res_valid_s50 && !res_carry_busy && !res_out_valid_q &&
       res_fifo_empty;

@@ -1,70 +1,78 @@
 module om_res_sva (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        res_valid_s48,
-    input logic [15:0] res_tag_s48,
-    input logic [ 3:0] res_eng_hit_s48,
-    input logic [31:0] res_eng_len_s48,
-    input logic [79:0] res_eng_result_s48,
-    input logic [ 3:0] res_eng_poison_s48,
-    input logic        res_bin_hit_s48,
-    input logic        res_dir_poison_s48,
-    input logic        res_def_valid_s48,
-    input logic [ 7:0] res_def_len_s48,
-    input logic [19:0] res_def_result_s48,
-    input logic        res_spt_hit_s48,
-    input logic [ 7:0] res_spt_len_s48,
-    input logic [19:0] res_spt_result_s48,
-    input logic        res_vdef_valid_s48,
-    input logic [19:0] res_vdef_result_s48,
-    input logic        res_vdef_poison_s48,
-    input logic        res_urpf_s48,
-    input logic        res_source_s48,
-    input logic        res_allow_default_s48,
-    input logic [19:0] res_discard_lo,
-    input logic [19:0] res_discard_hi,
-    input logic        res_ecmp_enable,
-    input logic [ 7:0] res_ecmp_base,
-    input logic        res_ecmp_lookup_s49,
-    input logic [11:0] res_ecmp_group_s49,
-    input logic        res_ecmp_valid_s54,
-    input logic        res_ecmp_poison_s54,
-    input logic        res_ecmp_empty_s54,
-    input logic [19:0] res_ecmp_member_s54,
-    input logic        res_valid_s49,
-    input logic        res_valid_s50,
-    input logic        res_push_s54,
-    input logic [91:0] res_push_data,
-    input logic        res_fifo_push,
-    input logic        res_fifo_full,
-    input logic        res_fifo_empty,
-    input logic [ 6:0] res_fifo_count,
-    input logic [ 6:0] res_fifo_upper_count,
-    input logic        m_res_tvalid,
-    input logic        m_res_tready,
-    input logic [95:0] m_res_tdata,
-    input logic        res_credit_return,
-    input logic        res_empty,
-    input logic        res_cnt_lookup,
-    input logic        res_cnt_hit,
-    input logic        res_cnt_miss,
-    input logic        res_cnt_poison,
-    input logic        res_cnt_spt,
-    input logic        res_cnt_urpf_checked,
-    input logic        res_cnt_urpf_fail,
-    input logic        res_cnt_urpf_unknown,
-    input logic        res_cnt_resolved,
-    input logic        res_cnt_empty
+    input logic         clk,
+    input logic         rst_n,
+    input logic         res_valid_s48,
+    input logic [ 15:0] res_tag_s48,
+    input logic [  3:0] res_eng_hit_s48,
+    input logic [ 31:0] res_eng_len_s48,
+    input logic [ 79:0] res_eng_result_s48,
+    input logic [  3:0] res_eng_poison_s48,
+    input logic         res_bin_hit_s48,
+    input logic         res_dir_poison_s48,
+    input logic         res_def_valid_s48,
+    input logic [  7:0] res_def_len_s48,
+    input logic [ 19:0] res_def_result_s48,
+    input logic         res_spt_hit_s48,
+    input logic [  7:0] res_spt_len_s48,
+    input logic [ 19:0] res_spt_result_s48,
+    input logic         res_vdef_valid_s48,
+    input logic [ 19:0] res_vdef_result_s48,
+    input logic         res_vdef_poison_s48,
+    input logic         res_urpf_s48,
+    input logic         res_source_s48,
+    input logic         res_allow_default_s48,
+    input logic [ 19:0] res_discard_lo,
+    input logic [ 19:0] res_discard_hi,
+    input logic         res_ecmp_enable,
+    input logic [  7:0] res_ecmp_base,
+    input logic         res_ecmp_lookup_s49,
+    input logic [ 11:0] res_ecmp_group_s49,
+    input logic         res_ecmp_valid_s54,
+    input logic         res_ecmp_poison_s54,
+    input logic         res_ecmp_empty_s54,
+    input logic [ 19:0] res_ecmp_member_s54,
+    input logic         res_acl_classify_s54,
+    input logic [  1:0] res_acl_status_s54,
+    input logic [ 15:0] res_acl_rule_s54,
+    input logic         res_valid_s49,
+    input logic         res_valid_s50,
+    input logic         res_push_s54,
+    input logic [111:0] res_push_data,
+    input logic         res_fifo_push,
+    input logic         res_fifo_full,
+    input logic         res_fifo_empty,
+    input logic [  6:0] res_fifo_count,
+    input logic [  6:0] res_fifo_upper_count,
+    input logic         m_res_tvalid,
+    input logic         m_res_tready,
+    input logic [111:0] m_res_tdata,
+    input logic         res_credit_return,
+    input logic         res_empty,
+    input logic         res_cnt_lookup,
+    input logic         res_cnt_hit,
+    input logic         res_cnt_miss,
+    input logic         res_cnt_poison,
+    input logic         res_cnt_spt,
+    input logic         res_cnt_urpf_checked,
+    input logic         res_cnt_urpf_fail,
+    input logic         res_cnt_urpf_unknown,
+    input logic         res_cnt_resolved,
+    input logic         res_cnt_empty,
+    input logic         res_cnt_acl_classified,
+    input logic         res_cnt_acl_match,
+    input logic         res_cnt_acl_no_match,
+    input logic         res_cnt_acl_poison
 );
 
   `include "om_defs.vh"
+  `include "om_acl_defs.vh"
 
   localparam BOARD_BITS = 7;
   localparam BOARD_DEPTH = 1 << BOARD_BITS;
   localparam ASK = OM_STAGE_GROUP_READ;
   localparam MERGE = ASK + 1;
   localparam PUSH = OM_STAGE_MEMBER_DONE;
-  localparam STORED_BITS = OM_RES_GROUP_MSB + 1;
+  localparam STORED_BITS = OM_RES_RULE_MSB + 1;
 
   `include "om_sva_reset.vh"
 
@@ -304,7 +312,12 @@ module om_res_sva (
   logic                   final_resolved;
 
   always_comb begin
-    final_s54 = {12'd0, word_at[PUSH]};
+    final_s54 = {32'd0, word_at[PUSH]};
+    if (res_acl_classify_s54) begin
+      final_s54[OM_RES_ACL_STATUS_MSB:OM_RES_ACL_STATUS_LSB] = res_acl_status_s54;
+      if (res_acl_status_s54 == OM_ACL_MATCH)
+        final_s54[OM_RES_RULE_MSB:OM_RES_RULE_LSB] = res_acl_rule_s54;
+    end
     if (ask_at[PUSH]) begin
       if (res_ecmp_poison_s54) begin
         final_s54[OM_RES_STATUS_MSB:OM_RES_STATUS_LSB] = OM_STATUS_POISON;
@@ -386,6 +399,41 @@ module om_res_sva (
         res_cnt_urpf_unknown
     );
 
+  // one ACL answer for each classified key, in the stage of its push, and none elsewhere
+  wire [1:0] acl_final_s54 = final_s54[OM_RES_ACL_STATUS_MSB:OM_RES_ACL_STATUS_LSB];
+
+  a_acl_request_with_key :
+  assert property (res_acl_classify_s54 |-> key_at[PUSH])
+  else $error("classify request at stage %0d without a key", PUSH);
+
+  a_acl_answer_per_request :
+  assert property ((res_acl_status_s54 != OM_ACL_NONE) == res_acl_classify_s54)
+  else
+    $error(
+        "ACL status %0d at stage %0d, classify request %0b",
+        res_acl_status_s54,
+        PUSH,
+        res_acl_classify_s54
+    );
+
+  a_acl_rule_only_on_match :
+  assert property (res_acl_status_s54 != OM_ACL_MATCH |-> res_acl_rule_s54 == '0)
+  else $error("ACL rule number %0d without a match", res_acl_rule_s54);
+
+  a_acl_counts :
+  assert property (res_cnt_acl_classified == (key_at[PUSH] && acl_final_s54 != OM_ACL_NONE) &&
+                   res_cnt_acl_match == (key_at[PUSH] && acl_final_s54 == OM_ACL_MATCH) &&
+                   res_cnt_acl_no_match == (key_at[PUSH] && acl_final_s54 == OM_ACL_NO_MATCH) &&
+                   res_cnt_acl_poison == (key_at[PUSH] && acl_final_s54 == OM_ACL_POISON))
+  else
+    $error(
+        "ACL count strobes %b%b%b%b wrong",
+        res_cnt_acl_classified,
+        res_cnt_acl_match,
+        res_cnt_acl_no_match,
+        res_cnt_acl_poison
+    );
+
   // the verdict judged with the range of the cycle in which the source half is in stage 49
   a_verdict :
   assert property (key_s50 && urpf_s50 |-> word_s50[OM_RES_VERDICT_MSB:OM_RES_VERDICT_LSB] ==
@@ -432,7 +480,7 @@ module om_res_sva (
   else $error("result transferred with none pushed");
 
   a_transfer_in_order :
-  assert property (transfer |-> m_res_tdata == {4'd0, board[board_head]})
+  assert property (transfer |-> m_res_tdata == board[board_head])
   else
     $error(
         "result %h leaves out of order, expected %h",
@@ -464,9 +512,9 @@ module om_res_sva (
 
   a_bypass :
   assert property (key_at[PUSH] && res_fifo_empty && (!m_res_tvalid || m_res_tready) |=>
-      m_res_tvalid && m_res_tdata == {4'd0, $past(
+      m_res_tvalid && m_res_tdata == $past(
       final_s54
-  )})
+  ))
   else $error("result not presented the cycle after stage %0d with the path free", PUSH);
 
   // stream rules
@@ -486,7 +534,9 @@ module om_res_sva (
 
   a_result_format :
   assert property (m_res_tvalid |-> m_res_tdata[OM_RES_RESOLVED_BIT+1] == 1'b0 &&
-      m_res_tdata[OM_RES_TDATA_BITS-1:OM_RES_GROUP_MSB+1] == '0 &&
+      m_res_tdata[OM_RES_RULE_LSB-1:OM_RES_ACL_STATUS_MSB+1] == '0 &&
+      (m_res_tdata[OM_RES_ACL_STATUS_MSB:OM_RES_ACL_STATUS_LSB] == OM_ACL_MATCH ||
+       m_res_tdata[OM_RES_RULE_MSB:OM_RES_RULE_LSB] == '0) &&
       (out_status == OM_STATUS_HIT || m_res_tdata[OM_RES_RESULT_MSB:OM_RES_RESULT_LSB] == '0) &&
       (out_status == OM_STATUS_HIT || out_status == OM_STATUS_EMPTY ||
        m_res_tdata[OM_RES_LEN_MSB:OM_RES_LEN_LSB] == '0) &&
@@ -534,7 +584,12 @@ module om_res_sva (
         res_cnt_urpf_fail,
         res_cnt_urpf_unknown,
         res_cnt_resolved,
-        res_cnt_empty
+        res_cnt_empty,
+        res_acl_classify_s54,
+        res_cnt_acl_classified,
+        res_cnt_acl_match,
+        res_cnt_acl_no_match,
+        res_cnt_acl_poison
       }
   ) && (!m_res_tvalid || !$isunknown(
       m_res_tdata
@@ -565,60 +620,67 @@ module om_res_sva (
 endmodule
 
 bind om_res om_res_sva u_om_res_sva (
-    .clk                  (clk),
-    .rst_n                (rst_n),
-    .res_valid_s48        (res_valid_s48),
-    .res_tag_s48          (res_tag_s48),
-    .res_eng_hit_s48      (res_eng_hit_s48),
-    .res_eng_len_s48      (res_eng_len_s48),
-    .res_eng_result_s48   (res_eng_result_s48),
-    .res_eng_poison_s48   (res_eng_poison_s48),
-    .res_bin_hit_s48      (res_bin_hit_s48),
-    .res_dir_poison_s48   (res_dir_poison_s48),
-    .res_def_valid_s48    (res_def_valid_s48),
-    .res_def_len_s48      (res_def_len_s48),
-    .res_def_result_s48   (res_def_result_s48),
-    .res_spt_hit_s48      (res_spt_hit_s48),
-    .res_spt_len_s48      (res_spt_len_s48),
-    .res_spt_result_s48   (res_spt_result_s48),
-    .res_vdef_valid_s48   (res_vdef_valid_s48),
-    .res_vdef_result_s48  (res_vdef_result_s48),
-    .res_vdef_poison_s48  (res_vdef_poison_s48),
-    .res_urpf_s48         (res_urpf_s48),
-    .res_source_s48       (res_source_s48),
-    .res_allow_default_s48(res_allow_default_s48),
-    .res_discard_lo       (res_discard_lo),
-    .res_discard_hi       (res_discard_hi),
-    .res_ecmp_enable      (res_ecmp_enable),
-    .res_ecmp_base        (res_ecmp_base),
-    .res_ecmp_lookup_s49  (res_ecmp_lookup_s49),
-    .res_ecmp_group_s49   (res_ecmp_group_s49),
-    .res_ecmp_valid_s54   (res_ecmp_valid_s54),
-    .res_ecmp_poison_s54  (res_ecmp_poison_s54),
-    .res_ecmp_empty_s54   (res_ecmp_empty_s54),
-    .res_ecmp_member_s54  (res_ecmp_member_s54),
-    .res_valid_s49        (res_valid_s49),
-    .res_valid_s50        (res_valid_s50),
-    .res_push_s54         (res_push_s54),
-    .res_push_data        (res_push_data),
-    .res_fifo_push        (res_fifo_push),
-    .res_fifo_full        (res_fifo_full),
-    .res_fifo_empty       (res_fifo_empty),
-    .res_fifo_count       (res_fifo_count),
-    .res_fifo_upper_count (res_fifo_upper_count),
-    .m_res_tvalid         (m_res_tvalid),
-    .m_res_tready         (m_res_tready),
-    .m_res_tdata          (m_res_tdata),
-    .res_credit_return    (res_credit_return),
-    .res_empty            (res_empty),
-    .res_cnt_lookup       (res_cnt_lookup),
-    .res_cnt_hit          (res_cnt_hit),
-    .res_cnt_miss         (res_cnt_miss),
-    .res_cnt_poison       (res_cnt_poison),
-    .res_cnt_spt          (res_cnt_spt),
-    .res_cnt_urpf_checked (res_cnt_urpf_checked),
-    .res_cnt_urpf_fail    (res_cnt_urpf_fail),
-    .res_cnt_urpf_unknown (res_cnt_urpf_unknown),
-    .res_cnt_resolved     (res_cnt_resolved),
-    .res_cnt_empty        (res_cnt_empty)
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .res_valid_s48         (res_valid_s48),
+    .res_tag_s48           (res_tag_s48),
+    .res_eng_hit_s48       (res_eng_hit_s48),
+    .res_eng_len_s48       (res_eng_len_s48),
+    .res_eng_result_s48    (res_eng_result_s48),
+    .res_eng_poison_s48    (res_eng_poison_s48),
+    .res_bin_hit_s48       (res_bin_hit_s48),
+    .res_dir_poison_s48    (res_dir_poison_s48),
+    .res_def_valid_s48     (res_def_valid_s48),
+    .res_def_len_s48       (res_def_len_s48),
+    .res_def_result_s48    (res_def_result_s48),
+    .res_spt_hit_s48       (res_spt_hit_s48),
+    .res_spt_len_s48       (res_spt_len_s48),
+    .res_spt_result_s48    (res_spt_result_s48),
+    .res_vdef_valid_s48    (res_vdef_valid_s48),
+    .res_vdef_result_s48   (res_vdef_result_s48),
+    .res_vdef_poison_s48   (res_vdef_poison_s48),
+    .res_urpf_s48          (res_urpf_s48),
+    .res_source_s48        (res_source_s48),
+    .res_allow_default_s48 (res_allow_default_s48),
+    .res_discard_lo        (res_discard_lo),
+    .res_discard_hi        (res_discard_hi),
+    .res_ecmp_enable       (res_ecmp_enable),
+    .res_ecmp_base         (res_ecmp_base),
+    .res_ecmp_lookup_s49   (res_ecmp_lookup_s49),
+    .res_ecmp_group_s49    (res_ecmp_group_s49),
+    .res_ecmp_valid_s54    (res_ecmp_valid_s54),
+    .res_ecmp_poison_s54   (res_ecmp_poison_s54),
+    .res_ecmp_empty_s54    (res_ecmp_empty_s54),
+    .res_ecmp_member_s54   (res_ecmp_member_s54),
+    .res_acl_classify_s54  (res_acl_classify_s54),
+    .res_acl_status_s54    (res_acl_status_s54),
+    .res_acl_rule_s54      (res_acl_rule_s54),
+    .res_valid_s49         (res_valid_s49),
+    .res_valid_s50         (res_valid_s50),
+    .res_push_s54          (res_push_s54),
+    .res_push_data         (res_push_data),
+    .res_fifo_push         (res_fifo_push),
+    .res_fifo_full         (res_fifo_full),
+    .res_fifo_empty        (res_fifo_empty),
+    .res_fifo_count        (res_fifo_count),
+    .res_fifo_upper_count  (res_fifo_upper_count),
+    .m_res_tvalid          (m_res_tvalid),
+    .m_res_tready          (m_res_tready),
+    .m_res_tdata           (m_res_tdata),
+    .res_credit_return     (res_credit_return),
+    .res_empty             (res_empty),
+    .res_cnt_lookup        (res_cnt_lookup),
+    .res_cnt_hit           (res_cnt_hit),
+    .res_cnt_miss          (res_cnt_miss),
+    .res_cnt_poison        (res_cnt_poison),
+    .res_cnt_spt           (res_cnt_spt),
+    .res_cnt_urpf_checked  (res_cnt_urpf_checked),
+    .res_cnt_urpf_fail     (res_cnt_urpf_fail),
+    .res_cnt_urpf_unknown  (res_cnt_urpf_unknown),
+    .res_cnt_resolved      (res_cnt_resolved),
+    .res_cnt_empty         (res_cnt_empty),
+    .res_cnt_acl_classified(res_cnt_acl_classified),
+    .res_cnt_acl_match     (res_cnt_acl_match),
+    .res_cnt_acl_no_match  (res_cnt_acl_no_match),
+    .res_cnt_acl_poison    (res_cnt_acl_poison)
 );

@@ -23,7 +23,7 @@ module om_spt (
     output wire        spt_write_waiting,
     output wire        spt_scrub_pass,
     output wire        spt_err_valid,
-    output wire [32:0] spt_err_info
+    output wire [33:0] spt_err_info
 );
 
   `include "om_defs.vh"

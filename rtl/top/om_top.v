@@ -1,19 +1,21 @@
 module om_top #(
-    parameter TILE_BITS   = 4,
-    parameter WORD_BITS   = 10,
+    parameter TILE_BITS = 4,
+    parameter WORD_BITS = 10,
     parameter RECORD_BITS = 14,
     parameter BUCKET_BITS = 12,
-    parameter GROUP_BITS  = 12,
-    parameter SLOT_BITS   = 14
+    parameter GROUP_BITS = 12,
+    parameter SLOT_BITS = 14,
+    parameter ACL_WORD_BITS = 10,
+    parameter ACL_ROW_BITS = 9
 ) (
     input  wire         clk,
     input  wire         rst_n,
     input  wire         s_key_tvalid,
     output wire         s_key_tready,
-    input  wire [303:0] s_key_tdata,
+    input  wire [351:0] s_key_tdata,
     output wire         m_res_tvalid,
     input  wire         m_res_tready,
-    output wire [ 95:0] m_res_tdata,
+    output wire [111:0] m_res_tdata,
     input  wire         s_axil_awvalid,
     output wire         s_axil_awready,
     input  wire [ 11:0] s_axil_awaddr,
@@ -67,10 +69,15 @@ module om_top #(
 
   `include "om_defs.vh"
   `include "om_regs.vh"
+  `include "om_acl_defs.vh"
 
   localparam CTX_LAST = OM_STAGE_WALK_DONE;
   localparam HASH_LAST = OM_STAGE_GROUP_CHECK;
   localparam TOK_LAST = OM_STAGE_LAST_READ + 1;
+  localparam KEY_LAST = OM_STAGE_ACL_COMPARE;
+  localparam ACL_LAST = OM_STAGE_ACL_MERGE;
+  // an ACL level decodes its word three stages after it reads it, and takes the key there
+  localparam ACL_CUT_DELAY = 3;
   localparam DIR_TO_RES = OM_STAGE_WALK_DONE - OM_STAGE_ROOT;
   localparam DIR_RES_BITS = 31;
   localparam SPT_RES_BITS = 51;
@@ -112,14 +119,15 @@ module om_top #(
   wire         csr_ecmp_enable;
   wire [  7:0] csr_ecmp_base;
   wire [ 15:0] csr_ecmp_seed;
+  wire         csr_acl_enable;
 
   // intake
   wire         kin_tok_valid;
-  wire [ 22:0] kin_tok_mask;
+  wire [ 32:0] kin_tok_mask;
   wire         kin_tok_ready;
   wire         kin_credit_return;
   wire         kin_valid_s1;
-  wire [ 22:0] kin_tok_mask_s1;
+  wire [ 32:0] kin_tok_mask_s1;
   wire [127:0] kin_key_s1;
   wire [ 15:0] kin_tag_s1;
   wire [ 15:0] kin_hash_s1;
@@ -129,6 +137,12 @@ module om_top #(
   wire         kin_urpf_s1;
   wire         kin_source_s1;
   wire         kin_allow_default_s1;
+  wire         kin_classify_s1;
+  wire [  5:0] kin_acl_number_s1;
+  wire [127:0] kin_acl_src_s1;
+  wire [  7:0] kin_acl_proto_s1;
+  wire [ 15:0] kin_acl_sport_s1;
+  wire [ 15:0] kin_acl_dport_s1;
   wire         kin_stall_second;
   wire         kin_stall_credit;
   wire         kin_stall_bubble;
@@ -140,8 +154,8 @@ module om_top #(
   // Context pipeline, stages 2 to CTX_LAST; stage 1 is the intake's own register. Tokens travel
   // on to the stage after the last memory read and the mixed flow hash to the member request.
   reg          ctx_valid            [ 2:CTX_LAST];
-  reg  [ 22:0] ctx_tok_mask         [ 2:TOK_LAST];
-  reg  [127:0] ctx_key              [ 2:CTX_LAST];
+  reg  [ 32:0] ctx_tok_mask         [ 2:TOK_LAST];
+  reg  [127:0] ctx_key              [ 2:KEY_LAST];
   reg  [ 15:0] ctx_tag              [ 2:CTX_LAST];
   reg          ctx_urpf             [ 2:CTX_LAST];
   reg          ctx_source           [ 2:CTX_LAST];
@@ -200,14 +214,73 @@ module om_top #(
     ctx_urpf[2] <= kin_urpf_s1;
     ctx_source[2] <= kin_source_s1;
     ctx_allow_default[2] <= kin_allow_default_s1;
-    for (n = 3; n <= CTX_LAST; n = n + 1) begin
+    for (n = 3; n <= KEY_LAST; n = n + 1) begin
       ctx_key[n] <= ctx_key[n-1];
+    end
+    for (n = 3; n <= CTX_LAST; n = n + 1) begin
       ctx_tag[n] <= ctx_tag[n-1];
       ctx_urpf[n] <= ctx_urpf[n-1];
       ctx_source[n] <= ctx_source[n-1];
       ctx_allow_default[n] <= ctx_allow_default[n-1];
     end
   end
+
+  // Classification context of its own, stages 2 to the rule compare, for every classified key. The
+  // destination rides ctx_key, which runs on to the compare for it. Data stages load only behind a
+  // classified key, to keep the wide pipeline from toggling for keys that leave the ACL RAMs idle.
+  reg         ctx_classify [2:ACL_LAST];
+  reg [127:0] ctx_acl_src  [2:KEY_LAST];
+  reg [  7:0] ctx_acl_proto[2:KEY_LAST];
+  reg [ 15:0] ctx_acl_sport[2:KEY_LAST];
+  reg [ 15:0] ctx_acl_dport[2:KEY_LAST];
+
+  always @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      for (n = 2; n <= ACL_LAST; n = n + 1) begin
+        ctx_classify[n] <= 1'b0;
+      end
+    end else begin
+      ctx_classify[2] <= kin_classify_s1;
+      for (n = 3; n <= ACL_LAST; n = n + 1) begin
+        ctx_classify[n] <= ctx_classify[n-1];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (kin_classify_s1) begin
+      ctx_acl_src[2]   <= kin_acl_src_s1;
+      ctx_acl_proto[2] <= kin_acl_proto_s1;
+      ctx_acl_sport[2] <= kin_acl_sport_s1;
+      ctx_acl_dport[2] <= kin_acl_dport_s1;
+    end
+    for (n = 3; n <= KEY_LAST; n = n + 1) begin
+      if (ctx_classify[n-1]) begin
+        ctx_acl_src[n]   <= ctx_acl_src[n-1];
+        ctx_acl_proto[n] <= ctx_acl_proto[n-1];
+        ctx_acl_sport[n] <= ctx_acl_sport[n-1];
+        ctx_acl_dport[n] <= ctx_acl_dport[n-1];
+      end
+    end
+  end
+
+  // per-level taps of the context at each ACL level's decode stage
+  wire [1023:0] acl_src_cut;
+  wire [1023:0] acl_dst_cut;
+  wire [ 127:0] acl_sport_cut;
+  wire [ 127:0] acl_dport_cut;
+  wire [  63:0] acl_proto_cut;
+
+  generate
+    for (l = 0; l < OM_ACL_LEVELS; l = l + 1) begin : g_acl_cut
+      localparam STAGE = OM_STAGE_ACL_LEVEL0 + OM_ACL_LEVEL_CYCLES * l + ACL_CUT_DELAY;
+      assign acl_src_cut[OM_KEY_BITS*l+:OM_KEY_BITS] = ctx_acl_src[STAGE];
+      assign acl_dst_cut[OM_KEY_BITS*l+:OM_KEY_BITS] = ctx_key[STAGE];
+      assign acl_sport_cut[OM_ACL_PORT_BITS*l+:OM_ACL_PORT_BITS] = ctx_acl_sport[STAGE];
+      assign acl_dport_cut[OM_ACL_PORT_BITS*l+:OM_ACL_PORT_BITS] = ctx_acl_dport[STAGE];
+      assign acl_proto_cut[OM_ACL_PROTO_BITS*l+:OM_ACL_PROTO_BITS] = ctx_acl_proto[STAGE];
+    end
+  endgenerate
 
   // token strobes at the stage of each RAM
   wire       tok_flip_s2 = ctx_tok_mask[OM_STAGE_DISP_READ][OM_TOK_FLIP_BIT];
@@ -217,14 +290,21 @@ module om_top #(
   wire       tok_group_s49 = ctx_tok_mask[OM_STAGE_GROUP_READ][OM_TOK_GROUP_BIT];
   wire       tok_member_s52 = ctx_tok_mask[OM_STAGE_MEMBER_READ][OM_TOK_MEMBER_BIT];
   wire       tok_fence_done = ctx_tok_mask[OM_STAGE_LAST_READ+1][OM_TOK_FENCE_BIT];
+  wire       tok_acl_root_s2 = ctx_tok_mask[OM_STAGE_ACL_ROOT_READ][OM_TOK_ACL_ROOT_BIT];
+  wire       tok_acl_rule_s47 = ctx_tok_mask[OM_STAGE_ACL_RULE_READ][OM_TOK_ACL_RULE_BIT];
   wire [7:0] tok_node;
   wire [7:0] tok_map;
+  wire [7:0] tok_acl_level;
 
   generate
     for (l = 0; l < OM_LEVELS; l = l + 1) begin : g_tok
       localparam STAGE = OM_STAGE_LEVEL0 + OM_LEVEL_CYCLES * l;
       assign tok_node[l] = ctx_tok_mask[STAGE][OM_TOK_NODE_LSB+l];
       assign tok_map[l]  = ctx_tok_mask[STAGE][OM_TOK_MAP_LSB+l];
+    end
+    for (l = 0; l < OM_ACL_LEVELS; l = l + 1) begin : g_tok_acl
+      localparam STAGE = OM_STAGE_ACL_LEVEL0 + OM_ACL_LEVEL_CYCLES * l;
+      assign tok_acl_level[l] = ctx_tok_mask[STAGE][OM_TOK_ACL_LEVEL_LSB+l];
     end
   endgenerate
 
@@ -248,6 +328,7 @@ module om_top #(
       .s_key_tready        (s_key_tready),
       .s_key_tdata         (s_key_tdata),
       .kin_lookup_en       (csr_lookup_en),
+      .kin_acl_enable      (csr_acl_enable),
       .kin_init_done       (top_init_done),
       .kin_bubble_limit    (csr_bubble_limit),
       .kin_w_ipv4          (csr_w_ipv4),
@@ -268,6 +349,12 @@ module om_top #(
       .kin_urpf_s1         (kin_urpf_s1),
       .kin_source_s1       (kin_source_s1),
       .kin_allow_default_s1(kin_allow_default_s1),
+      .kin_classify_s1     (kin_classify_s1),
+      .kin_acl_number_s1   (kin_acl_number_s1),
+      .kin_acl_src_s1      (kin_acl_src_s1),
+      .kin_acl_proto_s1    (kin_acl_proto_s1),
+      .kin_acl_sport_s1    (kin_acl_sport_s1),
+      .kin_acl_dport_s1    (kin_acl_dport_s1),
       .kin_stall_second    (kin_stall_second),
       .kin_stall_credit    (kin_stall_credit),
       .kin_stall_bubble    (kin_stall_bubble),
@@ -298,7 +385,7 @@ module om_top #(
   wire         dir_write_waiting;
   wire [  1:0] dir_scrub_pass;
   wire [  1:0] dir_err_valid;
-  wire [ 65:0] dir_err_info;
+  wire [ 67:0] dir_err_info;
 
   om_dir #(
       .RECORD_BITS(RECORD_BITS),
@@ -354,7 +441,7 @@ module om_top #(
   wire        spt_write_waiting;
   wire        spt_scrub_pass;
   wire        spt_err_valid;
-  wire [32:0] spt_err_info;
+  wire [33:0] spt_err_info;
 
   om_spt u_spt (
       .clk               (clk),
@@ -468,7 +555,7 @@ module om_top #(
   wire         mem_write_waiting;
   wire [  7:0] mem_scrub_pass;
   wire [  7:0] mem_err_valid;
-  wire [263:0] mem_err_info;
+  wire [271:0] mem_err_info;
   wire         mem_cnt_node_word;
 
   om_mem #(
@@ -566,6 +653,12 @@ module om_top #(
   wire res_cnt_urpf_unknown;
   wire res_cnt_resolved;
   wire res_cnt_empty;
+  wire res_cnt_acl_classified;
+  wire res_cnt_acl_match;
+  wire res_cnt_acl_no_match;
+  wire res_cnt_acl_poison;
+  wire [1:0] acl_status_s54;
+  wire [15:0] acl_rule_s54;
   wire ecmp_lookup_s49;
   wire [11:0] ecmp_group_s49;
   wire ecmp_valid_s54;
@@ -574,53 +667,60 @@ module om_top #(
   wire [19:0] ecmp_member_s54;
 
   om_res u_res (
-      .clk                  (clk),
-      .rst_n                (rst_sync_n),
-      .res_valid_s48        (ctx_valid[OM_STAGE_WALK_DONE]),
-      .res_tag_s48          (ctx_tag[OM_STAGE_WALK_DONE]),
-      .res_eng_hit_s48      (eng_hit_s48),
-      .res_eng_len_s48      (eng_len_s48),
-      .res_eng_result_s48   (eng_result_s48),
-      .res_eng_poison_s48   (eng_poison_s48),
-      .res_bin_hit_s48      (dir_hit_s48),
-      .res_dir_poison_s48   (dir_poison_s48),
-      .res_def_valid_s48    (dir_def_valid_s48),
-      .res_def_len_s48      (dir_def_len_s48),
-      .res_def_result_s48   (dir_def_result_s48),
-      .res_spt_hit_s48      (spt_hit_s48),
-      .res_spt_len_s48      (spt_len_s48),
-      .res_spt_result_s48   (spt_result_s48),
-      .res_vdef_valid_s48   (spt_vdef_valid_s48),
-      .res_vdef_result_s48  (spt_vdef_result_s48),
-      .res_vdef_poison_s48  (spt_vdef_poison_s48),
-      .res_urpf_s48         (ctx_urpf[OM_STAGE_WALK_DONE]),
-      .res_source_s48       (ctx_source[OM_STAGE_WALK_DONE]),
-      .res_allow_default_s48(ctx_allow_default[OM_STAGE_WALK_DONE]),
-      .res_discard_lo       (csr_discard_lo),
-      .res_discard_hi       (csr_discard_hi),
-      .res_ecmp_enable      (csr_ecmp_enable),
-      .res_ecmp_base        (csr_ecmp_base),
-      .res_ecmp_lookup_s49  (ecmp_lookup_s49),
-      .res_ecmp_group_s49   (ecmp_group_s49),
-      .res_ecmp_valid_s54   (ecmp_valid_s54),
-      .res_ecmp_poison_s54  (ecmp_poison_s54),
-      .res_ecmp_empty_s54   (ecmp_empty_s54),
-      .res_ecmp_member_s54  (ecmp_member_s54),
-      .m_res_tvalid         (m_res_tvalid),
-      .m_res_tready         (m_res_tready),
-      .m_res_tdata          (m_res_tdata),
-      .res_credit_return    (kin_credit_return),
-      .res_empty            (res_empty),
-      .res_cnt_lookup       (res_cnt_lookup),
-      .res_cnt_hit          (res_cnt_hit),
-      .res_cnt_miss         (res_cnt_miss),
-      .res_cnt_poison       (res_cnt_poison),
-      .res_cnt_spt          (res_cnt_spt),
-      .res_cnt_urpf_checked (res_cnt_urpf_checked),
-      .res_cnt_urpf_fail    (res_cnt_urpf_fail),
-      .res_cnt_urpf_unknown (res_cnt_urpf_unknown),
-      .res_cnt_resolved     (res_cnt_resolved),
-      .res_cnt_empty        (res_cnt_empty)
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .res_valid_s48         (ctx_valid[OM_STAGE_WALK_DONE]),
+      .res_tag_s48           (ctx_tag[OM_STAGE_WALK_DONE]),
+      .res_eng_hit_s48       (eng_hit_s48),
+      .res_eng_len_s48       (eng_len_s48),
+      .res_eng_result_s48    (eng_result_s48),
+      .res_eng_poison_s48    (eng_poison_s48),
+      .res_bin_hit_s48       (dir_hit_s48),
+      .res_dir_poison_s48    (dir_poison_s48),
+      .res_def_valid_s48     (dir_def_valid_s48),
+      .res_def_len_s48       (dir_def_len_s48),
+      .res_def_result_s48    (dir_def_result_s48),
+      .res_spt_hit_s48       (spt_hit_s48),
+      .res_spt_len_s48       (spt_len_s48),
+      .res_spt_result_s48    (spt_result_s48),
+      .res_vdef_valid_s48    (spt_vdef_valid_s48),
+      .res_vdef_result_s48   (spt_vdef_result_s48),
+      .res_vdef_poison_s48   (spt_vdef_poison_s48),
+      .res_urpf_s48          (ctx_urpf[OM_STAGE_WALK_DONE]),
+      .res_source_s48        (ctx_source[OM_STAGE_WALK_DONE]),
+      .res_allow_default_s48 (ctx_allow_default[OM_STAGE_WALK_DONE]),
+      .res_discard_lo        (csr_discard_lo),
+      .res_discard_hi        (csr_discard_hi),
+      .res_ecmp_enable       (csr_ecmp_enable),
+      .res_ecmp_base         (csr_ecmp_base),
+      .res_ecmp_lookup_s49   (ecmp_lookup_s49),
+      .res_ecmp_group_s49    (ecmp_group_s49),
+      .res_ecmp_valid_s54    (ecmp_valid_s54),
+      .res_ecmp_poison_s54   (ecmp_poison_s54),
+      .res_ecmp_empty_s54    (ecmp_empty_s54),
+      .res_ecmp_member_s54   (ecmp_member_s54),
+      .res_acl_classify_s54  (ctx_classify[OM_STAGE_ACL_MERGE]),
+      .res_acl_status_s54    (acl_status_s54),
+      .res_acl_rule_s54      (acl_rule_s54),
+      .m_res_tvalid          (m_res_tvalid),
+      .m_res_tready          (m_res_tready),
+      .m_res_tdata           (m_res_tdata),
+      .res_credit_return     (kin_credit_return),
+      .res_empty             (res_empty),
+      .res_cnt_lookup        (res_cnt_lookup),
+      .res_cnt_hit           (res_cnt_hit),
+      .res_cnt_miss          (res_cnt_miss),
+      .res_cnt_poison        (res_cnt_poison),
+      .res_cnt_spt           (res_cnt_spt),
+      .res_cnt_urpf_checked  (res_cnt_urpf_checked),
+      .res_cnt_urpf_fail     (res_cnt_urpf_fail),
+      .res_cnt_urpf_unknown  (res_cnt_urpf_unknown),
+      .res_cnt_resolved      (res_cnt_resolved),
+      .res_cnt_empty         (res_cnt_empty),
+      .res_cnt_acl_classified(res_cnt_acl_classified),
+      .res_cnt_acl_match     (res_cnt_acl_match),
+      .res_cnt_acl_no_match  (res_cnt_acl_no_match),
+      .res_cnt_acl_poison    (res_cnt_acl_poison)
   );
 
   // ECMP group and member tables
@@ -638,7 +738,7 @@ module om_top #(
   wire        ecmp_write_waiting;
   wire [ 1:0] ecmp_scrub_pass;
   wire [ 1:0] ecmp_err_valid;
-  wire [65:0] ecmp_err_info;
+  wire [67:0] ecmp_err_info;
 
   om_ecmp #(
       .GROUP_BITS(GROUP_BITS),
@@ -673,6 +773,77 @@ module om_top #(
       .ecmp_err_info      (ecmp_err_info)
   );
 
+  // ACL classification
+  wire         acl_root_wr_valid;
+  wire         acl_root_wr_ready;
+  wire [  6:0] acl_root_wr_index;
+  wire [ 63:0] acl_root_wr_data;
+  wire         acl_word_wr_valid;
+  wire         acl_word_wr_ready;
+  wire [  2:0] acl_word_wr_level;
+  wire [  9:0] acl_word_wr_word;
+  wire [255:0] acl_word_wr_data;
+  wire         acl_word_wr_commit;
+  wire         acl_rule_wr_valid;
+  wire         acl_rule_wr_ready;
+  wire [ 12:0] acl_rule_wr_addr;
+  wire [383:0] acl_rule_wr_data;
+  wire         acl_rule_wr_commit;
+  wire [  8:0] acl_posted_landed;
+  wire         acl_init_done;
+  wire         acl_write_waiting;
+  wire [  9:0] acl_scrub_pass;
+  wire [  9:0] acl_err_valid;
+  wire [339:0] acl_err_info;
+
+  om_acl #(
+      .ACL_WORD_BITS(ACL_WORD_BITS),
+      .ACL_ROW_BITS (ACL_ROW_BITS)
+  ) u_acl (
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .acl_classify_s1   (kin_classify_s1),
+      .acl_family_s1     (kin_family_s1),
+      .acl_number_s1     (kin_acl_number_s1),
+      .acl_tok_root_s2   (tok_acl_root_s2),
+      .acl_tok_level     (tok_acl_level),
+      .acl_tok_rule_s47  (tok_acl_rule_s47),
+      .acl_src_cut       (acl_src_cut),
+      .acl_dst_cut       (acl_dst_cut),
+      .acl_sport_cut     (acl_sport_cut),
+      .acl_dport_cut     (acl_dport_cut),
+      .acl_proto_cut     (acl_proto_cut),
+      .acl_src_s50       (ctx_acl_src[OM_STAGE_ACL_COMPARE]),
+      .acl_dst_s50       (ctx_key[OM_STAGE_ACL_COMPARE]),
+      .acl_sport_s50     (ctx_acl_sport[OM_STAGE_ACL_COMPARE]),
+      .acl_dport_s50     (ctx_acl_dport[OM_STAGE_ACL_COMPARE]),
+      .acl_proto_s50     (ctx_acl_proto[OM_STAGE_ACL_COMPARE]),
+      .acl_status_s54    (acl_status_s54),
+      .acl_rule_s54      (acl_rule_s54),
+      .acl_root_wr_valid (acl_root_wr_valid),
+      .acl_root_wr_ready (acl_root_wr_ready),
+      .acl_root_wr_index (acl_root_wr_index),
+      .acl_root_wr_data  (acl_root_wr_data),
+      .acl_word_wr_valid (acl_word_wr_valid),
+      .acl_word_wr_ready (acl_word_wr_ready),
+      .acl_word_wr_level (acl_word_wr_level),
+      .acl_word_wr_word  (acl_word_wr_word),
+      .acl_word_wr_data  (acl_word_wr_data),
+      .acl_word_wr_commit(acl_word_wr_commit),
+      .acl_rule_wr_valid (acl_rule_wr_valid),
+      .acl_rule_wr_ready (acl_rule_wr_ready),
+      .acl_rule_wr_addr  (acl_rule_wr_addr),
+      .acl_rule_wr_data  (acl_rule_wr_data),
+      .acl_rule_wr_commit(acl_rule_wr_commit),
+      .acl_posted_landed (acl_posted_landed),
+      .acl_scrub_interval(csr_scrub_interval),
+      .acl_init_done     (acl_init_done),
+      .acl_write_waiting (acl_write_waiting),
+      .acl_scrub_pass    (acl_scrub_pass),
+      .acl_err_valid     (acl_err_valid),
+      .acl_err_info      (acl_err_info)
+  );
+
   // update engine
   wire        upd_ring_idle;
   wire [19:0] upd_cmd_cons;
@@ -688,17 +859,19 @@ module om_top #(
   wire        upd_write_waiting;
   wire        upd_cnt_command;
 
-  assign top_init_done = mem_init_done && dir_init_done && spt_init_done && ecmp_init_done;
+  assign top_init_done = mem_init_done && dir_init_done && spt_init_done && ecmp_init_done && acl_init_done;
   assign top_write_waiting = upd_write_waiting || mem_write_waiting || dir_write_waiting || spt_write_waiting ||
-      ecmp_write_waiting;
+      ecmp_write_waiting || acl_write_waiting;
 
   om_upd #(
-      .TILE_BITS  (TILE_BITS),
-      .WORD_BITS  (WORD_BITS),
+      .TILE_BITS(TILE_BITS),
+      .WORD_BITS(WORD_BITS),
       .RECORD_BITS(RECORD_BITS),
       .BUCKET_BITS(BUCKET_BITS),
-      .GROUP_BITS (GROUP_BITS),
-      .SLOT_BITS  (SLOT_BITS)
+      .GROUP_BITS(GROUP_BITS),
+      .SLOT_BITS(SLOT_BITS),
+      .ACL_WORD_BITS(ACL_WORD_BITS),
+      .ACL_ROW_BITS(ACL_ROW_BITS)
   ) u_upd (
       .clk                   (clk),
       .rst_n                 (rst_sync_n),
@@ -799,6 +972,22 @@ module om_top #(
       .ecmp_mbr_wr_data      (ecmp_mbr_wr_data),
       .ecmp_mbr_wr_commit    (ecmp_mbr_wr_commit),
       .ecmp_posted_landed    (ecmp_posted_landed),
+      .acl_root_wr_valid     (acl_root_wr_valid),
+      .acl_root_wr_ready     (acl_root_wr_ready),
+      .acl_root_wr_index     (acl_root_wr_index),
+      .acl_root_wr_data      (acl_root_wr_data),
+      .acl_word_wr_valid     (acl_word_wr_valid),
+      .acl_word_wr_ready     (acl_word_wr_ready),
+      .acl_word_wr_level     (acl_word_wr_level),
+      .acl_word_wr_word      (acl_word_wr_word),
+      .acl_word_wr_data      (acl_word_wr_data),
+      .acl_word_wr_commit    (acl_word_wr_commit),
+      .acl_rule_wr_valid     (acl_rule_wr_valid),
+      .acl_rule_wr_ready     (acl_rule_wr_ready),
+      .acl_rule_wr_addr      (acl_rule_wr_addr),
+      .acl_rule_wr_data      (acl_rule_wr_data),
+      .acl_rule_wr_commit    (acl_rule_wr_commit),
+      .acl_posted_landed     (acl_posted_landed),
       .upd_write_waiting     (upd_write_waiting),
       .upd_cnt_command       (upd_cnt_command)
   );
@@ -806,7 +995,7 @@ module om_top #(
   // registers
   // a level's memory error goes first; otherwise the lowest engine's format error at that level
   reg [  7:0] lvl_err_valid;
-  reg [263:0] lvl_err_info;
+  reg [271:0] lvl_err_info;
 
   always @(*) begin
     for (n = 0; n < OM_LEVELS; n = n + 1) begin
@@ -819,7 +1008,7 @@ module om_top #(
             lvl_err_info[OM_ERR_INFO_BITS*n+:OM_ERR_INFO_BITS] = {
               OM_ERRK_FORMAT,
               1'b0,
-              2'd0,
+              3'd0,
               8'd0,
               6'd0,
               eng_fmt_err_ptr[OM_PTR_BITS*(OM_LEVELS*m+n)+:OM_PTR_BITS]
@@ -830,10 +1019,16 @@ module om_top #(
     end
   end
 
-  wire [12:0] csr_err_valid = {ecmp_err_valid, spt_err_valid, dir_err_valid, lvl_err_valid};
-  wire [428:0] csr_err_info = {ecmp_err_info, spt_err_info, dir_err_info, lvl_err_info};
+  wire [22:0] csr_err_valid = {
+    acl_err_valid, ecmp_err_valid, spt_err_valid, dir_err_valid, lvl_err_valid
+  };
+  wire [781:0] csr_err_info = {
+    acl_err_info, ecmp_err_info, spt_err_info, dir_err_info, lvl_err_info
+  };
   wire [OM_COUNTERS-1:0] csr_cnt_inc;
-  wire [12:0] csr_scrub_pass = {ecmp_scrub_pass, spt_scrub_pass, dir_scrub_pass, mem_scrub_pass};
+  wire [22:0] csr_scrub_pass = {
+    acl_scrub_pass, ecmp_scrub_pass, spt_scrub_pass, dir_scrub_pass, mem_scrub_pass
+  };
 
   assign csr_cnt_inc[OM_CNT_LOOKUPS] = res_cnt_lookup;
   assign csr_cnt_inc[OM_CNT_HITS] = res_cnt_hit;
@@ -855,6 +1050,10 @@ module om_top #(
   assign csr_cnt_inc[OM_CNT_STALL_SECOND_SLOT] = kin_stall_second;
   assign csr_cnt_inc[OM_CNT_ECMP_RESOLVED] = res_cnt_resolved;
   assign csr_cnt_inc[OM_CNT_ECMP_EMPTY] = res_cnt_empty;
+  assign csr_cnt_inc[OM_CNT_ACL_CLASSIFIED] = res_cnt_acl_classified;
+  assign csr_cnt_inc[OM_CNT_ACL_MATCHES] = res_cnt_acl_match;
+  assign csr_cnt_inc[OM_CNT_ACL_NO_MATCH] = res_cnt_acl_no_match;
+  assign csr_cnt_inc[OM_CNT_ACL_POISONED] = res_cnt_acl_poison;
 
   om_csr #(
       .TILE_BITS  (TILE_BITS),
@@ -863,6 +1062,8 @@ module om_top #(
       .BUCKET_BITS(BUCKET_BITS),
       .GROUP_BITS (GROUP_BITS),
       .SLOT_BITS  (SLOT_BITS),
+      .ACL_WORD_BITS(ACL_WORD_BITS),
+      .ACL_ROW_BITS (ACL_ROW_BITS),
       .COUNTERS   (OM_COUNTERS)
   ) u_csr (
       .clk                   (clk),
@@ -909,6 +1110,7 @@ module om_top #(
       .csr_ecmp_enable       (csr_ecmp_enable),
       .csr_ecmp_base         (csr_ecmp_base),
       .csr_ecmp_seed         (csr_ecmp_seed),
+      .csr_acl_enable        (csr_acl_enable),
       .csr_init_done         (top_init_done),
       .csr_pipe_empty        (!ctx_busy && res_empty),
       .csr_halted            (upd_halted),

@@ -3,10 +3,10 @@ module om_top_sva (
     input logic          rst_sync_n,
     input logic          s_key_tvalid,
     input logic          s_key_tready,
-    input logic [ 303:0] s_key_tdata,
+    input logic [ 351:0] s_key_tdata,
     input logic          m_res_tvalid,
     input logic          m_res_tready,
-    input logic [  95:0] m_res_tdata,
+    input logic [ 111:0] m_res_tdata,
     input logic          m_axi_arvalid,
     input logic          m_axi_awvalid,
     input logic          m_axi_wvalid,
@@ -14,14 +14,31 @@ module om_top_sva (
     input logic          top_init_done,
     input logic          kin_tok_valid,
     input logic          kin_tok_ready,
-    input logic [  22:0] kin_tok_mask,
+    input logic [  32:0] kin_tok_mask,
     input logic          kin_valid_s1,
-    input logic [  22:0] kin_tok_mask_s1,
+    input logic [  32:0] kin_tok_mask_s1,
     input logic          kin_urpf_s1,
     input logic          kin_source_s1,
     input logic          kin_allow_default_s1,
+    input logic          kin_classify_s1,
+    input logic          ctx_classify        [2:54],
+    input logic          csr_acl_enable,
+    input logic          tok_acl_root_s2,
+    input logic [   7:0] tok_acl_level,
+    input logic          tok_acl_rule_s47,
+    input logic [1023:0] acl_src_cut,
+    input logic [1023:0] acl_dst_cut,
+    input logic [ 127:0] acl_sport_cut,
+    input logic [ 127:0] acl_dport_cut,
+    input logic [  63:0] acl_proto_cut,
+    input logic [ 127:0] acl_src_s50,
+    input logic [ 127:0] acl_dst_s50,
+    input logic [  15:0] acl_sport_s50,
+    input logic [  15:0] acl_dport_s50,
+    input logic [   7:0] acl_proto_s50,
+    input logic [   1:0] acl_status_s54,
     input logic          ctx_valid           [2:48],
-    input logic [  22:0] ctx_tok_mask        [2:53],
+    input logic [  32:0] ctx_tok_mask        [2:53],
     input logic          ctx_urpf            [2:48],
     input logic          ctx_source          [2:48],
     input logic          ctx_allow_default   [2:48],
@@ -42,6 +59,7 @@ module om_top_sva (
 );
 
   `include "om_defs.vh"
+  `include "om_acl_defs.vh"
 
   localparam LAST = OM_STAGE_WALK_DONE;
   localparam TOK_LAST = OM_STAGE_LAST_READ + 1;
@@ -49,6 +67,9 @@ module om_top_sva (
   localparam DUE = OM_STAGE_RESULT;
   localparam BOARD_BITS = 7;
   localparam BOARD_DEPTH = 1 << BOARD_BITS;
+  localparam KEY_LAST = OM_STAGE_ACL_COMPARE;
+  localparam ACL_LAST = OM_STAGE_ACL_MERGE;
+  localparam CUT_DELAY = 3;
 
   `include "om_sva_reset.vh"
 
@@ -88,8 +109,11 @@ module om_top_sva (
   logic                   source_at          [      0:DUE];
   logic                   urpf_at            [     0:LAST];
   logic                   allow_default_at   [     0:LAST];
-  logic [           22:0] mask_at            [ 0:TOK_LAST];
-  logic [OM_KEY_BITS-1:0] key_at             [     0:LAST];
+  logic [           32:0] mask_at            [ 0:TOK_LAST];
+  logic [OM_KEY_BITS-1:0] key_at             [ 0:KEY_LAST];
+  logic                   classify_at        [ 0:ACL_LAST];
+  logic [OM_KEY_BITS-1:0] acl_src_at         [ 0:KEY_LAST];
+  logic [           39:0] acl_l4_at          [ 0:KEY_LAST];
   logic [           15:0] hash_s0;
   logic [           15:0] mixed_at           [1:HASH_LAST];
 
@@ -122,7 +146,12 @@ module om_top_sva (
       second_slot <= 1'b0;
       for (int n = 0; n <= DUE; n++) lookup_at[n] <= 1'b0;
       for (int n = 0; n <= TOK_LAST; n++) mask_at[n] <= '0;
+      for (int n = 0; n <= ACL_LAST; n++) classify_at[n] <= 1'b0;
     end else begin
+      // a classified key asks in its destination half, with the enable of stage 0
+      classify_at[0] <= key_fire && s_key_tdata[OM_KEY_CLASSIFY_BIT];
+      classify_at[1] <= classify_at[0] && csr_acl_enable;
+      for (int n = 2; n <= ACL_LAST; n++) classify_at[n] <= classify_at[n-1];
       second_slot  <= key_fire && key_urpf;
       lookup_at[0] <= slot_fire;
       mask_at[0]   <= token_fire ? kin_tok_mask : '0;
@@ -142,6 +171,15 @@ module om_top_sva (
     mixed_at[1] <= mix_step(mix_step(hash_s0) + csr_ecmp_seed);
     for (int n = 2; n <= HASH_LAST; n++) mixed_at[n] <= mixed_at[n-1];
     key_at[0] <= second_slot ? source_norm : key_norm;
+    acl_src_at[0] <= normalized(
+        s_key_tdata[OM_KEY_SOURCE_MSB:OM_KEY_SOURCE_LSB], s_key_tdata[OM_KEY_FAMILY_BIT]
+    );
+    acl_l4_at[0] <= s_key_tdata[OM_KEY_DPORT_MSB:OM_KEY_PROTO_LSB];
+    for (int n = 1; n <= KEY_LAST; n++) begin
+      acl_src_at[n] <= acl_src_at[n-1];
+      acl_l4_at[n]  <= acl_l4_at[n-1];
+    end
+    for (int n = LAST + 1; n <= KEY_LAST; n++) key_at[n] <= key_at[n-1];
     source_at[0] <= second_slot;
     urpf_at[0] <= second_slot || key_urpf;
     allow_default_at[0] <= second_slot ? held_allow_default : s_key_tdata[OM_KEY_ALLOW_DEFAULT_BIT];
@@ -196,6 +234,67 @@ module om_top_sva (
       else $error("stage %0d holds the wrong token", stage);
     end
   endgenerate
+
+  // classification requests and their context, for the destination half of a classified key
+  a_classify_s1 :
+  assert property (kin_classify_s1 == classify_at[1])
+  else $error("stage 1 classify request differs from the key and ACL_CTRL.ENABLE");
+
+  generate
+    for (stage = 2; stage <= ACL_LAST; stage++) begin : g_classify_stage
+      a_classify_context :
+      assert property (ctx_classify[stage] == classify_at[stage])
+      else $error("stage %0d holds the wrong classify request", stage);
+    end
+  endgenerate
+
+  a_classify_destination :
+  assert property (classify_at[1] |-> lookup_at[1] && !source_at[1])
+  else $error("classify request outside a destination half");
+
+  genvar cut;
+  generate
+    for (cut = 0; cut < OM_ACL_LEVELS; cut++) begin : g_acl_cut
+      localparam AT = OM_STAGE_ACL_LEVEL0 + OM_ACL_LEVEL_CYCLES * cut + CUT_DELAY;
+
+      a_acl_cut :
+      assert property (classify_at[AT] |-> acl_src_cut[OM_KEY_BITS*cut+:OM_KEY_BITS] == acl_src_at[AT] &&
+          acl_dst_cut[OM_KEY_BITS*cut+:OM_KEY_BITS] == key_at[AT] &&
+          {acl_dport_cut[16*cut+:16], acl_sport_cut[16*cut+:16], acl_proto_cut[8*cut+:8]} ==
+          acl_l4_at[AT])
+      else $error("ACL level %0d decodes a five-tuple other than its key's at stage %0d", cut, AT);
+
+      a_acl_level_strobe :
+      assert property (tok_acl_level[cut] ==
+                       mask_at[OM_STAGE_ACL_LEVEL0+OM_ACL_LEVEL_CYCLES*cut][OM_TOK_ACL_LEVEL_LSB+cut])
+      else $error("ACL level %0d commit strobe not at its read stage", cut);
+    end
+  endgenerate
+
+  a_acl_compare_key :
+  assert property (classify_at[OM_STAGE_ACL_COMPARE] |->
+      acl_src_s50 == acl_src_at[OM_STAGE_ACL_COMPARE] && acl_dst_s50 == key_at[OM_STAGE_ACL_COMPARE] &&
+      {acl_dport_s50, acl_sport_s50, acl_proto_s50} == acl_l4_at[OM_STAGE_ACL_COMPARE])
+  else $error("rule compare takes a five-tuple other than its key's");
+
+  a_acl_root_strobe :
+  assert property (tok_acl_root_s2 == mask_at[OM_STAGE_ACL_ROOT_READ][OM_TOK_ACL_ROOT_BIT])
+  else $error("ACL root commit strobe not at stage %0d", OM_STAGE_ACL_ROOT_READ);
+
+  a_acl_rule_strobe :
+  assert property (tok_acl_rule_s47 == mask_at[OM_STAGE_ACL_RULE_READ][OM_TOK_ACL_RULE_BIT])
+  else $error("rule commit strobe not at stage %0d", OM_STAGE_ACL_RULE_READ);
+
+  // exactly one ACL answer per classified key, at the merge stage
+  a_acl_one_answer :
+  assert property ((acl_status_s54 != OM_ACL_NONE) == classify_at[ACL_LAST])
+  else
+    $error(
+        "ACL status %0d at stage %0d with classify request %0b",
+        acl_status_s54,
+        ACL_LAST,
+        classify_at[ACL_LAST]
+    );
 
   a_key_or_token :
   assert property (!(key_fire && token_fire))
@@ -278,6 +377,8 @@ module om_top_sva (
   // source half of a key with uRPF gives none
   logic [OM_TAG_BITS-1:0] board            [0:BOARD_DEPTH-1];
   logic                   board_urpf       [0:BOARD_DEPTH-1];
+  logic                   board_classify   [0:BOARD_DEPTH-1];
+  logic [ BOARD_BITS-1:0] classify_tail;
   logic [ BOARD_BITS-1:0] board_head;
   logic [ BOARD_BITS-1:0] board_tail;
   logic [   BOARD_BITS:0] open_keys;
@@ -293,11 +394,13 @@ module om_top_sva (
     if (!rst_sync_n) begin
       board_head <= '0;
       board_tail <= '0;
+      classify_tail <= '0;
       open_keys <= '0;
       waiting <= '0;
     end else begin
       if (key_fire) board_tail <= board_tail + 1'b1;
       if (result_fire) board_head <= board_head + 1'b1;
+      if (lookup_at[1] && !source_at[1]) classify_tail <= classify_tail + 1'b1;
       open_keys <= open_keys + (BOARD_BITS + 1)'(key_fire) - (BOARD_BITS + 1)'(result_fire);
       waiting   <= waiting + (BOARD_BITS + 1)'(result_due) - (BOARD_BITS + 1)'(result_fire);
     end
@@ -308,6 +411,7 @@ module om_top_sva (
       board[board_tail] <= s_key_tdata[OM_KEY_TAG_MSB:OM_KEY_TAG_LSB];
       board_urpf[board_tail] <= key_urpf;
     end
+    if (lookup_at[1] && !source_at[1]) board_classify[classify_tail] <= classify_at[1];
   end
 
   always_comb begin
@@ -332,6 +436,12 @@ module om_top_sva (
       m_res_tdata[OM_RES_VERDICT_MSB:OM_RES_VERDICT_LSB] != OM_VERDICT_NONE :
       m_res_tdata[OM_RES_VERDICT_MSB:OM_RES_SRC_RESULT_LSB] == '0))
   else $error("result %h has the wrong source fields for its key", $sampled(m_res_tdata));
+
+  a_result_acl_fields :
+  assert property (result_fire && open_keys != 0 |-> (board_classify[board_head] ?
+      m_res_tdata[OM_RES_ACL_STATUS_MSB:OM_RES_ACL_STATUS_LSB] != OM_ACL_NONE :
+      m_res_tdata[OM_RES_RULE_MSB:OM_RES_ACL_STATUS_LSB] == '0))
+  else $error("result %h has the wrong ACL fields for its key", $sampled(m_res_tdata));
 
   a_latency :
   assert property (result_due && waiting == 0 |-> m_res_tvalid)
@@ -381,6 +491,23 @@ bind om_top om_top_sva u_om_top_sva (
     .kin_urpf_s1         (kin_urpf_s1),
     .kin_source_s1       (kin_source_s1),
     .kin_allow_default_s1(kin_allow_default_s1),
+    .kin_classify_s1     (kin_classify_s1),
+    .ctx_classify        (ctx_classify),
+    .csr_acl_enable      (csr_acl_enable),
+    .tok_acl_root_s2     (tok_acl_root_s2),
+    .tok_acl_level       (tok_acl_level),
+    .tok_acl_rule_s47    (tok_acl_rule_s47),
+    .acl_src_cut         (acl_src_cut),
+    .acl_dst_cut         (acl_dst_cut),
+    .acl_sport_cut       (acl_sport_cut),
+    .acl_dport_cut       (acl_dport_cut),
+    .acl_proto_cut       (acl_proto_cut),
+    .acl_src_s50         (ctx_acl_src[50]),
+    .acl_dst_s50         (ctx_key[50]),
+    .acl_sport_s50       (ctx_acl_sport[50]),
+    .acl_dport_s50       (ctx_acl_dport[50]),
+    .acl_proto_s50       (ctx_acl_proto[50]),
+    .acl_status_s54      (acl_status_s54),
     .ctx_valid           (ctx_valid),
     .ctx_tok_mask        (ctx_tok_mask),
     .ctx_urpf            (ctx_urpf),
