@@ -2,15 +2,16 @@ module om_kin_formal (
     input logic         clk,
     input logic         rst_n,
     input logic         s_key_tvalid,
-    input logic [303:0] s_key_tdata,
+    input logic [351:0] s_key_tdata,
     input logic         kin_lookup_en,
+    input logic         kin_acl_enable,
     input logic         kin_init_done,
     input logic [  5:0] kin_bubble_limit,
     input logic [  4:0] kin_w_ipv4,
     input logic [  4:0] kin_w_ipv6,
     input logic         kin_write_waiting,
     input logic         kin_tok_valid,
-    input logic [ 22:0] kin_tok_mask,
+    input logic [ 32:0] kin_tok_mask,
     input logic         kin_credit_return
 );
 
@@ -19,7 +20,7 @@ module om_kin_formal (
   logic         s_key_tready;
   logic         kin_tok_ready;
   logic         kin_valid_s1;
-  logic [ 22:0] kin_tok_mask_s1;
+  logic [ 32:0] kin_tok_mask_s1;
   logic [127:0] kin_key_s1;
   logic [ 15:0] kin_tag_s1;
   logic [ 15:0] kin_hash_s1;
@@ -29,6 +30,12 @@ module om_kin_formal (
   logic         kin_urpf_s1;
   logic         kin_source_s1;
   logic         kin_allow_default_s1;
+  logic         kin_classify_s1;
+  logic [  5:0] kin_acl_number_s1;
+  logic [127:0] kin_acl_src_s1;
+  logic [  7:0] kin_acl_proto_s1;
+  logic [ 15:0] kin_acl_sport_s1;
+  logic [ 15:0] kin_acl_dport_s1;
   logic         kin_stall_second;
   logic         kin_stall_credit;
   logic         kin_stall_bubble;
@@ -42,6 +49,7 @@ module om_kin_formal (
       .s_key_tready        (s_key_tready),
       .s_key_tdata         (s_key_tdata),
       .kin_lookup_en       (kin_lookup_en),
+      .kin_acl_enable      (kin_acl_enable),
       .kin_init_done       (kin_init_done),
       .kin_bubble_limit    (kin_bubble_limit),
       .kin_w_ipv4          (kin_w_ipv4),
@@ -62,6 +70,12 @@ module om_kin_formal (
       .kin_urpf_s1         (kin_urpf_s1),
       .kin_source_s1       (kin_source_s1),
       .kin_allow_default_s1(kin_allow_default_s1),
+      .kin_classify_s1     (kin_classify_s1),
+      .kin_acl_number_s1   (kin_acl_number_s1),
+      .kin_acl_src_s1      (kin_acl_src_s1),
+      .kin_acl_proto_s1    (kin_acl_proto_s1),
+      .kin_acl_sport_s1    (kin_acl_sport_s1),
+      .kin_acl_dport_s1    (kin_acl_dport_s1),
       .kin_stall_second    (kin_stall_second),
       .kin_stall_credit    (kin_stall_credit),
       .kin_stall_bubble    (kin_stall_bubble),

@@ -12,9 +12,11 @@ prep -top om_upd_formal
 [files]
 include/om_defs.vh rtl/include/om_defs.vh
 include/om_cmd.vh rtl/include/om_cmd.vh
+include/om_acl_defs.vh rtl/include/om_acl_defs.vh
 include/om_ram_macros.vh rtl/common/om_ram_macros.vh
 om_upd.v rtl/upd/om_upd.v
 om_upd_fetch.v rtl/upd/om_upd_fetch.v
+om_upd_acl.v rtl/upd/om_upd_acl.v
 om_upd_dec.v rtl/upd/om_upd_dec.v
 om_upd_check.v rtl/upd/om_upd_check.v
 om_upd_seq.v rtl/upd/om_upd_seq.v
@@ -33,6 +35,7 @@ om_ram_dp.v
 om_ram_dp_bank.v
 om_upd_check.v
 om_upd_fetch.v
+om_upd_acl.v
 om_upd_dec.v
 om_upd_seq.v
 om_upd_cpl.v

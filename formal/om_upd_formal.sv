@@ -29,13 +29,20 @@ module om_upd_formal (
     input logic         spt_wr_ready,
     input logic         ecmp_grp_wr_ready,
     input logic         ecmp_mbr_wr_ready,
-    input logic         ecmp_posted_landed
+    input logic         ecmp_posted_landed,
+    input logic         acl_root_wr_ready,
+    input logic         acl_word_wr_ready,
+    input logic         acl_rule_wr_ready,
+    input logic [  8:0] acl_posted_landed
 );
 
   `include "om_defs.vh"
+  `include "om_acl_defs.vh"
 
   localparam GROUP_BITS = 10;
   localparam SLOT_BITS = 12;
+  localparam ACL_WORD_BITS = 8;
+  localparam ACL_ROW_BITS = 7;
 
   logic         m_axi_arvalid;
   logic [  3:0] m_axi_arid;
@@ -68,7 +75,7 @@ module om_upd_formal (
   logic         upd_cpl_wr_error_event;
   logic         upd_reset_done_event;
   logic         upd_tok_valid;
-  logic [ 22:0] upd_tok_mask;
+  logic [ 32:0] upd_tok_mask;
   logic         mem_wr_valid;
   logic [  2:0] mem_wr_level;
   logic [  3:0] mem_wr_tile;
@@ -98,6 +105,18 @@ module om_upd_formal (
   logic [ 12:0] ecmp_mbr_wr_word;
   logic [ 63:0] ecmp_mbr_wr_data;
   logic         ecmp_mbr_wr_commit;
+  logic         acl_root_wr_valid;
+  logic [  6:0] acl_root_wr_index;
+  logic [ 63:0] acl_root_wr_data;
+  logic         acl_word_wr_valid;
+  logic [  2:0] acl_word_wr_level;
+  logic [  9:0] acl_word_wr_word;
+  logic [255:0] acl_word_wr_data;
+  logic         acl_word_wr_commit;
+  logic         acl_rule_wr_valid;
+  logic [ 12:0] acl_rule_wr_addr;
+  logic [383:0] acl_rule_wr_data;
+  logic         acl_rule_wr_commit;
   logic         upd_write_waiting;
   logic         upd_cnt_command;
 
@@ -107,7 +126,9 @@ module om_upd_formal (
       .RECORD_BITS(14),
       .BUCKET_BITS(12),
       .GROUP_BITS (GROUP_BITS),
-      .SLOT_BITS  (SLOT_BITS)
+      .SLOT_BITS  (SLOT_BITS),
+      .ACL_WORD_BITS(ACL_WORD_BITS),
+      .ACL_ROW_BITS(ACL_ROW_BITS)
   ) dut (
       .m_axi_rid         (4'd0),
       .m_axi_bid         (4'd0),
@@ -193,6 +214,33 @@ module om_upd_formal (
     end
   end
 
+  // om_acl lands only the posted words and rows it was given, per level and for the rule RAM
+  wire        word_fire = acl_word_wr_valid && acl_word_wr_ready;
+  wire        rule_fire = acl_rule_wr_valid && acl_rule_wr_ready;
+  logic [7:0] acl_taken [0:8];
+  logic [7:0] acl_landed[0:8];
+  logic [8:0] acl_taken_now;
+
+  always_comb begin
+    for (level = 0; level < 8; level = level + 1)
+      acl_taken_now[level] = word_fire && !acl_word_wr_commit && acl_word_wr_level == 3'(level);
+    acl_taken_now[8] = rule_fire && !acl_rule_wr_commit;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (level = 0; level < 9; level = level + 1) begin
+        acl_taken[level]  <= '0;
+        acl_landed[level] <= '0;
+      end
+    end else begin
+      for (level = 0; level < 9; level = level + 1) begin
+        acl_taken[level]  <= acl_taken[level] + 8'(acl_taken_now[level]);
+        acl_landed[level] <= acl_landed[level] + 8'(acl_posted_landed[level]);
+      end
+    end
+  end
+
   // the pipeline: a fence token drains after it was taken, in order
   wire       tok_fire = upd_tok_valid && upd_tok_ready;
   logic [7:0] fences_open;
@@ -214,11 +262,14 @@ module om_upd_formal (
         assume (!mem_posted_landed[level] || posted_open[level] != 0);
       end
       assume (!ecmp_posted_landed || member_landed != member_taken);
+      for (level = 0; level < 9; level = level + 1) begin
+        assume (!acl_posted_landed[level] || acl_landed[level] != acl_taken[level]);
+      end
     end
   end
 
   // commits handed to the units, and the token bits that apply them, per RAM
-  localparam CLASSES = 21;
+  localparam CLASSES = 31;
   logic [7:0] pushed [0:CLASSES-1];
   logic [7:0] applied[0:CLASSES-1];
   logic [CLASSES-1:0] push_now;
@@ -239,11 +290,19 @@ module om_upd_formal (
     push_now[18] = dir_flip_wr_valid && dir_flip_wr_ready && dir_flip_wr_last;
     push_now[19] = ecmp_grp_wr_valid && ecmp_grp_wr_ready;
     push_now[20] = mbr_fire && ecmp_mbr_wr_commit;
+    push_now[21] = acl_root_wr_valid && acl_root_wr_ready;
+    for (ram = 0; ram < 8; ram = ram + 1) begin
+      push_now[22+ram] = word_fire && acl_word_wr_commit && acl_word_wr_level == 3'(ram);
+      apply_now[22+ram] = tok_fire && upd_tok_mask[OM_TOK_ACL_LEVEL_LSB+ram];
+    end
+    push_now[30] = rule_fire && acl_rule_wr_commit;
     apply_now[16] = tok_fire && upd_tok_mask[OM_TOK_RECORD_BIT];
     apply_now[17] = tok_fire && (upd_tok_mask[OM_TOK_SPT_BIT] || upd_tok_mask[OM_TOK_VDEF_BIT]);
     apply_now[18] = tok_fire && upd_tok_mask[OM_TOK_FLIP_BIT];
     apply_now[19] = tok_fire && upd_tok_mask[OM_TOK_GROUP_BIT];
     apply_now[20] = tok_fire && upd_tok_mask[OM_TOK_MEMBER_BIT];
+    apply_now[21] = tok_fire && upd_tok_mask[OM_TOK_ACL_ROOT_BIT];
+    apply_now[30] = tok_fire && upd_tok_mask[OM_TOK_ACL_RULE_BIT];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -311,6 +370,45 @@ module om_upd_formal (
     end
   end
 
+  // ACL commits in ring order, each with the posted ACL words and rows handed out before it
+  logic [7:0] acl_pushed;
+  logic [7:0] acl_applied;
+  logic [7:0] acl_snap[0:3][0:8];
+  logic [3:0] tok_acl_members;
+  logic       acl_push;
+  logic       acl_landed_ok;
+  wire  [7:0] tok_acl_last = acl_applied + 8'(tok_acl_members) - 8'd1;
+
+  always_comb begin
+    acl_push = push_now[21] || push_now[30];
+    tok_acl_members = 4'(upd_tok_mask[OM_TOK_ACL_ROOT_BIT]) + 4'(upd_tok_mask[OM_TOK_ACL_RULE_BIT]);
+    for (ram = 0; ram < 8; ram = ram + 1) begin
+      acl_push = acl_push || push_now[22+ram];
+      tok_acl_members = tok_acl_members + 4'(upd_tok_mask[OM_TOK_ACL_LEVEL_LSB+ram]);
+    end
+    acl_landed_ok = 1'b1;
+    for (ram = 0; ram < 9; ram = ram + 1) begin
+      if (acl_landed[ram] < acl_snap[tok_acl_last[1:0]][ram]) acl_landed_ok = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acl_pushed  <= '0;
+      acl_applied <= '0;
+    end else begin
+      if (acl_push) begin
+        for (ram = 0; ram < 8; ram = ram + 1) begin
+          acl_snap[acl_pushed[1:0]][ram] <= acl_taken[ram] +
+              8'(acl_word_wr_valid && !acl_word_wr_commit && acl_word_wr_level == 3'(ram));
+        end
+        acl_snap[acl_pushed[1:0]][8] <= acl_taken[8] + 8'(acl_rule_wr_valid && !acl_rule_wr_commit);
+        acl_pushed <= acl_pushed + 8'd1;
+      end
+      if (tok_fire) acl_applied <= acl_applied + 8'(tok_acl_members);
+    end
+  end
+
   // completions written and fences drained
   logic [7:0] completions;
   logic [7:0] drained;
@@ -370,6 +468,23 @@ module om_upd_formal (
 
       // none lost: an idle ring has every posted member word landed
       if (upd_idle) assert (member_landed == member_taken);
+
+      // an ACL commit goes into force only after the posted ACL words and rows before it landed
+      if (tok_fire && tok_acl_members != 0) begin
+        assert (acl_applied + 8'(tok_acl_members) <= acl_pushed);
+        assert (acl_landed_ok);
+      end
+
+      // only checked words and rows in range leave for om_acl, and an idle ring has landed them all
+      if (acl_word_wr_valid) assert (11'(acl_word_wr_word) < (11'd1 << ACL_WORD_BITS));
+      if (acl_rule_wr_valid) begin
+        assert (15'(acl_rule_wr_addr) < (15'd1 << (ACL_ROW_BITS + 4)));
+        assert (!acl_rule_wr_data[OM_RULE_TYPE_MSB]);
+        assert (acl_rule_wr_data[OM_RULE_RSVD_MSB:OM_RULE_RSVD_LSB] == '0);
+      end
+      for (ram = 0; ram < 9; ram = ram + 1) begin
+        if (upd_idle) assert (acl_landed[ram] == acl_taken[ram]);
+      end
     end
   end
 
