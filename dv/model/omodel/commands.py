@@ -10,6 +10,9 @@ OP_FLIP = 0x05
 OP_FENCE = 0x06
 OP_GROUP = 0x07
 OP_MEMBER = 0x08
+OP_ACL_ROOT = 0x09
+OP_ACL_WORDS = 0x0A
+OP_RULE_ROWS = 0x0B
 
 TARGETS_MAX = 8
 TARGET_WORDS_MAX = 1024
@@ -19,6 +22,9 @@ TABLE_SPT = 0
 TABLE_VRF_DEFAULT = 1
 MEMBER_WORDS_MAX = 512
 MEMBER_PER_BEAT = 4
+ACL_WORDS_MAX = 1024
+RULE_ROWS_MAX = 8192
+RULE_ROW_BITS = 384
 
 
 @dataclass
@@ -92,6 +98,37 @@ def member_write(first, words, commit=False, version=0, note=""):
     for start in range(0, len(words), MEMBER_PER_BEAT):
         beats.append(sum(word << (64 * index) for index, word in enumerate(words[start:start + MEMBER_PER_BEAT])))
     return Command(OP_MEMBER, beats, commit, version, note)
+
+
+def acl_root_write(number, family, entry, version=0, note=""):
+    """Write ACL root entry, always a commit; entry is the 64-bit root entry."""
+    beat = OP_ACL_ROOT | (number << 8) | (family << 14) | (entry << 64)
+    return Command(OP_ACL_ROOT, [beat], True, version, note)
+
+
+def acl_word_write(level, first, words, commit=False, version=0, note=""):
+    """Write ACL words at one level from word first: posted, or with commit exactly one word in place."""
+    if not 1 <= len(words) <= ACL_WORDS_MAX:
+        raise ValueError("an ACL word write takes one to 1,024 words")
+    if commit and len(words) != 1:
+        raise ValueError("a committed ACL word write takes one word")
+    head = OP_ACL_WORDS | (int(commit) << 8) | (level << 12) | (first << 16) | ((len(words) - 1) << 32)
+    return Command(OP_ACL_WORDS, [head] + list(words), commit, version, note)
+
+
+def rule_row_write(bank, row, rows, commit=False, version=0, note=""):
+    """Write rule rows from rule address row × 16 + bank upwards: posted, or with commit exactly one row. Two rows
+    go to three beats."""
+    if not 1 <= len(rows) <= RULE_ROWS_MAX:
+        raise ValueError("a rule row write takes one to 8,192 rows")
+    if commit and len(rows) != 1:
+        raise ValueError("a committed rule row write takes one row")
+    head = OP_RULE_ROWS | (int(commit) << 8) | (bank << 12) | (row << 16) | ((len(rows) - 1) << 32)
+    stream = 0
+    for index, data in enumerate(rows):
+        stream |= data << (RULE_ROW_BITS * index)
+    beats = [(stream >> (256 * index)) & ((1 << 256) - 1) for index in range(-(-3 * len(rows) // 2))]
+    return Command(OP_RULE_ROWS, [head] + beats, commit, version, note)
 
 
 def node_targets(words, commit=False, beats_max=64):

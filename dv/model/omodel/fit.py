@@ -1,7 +1,11 @@
-"""Fit report: does a table fit a geometry, and at how many bytes per prefix.
+"""Fit report: does a table fit a geometry, and at how many bytes per prefix; do the synthetic ACL sets fit the
+ACL RAMs.
 
 Bytes count data bits only: 32 per tile word in use, 24 per bin record in use, 8 per displacement codeword of a
 bucket in use (both banks), 8 per valid VRF-default entry and 8 per valid short-prefix entry.
+
+The acl-like sets are a target and decide the result with the route table. The fw-like and ipc-like sets of the
+same sizes are reported only.
 """
 
 import argparse
@@ -9,6 +13,11 @@ import sys
 import time
 from pathlib import Path
 
+from . import aclgen
+from .aclbuild import LEVELS as ACL_LEVELS
+from .aclbuild import build_acls, largest_overlap, split_catch_all
+from .aclimage import BANKS
+from .aclimage import GEOMETRIES as ACL_GEOMETRIES
 from .fib import Fib, FitError
 from .routes import IPV4, IPV6, read_routes
 from .shape import ENGINES, GEOMETRIES, LEVELS
@@ -85,6 +94,69 @@ def report(fib, figures, seconds=None):
     return "\n".join(lines)
 
 
+def acl_report(kind, seed, geometry, shared_blocks=False):
+    """Text and fit flag of one kind of synthetic ACL set at the fit layout."""
+    acls = aclgen.generate_acls(kind, aclgen.FIT_LAYOUT, seed)
+    start = time.time()
+    build = build_acls(acls, geometry, shared_blocks=shared_blocks)
+    families = {IPV4: 0, IPV6: 0}
+    for (_, family), acl in acls.items():
+        families[family] += len(acl)
+    lines = [f"{kind}-like sets, seed {seed}: {len(acls)} ACLs, {families[IPV4]} IPv4 and {families[IPV6]} IPv6 "
+             f"rules" + (" (blocks shared by leaves)" if shared_blocks else "")]
+    lines.append("  acl family  rules  catch-all  node levels  start  nodes  leaves  largest block  overlap")
+    overlaps = {}
+    for ident in sorted(acls):
+        number, family = ident
+        acl = acls[ident]
+        tree = build.trees.get(ident)
+        members, _ = largest_overlap(split_catch_all(acl)[0])
+        overlaps[ident] = members
+        catch_all = split_catch_all(acl)[1]
+        catch_all = "-" if catch_all is None else str(catch_all)
+        if tree is None:
+            lines.append(f"  {number:>3} {'ipv4' if family == IPV4 else 'ipv6':>6}  {len(acl):>5}  {catch_all:>9}"
+                         f"  refused{'':>33}{len(members):>7}")
+            continue
+        largest = max((len(leaf.rules) for leaf in tree.leaves), default=0)
+        lines.append(f"  {number:>3} {'ipv4' if family == IPV4 else 'ipv6':>6}  {len(acl):>5}  {catch_all:>9}"
+                     f"  {tree.node_levels:>11}  {build.starts[ident]:>5}  {len(tree.nodes):>5}  "
+                     f"{len(tree.leaves):>6}  {largest:>13}  {len(members):>7}")
+    figures = build.figures
+    lines.append("  level       " + "".join(f"{level:>7}" for level in range(ACL_LEVELS)))
+    lines.append("  node words  " + "".join(f"{count:>7}" for count in figures["node words"]))
+    lines.append("  leaf words  " + "".join(f"{count:>7}" for count in figures["leaf words"]))
+    used = [nodes + leaves for nodes, leaves in zip(figures["node words"], figures["leaf words"])]
+    lines.append(f"  words: {sum(used)} of {ACL_LEVELS * geometry.words}, fullest level {max(used)} of "
+                 f"{geometry.words}")
+    replication = figures["stored rules"] / max(1, figures["tree rules"])
+    lines.append(f"  stored rules: {figures['stored rules']} of {BANKS * geometry.rows} in {figures['rows']} rows "
+                 f"of {geometry.rows} ({figures['leaf rules']} in leaf blocks before equal runs are shared)")
+    lines.append(f"  replication: {replication:.2f} stored rules per rule in the trees ({figures['tree rules']} "
+                 f"rules, {figures['catch-alls']} catch-alls in root entries)")
+    widest = max(overlaps, key=lambda ident: (len(overlaps[ident]), ident))
+    numbers = ", ".join(str(rule.number) for rule in overlaps[widest])
+    lines.append(f"  largest unshadowable overlap: {len(overlaps[widest])} rules, ACL {widest[0]} (rules {numbers})")
+    lines.append(f"  build time: {time.time() - start:.1f} s")
+    fits = build.image is not None
+    if fits:
+        lines.append(f"  {kind}-like: fits")
+    else:
+        for problem in build.problems:
+            lines.append(f"  {kind}-like: does not fit: {problem}")
+    return "\n".join(lines), fits
+
+
+def acl_section(seed, geometry, shared_blocks=False):
+    lines = [f"ACL fit: {ACL_LEVELS} levels of {geometry.words} words, {BANKS} banks of {geometry.rows} rows "
+             f"({BANKS * geometry.rows} rules); target: the acl-like sets fit"]
+    fits = {}
+    for kind in aclgen.KINDS:
+        text, fits[kind] = acl_report(kind, seed, geometry, shared_blocks)
+        lines.append(text)
+    return "\n".join(lines), fits
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description="Build a table and report whether it fits.")
     parser.add_argument("--routes", type=Path, help="route list; otherwise a synthetic table")
@@ -94,7 +166,21 @@ def main(argv=None):
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--geometry", choices=sorted(GEOMETRIES), default="full")
     parser.add_argument("--output", type=Path, help="also write the report here")
+    parser.add_argument("--acl-seed", type=int, default=1)
+    parser.add_argument("--no-acl", action="store_true", help="leave out the ACL sets")
+    parser.add_argument("--acl-only", action="store_true", help="leave out the route table")
+    parser.add_argument("--shared-blocks", action="store_true",
+                        help="let a leaf use a block that holds more rules than its own region needs")
     args = parser.parse_args(argv)
+    acl = not args.no_acl and args.geometry == "full"
+    if args.acl_only:
+        text, fits = acl_section(args.acl_seed, ACL_GEOMETRIES["full"], args.shared_blocks)
+        ok = fits["acl"]
+        text += f"\nresult: {'fits' if ok else 'misses: the acl-like sets do not fit'}"
+        print(text)
+        if args.output:
+            args.output.write_text(text + "\n")
+        return 0 if ok else 1
     if args.routes:
         routes = read_routes(args.routes)
         source = f"route list {args.routes.name}"
@@ -111,7 +197,14 @@ def main(argv=None):
         figures = measure(fib)
         text = f"{source}\n" + report(fib, figures, time.time() - start)
         ok = figures["bytes per prefix"] <= BYTES_TARGET
-        text += f"\nresult: {'fits' if ok else 'fits the memory but misses the bytes-per-prefix target'}"
+        text += f"\nroute table: {'fits' if ok else 'fits the memory but misses the bytes-per-prefix target'}"
+    if acl:
+        acl_text, fits = acl_section(args.acl_seed, ACL_GEOMETRIES["full"], args.shared_blocks)
+        text += "\n\n" + acl_text
+        misses = ([] if ok else ["the route table"]) + ([] if fits["acl"] else ["the acl-like sets do not fit"])
+        text += f"\nresult: {'fits' if not misses else 'misses: ' + ', '.join(misses)}"
+    else:
+        text += f"\nresult: {'fits' if ok else 'misses: the route table'}"
     print(text)
     if args.output:
         args.output.write_text(text + "\n")
