@@ -14,7 +14,7 @@ TARGET = 90.0
 # unit of each folder below rtl/
 UNITS = {
     "kin": "om_kin", "dir": "om_dir", "spt": "om_spt", "eng": "om_eng", "res": "om_res", "mem": "om_mem",
-    "upd": "om_upd", "csr": "om_csr", "ecmp": "om_ecmp", "top": "om_top", "common": "common",
+    "upd": "om_upd", "csr": "om_csr", "ecmp": "om_ecmp", "acl": "om_acl", "top": "om_top", "common": "common",
 }
 
 

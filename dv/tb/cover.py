@@ -8,14 +8,18 @@ that gave it. Uncorrectable words are known to the walk only where a test marks 
 with uRPF is walked too; it counts where its answer came from and the rule that decided the verdict. A
 destination answer is resolved over the shadow image's group and member tables with the key's window and mixed
 hash, and counts the ECMP outcome, the member word's last write (posted or committed), the group's size and the
-window edges; the scoreboard adds the points of keys at a window or seed write.
+window edges; the scoreboard adds the points of keys at a window or seed write. A checked ACL answer is walked
+over a shadow of the ACL RAMs, which the ACL commands of the ring write, and counts its status, the level of its
+leaf word, the node levels above it, its block size, the catch-all and the cause of a poisoned answer.
 """
 
 import os
 from pathlib import Path
 
+from model.omodel import aclimage
 from model.omodel import commands as cmd
 from model.omodel import ecmp, urpf
+from model.omodel.acl import MATCH, STATUS_NAMES
 from model.omodel.device import Device
 from model.omodel.shape import GEOMETRIES, W_DEFAULT, W_LIMITS
 from model.omodel.walker import HIT, MISS, POISON, POISON_CAUSES, SUFFIX_BUCKETS, Walker
@@ -52,6 +56,20 @@ ECMP_POINTS = [f"ecmp {name}" for name in (
     "source hit in the window", "window write at stage 49", "window write one edge late",
     "seed write at the transfer edge", "seed write one edge late")]
 POINTS = POINTS + ECMP_POINTS
+
+ACL_POISON_CAUSES = ("root entry uncorrectable", "reserved reference kind", "word out of range", "word uncorrectable",
+                     "node reference to a word of another type", "node at level 7", "cut A", "cut A offset", "cut B",
+                     "leaf reference to a word of another type", "leaf slot", "descriptor", "rule row uncorrectable",
+                     "rule row type or family")
+ACL_POINTS = ([f"acl status {name}" for name in STATUS_NAMES.values()]
+              + [f"acl leaf word at level {level}" for level in range(8)]
+              + [f"acl node levels {count}" for count in range(8)]
+              + [f"acl block of {count}" for count in range(1, 17)]
+              + ["acl empty reference", "acl catch-all", "acl no rule of the block matches",
+                 "acl match in the last bank", "acl ipv6"]
+              + [f"acl poison {cause}" for cause in ACL_POISON_CAUSES])
+POINTS = POINTS + ACL_POINTS
+ACL_OPCODES = (cmd.OP_ACL_ROOT, cmd.OP_ACL_WORDS, cmd.OP_RULE_ROWS)
 
 NAMES = {"ltoh": "nL", "htol": "nH", "start": "start level", "suffix": "suffix width"}
 
@@ -95,6 +113,7 @@ class Cover:
         self.ecmp_geometry = ecmp.GEOMETRIES[os.environ.get("OM_GEOMETRY", "sim")]
         self.damaged = set()
         self.shape_writes = []
+        self.acl_geometry = aclimage.GEOMETRIES["full"]
         self._new_image()
         bench.on_reset.append(self._reset)
         self._watch_shape(ring.csr)
@@ -104,6 +123,7 @@ class Cover:
         self.device = Device(geometry.tile_bits, geometry.word_bits, geometry.record_bits, geometry.bucket_bits,
                              W_DEFAULT, self.ecmp_geometry)
         self.walker = Walker(self.device.image, self.damaged)
+        self.acl_memory = aclimage.AclMemory(self.acl_geometry, repair_only=False)
         self.applied = len(self.ring.entries)
 
     def _reset(self):
@@ -125,6 +145,15 @@ class Cover:
         csr.start_write = watched
 
     # marks from tests that corrupt stored codewords
+
+    def set_acl_geometry(self, geometry):
+        """The ACL RAM sizes that ACL_GEOMETRY reports, before any ACL command."""
+        self.acl_geometry = geometry
+        self.acl_memory = aclimage.AclMemory(geometry, repair_only=False)
+
+    def damage_acl(self, place):
+        """("root", index), ("word", level, word) or ("row", row, bank)."""
+        self.damaged.add(("acl",) + tuple(place))
 
     def damage_record(self, slot):
         self.damaged.add(("record", slot))
@@ -160,7 +189,10 @@ class Cover:
                 continue
             if entry.fetched_edge is None or entry.fetched_edge > edge:
                 break
-            self.device.execute(entry.command.beats)
+            if entry.command.beats[0] & 0xFF in ACL_OPCODES:
+                self.acl_memory.execute(entry.command.beats)
+            else:
+                self.device.execute(entry.command.beats)
             self.applied += 1
         widths = dict(W_DEFAULT)
         for access in self.shape_writes:
@@ -247,6 +279,47 @@ class Cover:
         points[f"urpf {reason}"] += 1
         if model[0] == STATUS_CODES[HIT] and window.covers(model[2]):
             points["ecmp source hit in the window"] += 1
+
+    def count_acl(self, lookup, got, classified=True):
+        """Count a checked ACL answer when the shadow walk gives the same one."""
+        points = _TOTALS["points"]
+        if not classified:
+            points["acl status not classified"] += 1
+            return
+        self._catch_up(lookup.edge)
+        key = lookup.acl_key
+        damaged = {place[1:] for place in self.damaged if place[0] == "acl"}
+        walk = aclimage.walk(self.acl_memory, lookup.number, key, damaged)
+        _TOTALS["lookups"] += 1
+        if walk.answer != tuple(got):
+            _TOTALS["disagreed"] += 1
+            return
+        _TOTALS["counted"] += 1
+        found = {f"acl status {STATUS_NAMES[got[0]]}"}
+        if key.family:
+            found.add("acl ipv6")
+        if walk.poison:
+            found.add(f"acl poison {walk.poison}")
+        elif walk.block is not None:
+            found.add(f"acl leaf word at level {walk.levels[-1]}")
+            found.add(f"acl node levels {len(walk.levels) - 1}")
+            found.add(f"acl block of {walk.block.count}")
+            root = aclimage.decode_root(self.acl_memory.roots.get(aclimage.root_index(key.family, lookup.number), 0))
+            numbers = [aclimage.row_fields(self.acl_memory.rows.get((walk.block.row, bank), 0)).number
+                       for bank in range(walk.block.bank, walk.block.bank + walk.block.count)]
+            if got[0] != MATCH or got[1] not in numbers:
+                found.add("acl no rule of the block matches")
+            elif got[1] == numbers[-1] and walk.block.bank + walk.block.count == aclimage.BANKS:
+                found.add("acl match in the last bank")
+            if got[0] == MATCH and root.catch_all == got[1] and got[1] not in numbers:
+                found.add("acl catch-all")
+        else:
+            found.add("acl empty reference")
+            root = aclimage.decode_root(self.acl_memory.roots.get(aclimage.root_index(key.family, lookup.number), 0))
+            if got[0] == MATCH and root.catch_all == got[1]:
+                found.add("acl catch-all")
+        for point in found:
+            points[point] += 1
 
     def write(self):
         path = report_path()

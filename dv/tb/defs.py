@@ -7,6 +7,8 @@ INCLUDE = Path(__file__).resolve().parents[2] / "rtl" / "include"
 
 _LINE = re.compile(r"^\s*localparam\s+(?:\[[^\]]*\]\s*)?(\w+)\s*=\s*([^;]+);")
 _SIZED = re.compile(r"^(\d+)?'([hdbHDB])([0-9a-fA-F_xzXZ]+)$")
+_NAME = re.compile(r"[A-Za-z_]\w*")
+_ARITHMETIC = re.compile(r"^[\d\s+\-*()]+$")
 
 
 def _value(text, known):
@@ -19,6 +21,10 @@ def _value(text, known):
         return int(text.replace("_", ""))
     if text in known:
         return known[text]
+    # sums and products of earlier constants, as the field budget checks use
+    expression = _NAME.sub(lambda match: str(known[match.group(0)]) if match.group(0) in known else "?", text)
+    if _ARITHMETIC.match(expression):
+        return eval(expression, {"__builtins__": {}})
     raise ValueError(f"cannot read localparam value {text!r}")
 
 

@@ -8,13 +8,15 @@ from model.omodel.shape import GEOMETRIES, Geometry
 from model.omodel.updates import initial_load
 
 from . import defs
+from .acl import GEOMETRIES as ACL_GEOMETRIES
+from .acl import RAM_ROOT, AclKeyDriver, AclRamGeometry, AclSoftware
 from .axil import OKAY, AxiLiteMaster
 from .backdoor import Backdoor
 from .bench import Bench, IrqMonitor, ResetMonitor
 from .hostmem import READ_BURSTS_MAX, HostMemory
 from .ring import Ring
 from .scoreboard import Scoreboard, Versions, expected_ecmp_geometry
-from .stream import IntakeMonitor, KeyDriver, Lookup, ResultSink
+from .stream import IntakeMonitor, Lookup, ResultSink
 
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 LATENCY_MAX = 56
@@ -29,6 +31,12 @@ def expected_geometry():
     return GEOMETRIES[os.environ.get("OM_GEOMETRY", "sim")]
 
 
+def expected_acl_geometry():
+    """The ACL RAM sizes that a row names with OM_ACL_GEOMETRY, or None where the test takes those of the build."""
+    name = os.environ.get("OM_ACL_GEOMETRY")
+    return ACL_GEOMETRIES[name] if name else None
+
+
 class Top:
     def __init__(self, dut, name, seed_offset=0, cmd_size=12, cpl_size=2):
         self.name = name
@@ -37,7 +45,7 @@ class Top:
         self.rng = bench.rng
         self.log = bench.log
         self.versions = Versions()
-        self.keys = KeyDriver(bench)
+        self.keys = AclKeyDriver(bench)
         self.csr = AxiLiteMaster(bench)
         self.host = HostMemory(bench)
         self.ring = Ring(bench, self.csr, self.host, cmd_size=cmd_size, cpl_size=cpl_size)
@@ -51,6 +59,8 @@ class Top:
             bench.add(component)
         self.geometry = None
         self.ecmp_geometry = None
+        self.acl_geometry = None
+        self.acl = AclSoftware(self.versions.acls, expected_acl_geometry() or ACL_GEOMETRIES["full"], self.rng)
         self.latency = None
         self.ctrl = 0
         self.halt_delays = []
@@ -94,6 +104,17 @@ class Top:
             bench.fail(f"ECMP_GEOMETRY {tables:#010x} gives {self.ecmp_geometry}, the test expects "
                        f"{expected_ecmp_geometry()}")
         self.scoreboard.group_bits = self.ecmp_geometry.group_bits
+        acl = await self.csr.read(defs.OM_REG_ACL_GEOMETRY)
+        fields = (acl & 0xF, acl >> 8 & 0xFF, acl >> 20)
+        geometry = AclRamGeometry(acl >> 4 & 0xF, acl >> 16 & 0xF)
+        wanted = expected_acl_geometry()
+        if fields != (8, 16, 0) or (wanted is not None and geometry != wanted):
+            bench.fail(f"ACL_GEOMETRY {acl:#010x}, the test expects 8 levels and 16 banks"
+                       + (f" of 2^{wanted.word_bits} words and 2^{wanted.row_bits} rows" if wanted else ""))
+        self.acl_geometry = geometry
+        if self.acl.geometry != geometry:
+            self.acl = AclSoftware(self.versions.acls, geometry, self.rng)
+        self.scoreboard.cover.set_acl_geometry(geometry)
 
     async def read_latency(self):
         """GEOMETRY, whose bits 31:24 give the latency that every result of the test is then checked against."""
@@ -277,6 +298,12 @@ class Top:
                                                             defs.OM_CNT_URPF_UNKNOWN)])
         want = self.scoreboard.urpf_counts
         self.bench.check(got == want, f"uRPF counters checked, fails, unknown {got}, results seen {want}")
+        got = tuple([await self.counter(index) for index in (defs.OM_CNT_ACL_CLASSIFIED, defs.OM_CNT_ACL_MATCHES,
+                                                            defs.OM_CNT_ACL_NO_MATCH, defs.OM_CNT_ACL_POISONED)])
+        acl = self.scoreboard.acl_statuses
+        want = (sum(acl[1:]), acl[1], acl[2], acl[3])
+        self.bench.check(got == want, f"ACL counters classified, matches, no match, poisoned {got}, results seen "
+                                      f"{want}")
         if second_slot:
             got = await self.counter(defs.OM_CNT_STALL_SECOND_SLOT)
             want = self.keys.second_slot_waits
@@ -329,17 +356,34 @@ class Top:
         return cmd.member_write(first, list(words), commit=commit, version=version, note=note)
 
     async def error_log(self, limit=16):
-        """Pop the error log: (RAM, address, kind, scrub, syndrome, codeword) of each entry."""
+        """Pop the error log: (RAM, address, kind, scrub, syndrome, codeword) of each entry. The RAM is the
+        five-bit field; bits 3:0 must repeat it for the RAMs of earlier releases and read 15 from RAM 15 on."""
         entries = []
         for _ in range(limit):
             data1 = await self.csr.read(defs.OM_REG_ERRLOG_DATA1)
             if not data1 >> 31:
                 break
             data0 = await self.csr.read(defs.OM_REG_ERRLOG_DATA0)
-            entries.append((data1 & 0xF, data0 & 0xFFFFF, data1 >> 4 & 3, data1 >> 6 & 1, data0 >> 20 & 0xFF,
-                            data0 >> 28 & 3))
+            ram = data1 >> defs.OM_ERRLOG_RAM_LSB & 0x1F
+            old = data1 & 0xF
+            # RAMs 13 and 14 are ACL RAMs below 15, for which the specification gives both readings
+            allowed = {ram} if ram < RAM_ROOT else {15} if ram >= 15 else {ram, 15}
+            self.bench.check(old in allowed, f"ERRLOG_DATA1 {data1:#010x}: bits 3:0 read {old} for RAM {ram}")
+            self.bench.check(not data1 >> 13 & 0x3FFFF and not data1 >> 7 & 1 and not data0 >> 31,
+                             f"error log entry {data0:#010x} {data1:#010x} has reserved bits set")
+            entries.append((ram, data0 & 0xFFFFF, data1 >> 4 & 3, data1 >> 6 & 1, data0 >> 20 & 0xFF,
+                            data0 >> 28 & 7))
             await self.csr.write(defs.OM_REG_ERRLOG_POP, 1)
         return entries
+
+    def acl_cleared(self, version):
+        """After a hard reset every root entry is empty from version on, and every ACL word and row is free."""
+        self.versions.acls.clear(version)
+        self.acl = AclSoftware(self.versions.acls, self.acl_geometry, self.rng)
+
+    async def set_acl_enable(self, enabled=True):
+        """Write ACL_CTRL; each key uses the value of the cycle after its transfer edge."""
+        await self.csr.write(defs.OM_REG_ACL_CTRL, int(enabled) << defs.OM_ACL_CTRL_ENABLE)
 
     async def report_errors(self):
         """Log the error log when lookups went wrong, to help tell a table fault from a memory fault."""

@@ -36,6 +36,10 @@ def commits_of(beats):
         return 1
     if opcode == cmd.OP_MEMBER:
         return bits(beats[0], 8, 8)
+    if opcode == cmd.OP_ACL_ROOT:
+        return 1
+    if opcode in (cmd.OP_ACL_WORDS, cmd.OP_RULE_ROWS):
+        return bits(beats[0], 8, 8)
     return 0
 
 

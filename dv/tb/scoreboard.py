@@ -3,8 +3,12 @@
 A key with uRPF gets its source answer from the same brute force, and both answers must come from one version
 that the key could see; the verdict is computed from the source answer with the discard range in force. A
 destination answer is resolved through the ECMP group and member tables of the same version, with the window of
-the key's stage 49 and the seed of its transfer; a source answer never is.
+the key's stage 49 and the seed of its transfer; a source answer never is. A classified key's ACL answer comes
+from the first-match classifier over the rule lists of the same versions, and the route and ACL answers of one
+key must come from one version that the key could see.
 """
+
+from functools import reduce
 
 import os
 
@@ -13,6 +17,8 @@ from model.omodel.lpm import VersionedLpm
 from model.omodel.routes import FAMILY_WIDTH
 
 from . import defs
+from .acl import AclBook, result_answer, show_answer
+from .acl import UNCLASSIFIED as ACL_UNCLASSIFIED
 from .axil import OKAY
 from .cover import Cover
 
@@ -181,6 +187,7 @@ class Versions:
         self._matchers = {}
         self.damaged = set()
         self.posted_words = {}
+        self.acls = AclBook(self)
 
     @property
     def latest(self):
@@ -314,6 +321,12 @@ class Scoreboard:
         self.window = Register(bench, ring.csr, defs.OM_REG_ECMP_WINDOW, 0, ECMP_WINDOW_MASK)
         self.windows = {}
         self.seed = Register(bench, ring.csr, defs.OM_REG_ECMP_SEED, 0, (1 << defs.OM_FLOW_HASH_BITS) - 1)
+        self.acl_ctrl = Register(bench, ring.csr, defs.OM_REG_ACL_CTRL, 0, 1 << defs.OM_ACL_CTRL_ENABLE)
+        self.acl_statuses = [0, 0, 0, 0]
+        self.acl_checked = 0
+        self.acl_special = 0
+        self.acl_mismatches = 0
+        self.acl_mixed = 0
         self.urpf_keys = 0
         self.verdicts = [0, 0, 0, 0]
         self.source_statuses = [0, 0, 0, 0]
@@ -370,8 +383,8 @@ class Scoreboard:
         self.resolved += resolved
         if tag != lookup.tag:
             bench.error(f"result tag {tag:04x} for key {lookup.describe()}")
-        if (data >> 31) & 1 or data >> (defs.OM_RES_GROUP_MSB + 1):
-            bench.error(f"result bit 31 or bits 95:92 set in {data:024x}")
+        if (data >> 31) & 1 or (data >> 94) & 3 or data >> (defs.OM_RES_RULE_MSB + 1):
+            bench.error(f"result bit 31, bits 95:94 or bits above 111 set in {data:028x}")
         if status in (STATUS_MISS, STATUS_POISON) and (length or value or resolved or group):
             bench.error(f"{STATUS_NAMES[status]} result with length {length}, index {value}, resolved {resolved}, "
                         f"group {group}")
@@ -381,9 +394,43 @@ class Scoreboard:
             bench.error(f"unresolved hit with group field {group}")
         return (status, length, value, resolved, group)
 
+    def classified(self, lookup):
+        """Whether a key is classified: CLASSIFY set and ACL_CTRL.ENABLE in its stage 0."""
+        return (getattr(lookup, "classify", False)
+                and self.acl_ctrl.at(lookup.edge) >> defs.OM_ACL_CTRL_ENABLE & 1)
+
+    def _acl_fields(self, lookup, data, edge):
+        """The ACL answer; returns it when it is to be checked against the versions, else None."""
+        answer = result_answer(data)
+        self.acl_statuses[answer.status] += 1
+        if answer.status != 1 and answer.rule:
+            self.bench.error(f"key {lookup.describe()}: {show_answer(answer)}, rule number must be 0")
+        if not self.classified(lookup):
+            if answer != ACL_UNCLASSIFIED:
+                self._acl_mismatch(lookup, answer, [ACL_UNCLASSIFIED], edge, "(not classified)")
+            self.cover.count_acl(lookup, answer, classified=False)
+            return None
+        allowed = lookup.acl_expect
+        if allowed is None:
+            return answer
+        self.acl_special += 1
+        if allowed is not ANY and answer not in allowed:
+            self._acl_mismatch(lookup, answer, allowed, edge, "(fixed answers)")
+        else:
+            self.cover.count_acl(lookup, answer)
+        return None
+
+    def _acl_mismatch(self, lookup, got, allowed, edge, context):
+        self.mismatches += 1
+        self.acl_mismatches += 1
+        choices = ", ".join(sorted(show_answer(answer) for answer in allowed))
+        self.bench.error(f"{self.label} key {lookup.describe()} sent at edge {lookup.edge}, result at edge {edge}: "
+                         f"got {show_answer(got)}, expected one of [{choices}] {context}".strip())
+
     def result(self, lookup, data, edge):
         bench = self.bench
         got = self._fields(lookup, data)
+        acl_got = self._acl_fields(lookup, data, edge)
         source = None
         if lookup.source is None:
             if (data >> 48) & 0xFFFFFFFF:
@@ -415,11 +462,11 @@ class Scoreboard:
                 self._count(lookup, answer, mixed, ecmp_window)
             if answer not in allowed:
                 self._mismatch(lookup, answer, allowed, edge, "", what)
-        if not version_checked:
+        if not version_checked and acl_got is None:
             return
         window = self._window(lookup.low, lookup.high)
         if window is None:
-            self.unchecked += len(version_checked)
+            self.unchecked += len(version_checked) + (acl_got is not None)
             return
         low_version, high_version = window
         self.widest = max(self.widest, high_version - low_version)
@@ -440,15 +487,25 @@ class Scoreboard:
                 return
             single = single and len(answers) == 1
             runs.append(runs_of(profile, answer, high_version))
+        pair = len(runs) == 2
+        if acl_got is not None:
+            profile = self.versions.acls.profile(lookup.number, lookup.acl_key, low_version, high_version)
+            answers = {item for _, item in profile}
+            self.acl_checked += 1
+            if acl_got not in answers:
+                self._acl_mismatch(lookup, acl_got, answers, edge, f"versions {low_version} to {high_version}")
+                return
+            self.cover.count_acl(lookup, acl_got)
+            single = single and len(answers) == 1
+            runs.append(runs_of(profile, acl_got, high_version))
 
         start = max(lookup.low, self.low)
-        pair = len(runs) == 2
         if pair:
             self.pairs_checked += 1
         if single:
             self._advance(start, edge, lookup, got)
             return
-        joint = meet(*runs) if pair else runs[0]
+        joint = reduce(meet, runs)
         states = self.ring.states
         for commits in range(start, lookup.high + 1):
             state = states[commits]
@@ -458,12 +515,22 @@ class Scoreboard:
                 self._advance(commits, edge, lookup, got)
                 return
             # between the commits of one version each key sees the version before or after it, so the two halves,
-            # which see the same commits, may answer from each of the two
-            if pair and state[0] < state[1] and touches(runs[0], state) and touches(runs[1], state):
-                self.pairs_between += 1
+            # which see the same commits, may answer from each of the two, and so may the route and ACL answers
+            if len(runs) > 1 and state[0] < state[1] and all(touches(run, state) for run in runs):
+                if pair:
+                    self.pairs_between += 1
+                if acl_got is not None:
+                    self.acl_mixed += 1
                 self._advance(commits, edge, lookup, got)
                 return
         listed = ", ".join(f"{number}: {self.ring.states[number]}" for number in range(lookup.low, lookup.high + 1))
+        if acl_got is not None and not joint:
+            self._acl_mismatch(lookup, acl_got, [], edge,
+                               f"with destination {show(got)}{' and source ' + show(source) if pair else ''}: no "
+                               f"version from {low_version} to {high_version} gives every answer of the key "
+                               f"(versions of each: {runs}), commits {lookup.low} to {lookup.high}, versions after "
+                               f"each {listed}")
+            return
         if pair and not joint:
             self._mismatch(lookup, source, [], edge,
                            f"with destination {show(got)}: no version from {low_version} to {high_version} gives "
@@ -578,6 +645,11 @@ class Scoreboard:
             text += (f"; ECMP outcomes of the counted keys: {outcomes}; window written {self.window.writes} times, "
                      f"seed {self.seed.writes} times, {self.ecmp_edge_sensitive} answers that such a write one "
                      "edge earlier or later would have changed")
+        if sum(self.acl_statuses[1:]):
+            text += (f"; ACL: not classified {self.acl_statuses[0]} match {self.acl_statuses[1]} no match "
+                     f"{self.acl_statuses[2]} poison {self.acl_statuses[3]}, {self.acl_checked} checked against "
+                     f"the classifier over versions, {self.acl_special} against fixed answers, {self.acl_mixed} "
+                     f"between the commits of one version, {self.acl_mismatches} ACL mismatches")
         if self.urpf_keys:
             reasons = ", ".join(f"{name} {count}" for name, count in self.reasons.items())
             text += (f"; uRPF: {self.urpf_keys} keys, verdicts pass {self.verdicts[1]} fail {self.verdicts[2]} "

@@ -1,8 +1,11 @@
 """Whole commands, commit groups, fences that do not hold back later commands, the reuse rule, and the update
 rate at 75% load with the builder's streams."""
 
+import random
+
 import cocotb
 
+from model.omodel import aclgen
 from model.omodel import commands as cmd
 from model.omodel import ecmp
 from model.omodel import image
@@ -13,12 +16,13 @@ from model.omodel.streams import (incremental_changes, leaf_commit_batches, leaf
 from model.omodel.trie import Node
 
 from tb import defs
+from tb.acl import AclLookup, keys_in_rules
 from tb.bench import read
 from tb.env import LOOKUP_EN, RING_EN, Top
 from tb.hostmem import BEAT_BYTES, SLVERR
 from tb.spread import spread_lines
 from tb.stream import Lookup
-from tb.tables import IPV6, Fib, KeyStream, Planner, generate_table, keys_in, plan, random_updates, route
+from tb.tables import IPV4, IPV6, Fib, KeyStream, Planner, generate_table, keys_in, plan, random_updates, route
 
 FETCH_SLVERR = 11
 LONG_TARGET = 40
@@ -633,28 +637,177 @@ class MemberStream:
                     f"{name}: {resolved} results resolved of {statuses[1]} hits, every hit should name a group")
 
 
-def incremental_source(top, planner, routes, stream, members, count=256, fence_every=16):
+# The ACLs of a rate row, (number, family, rules) of each kind. Every key of the row classifies against one ACL of
+# its family, and one ACL change goes into every batch of the update stream, the kinds taken in turn: a tree built
+# again from a new list of the same kind and size and linked by its root entry, the same committed in place into
+# the old root node word, and one rule block copied to a free row and linked by a leaf word committed in place.
+RATE_ACLS = {"acl": ((0, IPV4, 48), (1, IPV6, 32)), "fw": ((2, IPV4, 32), (3, IPV6, 24)),
+             "ipc": ((4, IPV4, 40), (5, IPV6, 32))}
+ACL_CHANGES = ("root entry", "root node in place", "leaf commit")
+ACL_POOL = 60
+
+
+class AclStream:
+    """The ACLs of a rate row and their update stream. splice puts one ACL change into the route planner's open
+    batch, after the group and member changes and ahead of the route changes, so that the batch's fence covers it;
+    the words and rows that it unlinks are reused lag batches later, as the route planner's words are. keys makes
+    every key of a key source classified."""
+
+    def __init__(self, top, lag):
+        self.top = top
+        self.lag = lag
+        # a generator of its own, so that the route and member streams draw as they did without ACLs
+        self.rng = random.Random(top.seed ^ 0xAC1_57EA)
+        self.acls = {}
+        self.kinds = {}
+        for kind, layout in RATE_ACLS.items():
+            self.acls.update(aclgen.generate_acls(kind, layout, seed=top.seed))
+            self.kinds.update({(number, family): (kind, size) for number, family, size in layout})
+        self.idents = sorted(self.acls)
+        self.families = {family: [ident for ident in self.idents if ident[1] == family] for family in (IPV4, IPV6)}
+        self.pools = {ident: keys_in_rules(acl, self.rng, ACL_POOL) for ident, acl in self.acls.items()}
+        self.turn = 0
+        self.waiting = []
+        self.start_counts = None
+
+    async def load(self):
+        """Enable classification and load the ACLs through the ring."""
+        top = self.top
+        await top.set_acl_enable(True)
+        commands = top.acl.load(self.acls)
+        rows = sum(len(item.rows) for item in top.acl.placed.values())
+        commands.append(cmd.fence(self.rng.getrandbits(64), version=top.versions.latest, note="ACL load"))
+        await top.ring.run_batches([cmd.Batch(commands=commands)])
+        top.acl.fence_done()
+        top.bench.notes.append(f"{len(self.acls)} ACLs of {sum(len(acl) for acl in self.acls.values())} rules "
+                               f"loaded in {rows} rule RAM rows")
+
+    def keys(self, source):
+        """A key source whose every key classifies: the route key with a five-tuple inside a rule of an ACL of its
+        family, its destination the route key's own and, for a key with uRPF, its source the uRPF source."""
+        rng = self.rng
+
+        def make():
+            lookup = source()
+            idents = self.families[lookup.family]
+            number, family = idents[rng.randrange(len(idents))]
+            pool = self.pools[(number, family)]
+            key = pool[rng.randrange(len(pool))]
+            return AclLookup(lookup.vrf, family, lookup.address, source=lookup.source,
+                             allow_default=lookup.allow_default, number=number, acl_source=key.source,
+                             protocol=key.protocol, source_port=key.source_port,
+                             destination_port=key.destination_port)
+
+        return make
+
+    def splice(self, planner):
+        top = self.top
+        software = top.acl
+        space = software.space
+        while len(self.waiting) > self.lag:
+            space.pending = self.waiting.pop(0)
+            space.retire()
+        batch = planner.batch
+        if not batch.commands:
+            batch.base_version = top.versions.latest
+        kind = ACL_CHANGES[self.turn % len(ACL_CHANGES)]
+        self.turn += 1
+        ident = self.idents[self.rng.randrange(len(self.idents))]
+        if kind == "leaf commit":
+            commands = software.move_block(ident)
+        else:
+            acl_kind, size = self.kinds[ident]
+            acl = aclgen.generate_acl(acl_kind, ident[1], size, top.seed * 1000 + self.turn)
+            commands = software.change(ident, acl, in_place=kind == "root node in place")
+            self.acls[ident] = acl
+            self.pools[ident] = keys_in_rules(acl, self.rng, ACL_POOL)
+        self.waiting.append(space.pending)
+        space.pending = []
+        if not commands:
+            return
+        batch.commands.extend(commands)
+        batch.last_version = top.versions.latest
+        planner.version = top.versions.latest
+
+    def mark(self):
+        """Start the measured window: the ACL answers and changes so far."""
+        software = self.top.acl
+        self.start_counts = (list(self.top.scoreboard.acl_statuses), software.root_commits, software.in_place,
+                             software.leaf_commits)
+
+    async def report(self, name, cycles, offered, executed):
+        """The ACL stream over the measured window, offered and executed being the Tallies of the commands posted
+        and executed (counter 8) in it, and the classification counters over the whole run."""
+        top = self.top
+        bench = top.bench
+        software = top.acl
+        statuses, root_commits, in_place, leaf_commits = self.start_counts
+        statuses = [now - before for now, before in zip(top.scoreboard.acl_statuses, statuses)]
+        counters = [await top.counter(index) for index in (defs.OM_CNT_LOOKUPS, defs.OM_CNT_ACL_CLASSIFIED,
+                                                          defs.OM_CNT_ACL_MATCHES, defs.OM_CNT_ACL_NO_MATCH,
+                                                          defs.OM_CNT_ACL_POISONED)]
+        board = top.scoreboard.acl_statuses
+        bench.notes.append(f"{name}: rule rows offered {offered.rule_rows / cycles:.4f} per cycle ({offered.rule_rows} "
+                           f"in {cycles} cycles), executed {executed.rule_rows / cycles:.4f} ({executed.rule_rows}); "
+                           f"ACL words offered {offered.acl_words / cycles:.4f} ({offered.acl_words}, "
+                           f"{offered.acl_word_commits} committed in place), executed {executed.acl_words / cycles:.4f} "
+                           f"({executed.acl_words}, {executed.acl_word_commits} in place); ACL root commits offered "
+                           f"{1000 * offered.acl_root_commits / cycles:.2f} and executed "
+                           f"{1000 * executed.acl_root_commits / cycles:.2f} per 1,000 cycles")
+        bench.notes.append(f"{name}: ACL changes in the window: {software.root_commits - root_commits} trees linked "
+                           f"by their root entry, {software.in_place - in_place} in place at the root node, "
+                           f"{software.leaf_commits - leaf_commits} rule blocks moved under a leaf commit; ACL answers "
+                           f"in the window match {statuses[1]} no match {statuses[2]} poison {statuses[3]} not "
+                           f"classified {statuses[0]}; counters 0 and 19 to 22 over the run {counters}")
+        bench.check(offered.rule_rows > 0 and offered.acl_words > 0 and offered.acl_word_commits > 0
+                    and offered.acl_root_commits > 0,
+                    f"{name}: the ACL stream posted {offered.rule_rows} rule rows, {offered.acl_words} ACL words "
+                    f"({offered.acl_word_commits} committed) and {offered.acl_root_commits} root entries in the "
+                    "measured window")
+        bench.check(board[0] == 0 and counters[0] == counters[1] == top.sink.received,
+                    f"{name}: {board[0]} results not classified, counters 0 and 19 moved by {counters[0]} and "
+                    f"{counters[1]} for {top.sink.received} results")
+        bench.check(counters[2:] == board[1:], f"{name}: counters 20 to 22 {counters[2:]}, the results gave "
+                                               f"{board[1:]}")
+        bench.check(statuses[1] > 0 and statuses[2] > 0, f"{name}: ACL answers match {statuses[1]} and no match "
+                                                         f"{statuses[2]} in the window")
+
+
+def splices(*streams):
+    """One planner hook that splices the changes of each stream in turn."""
+
+    def before(planner):
+        for stream in streams:
+            stream.splice(planner)
+
+    return before
+
+
+def incremental_source(top, planner, routes, stream, members, acls, count=256, fence_every=16):
     """The builder's incremental stream without end, every added or changed route naming a group: count changes
-    drawn at a time, planned one batch of fence_every as the batches are taken, with group and member changes
-    spliced in front of each batch's route changes."""
+    drawn at a time, planned one batch of fence_every as the batches are taken, with group and member changes and
+    an ACL change spliced in front of each batch's route changes."""
     lpm = top.versions.lpm
+    before = splices(members, acls)
     while True:
         updates = incremental_changes(planner, lpm, top.rng, count, routes, result=members.index)
         stream.add_focus([item for _, item in updates], per_route=1)
-        for made, part, first in planned_batches(planner, lpm, updates, fence_every, before=members.splice):
+        for made, part, first in planned_batches(planner, lpm, updates, fence_every, before=before):
             top.versions.planned(part, first)
             yield from made
 
 
-def leaf_commit_source(top, planner, stream, members, count=512, fence_every=64, levels=None):
+def leaf_commit_source(top, planner, stream, members, acls, count=512, fence_every=64, levels=None):
     """In-place leaf commits without end, round robin over levels and engines, each new result naming a group:
     count changes drawn at a time, planned one batch of fence_every as the batches are taken, with group and
-    member changes spliced in front of each batch's commits. levels, a set, collects the levels written."""
+    member changes and an ACL change spliced in front of each batch's commits. levels, a set, collects the levels
+    written."""
     lpm = top.versions.lpm
+    before = splices(members, acls)
     while True:
         changes = leaf_commit_changes(planner.fib, top.rng, count, result=members.index)
         stream.add_focus([item for _, item in changes], per_route=1)
-        for made, part, first, _ in leaf_commit_batches(planner, lpm, changes, fence_every, before=members.splice):
+        for made, part, first, _ in leaf_commit_batches(planner, lpm, changes, fence_every, before=before):
             top.versions.planned(part, first)
             for batch in made:
                 for command in batch.commands:
@@ -670,34 +823,51 @@ def leaf_commit_source(top, planner, stream, members, count=512, fence_every=64,
 
 
 class Tally:
-    """Node words, posted and committed member words, and group commits of commands."""
+    """Node words, posted and committed member words, group commits, rule rows, ACL words (those committed in
+    place apart) and ACL root commits of commands."""
 
-    __slots__ = ("node_words", "posted_members", "committed_members", "group_commits")
+    __slots__ = ("node_words", "posted_members", "committed_members", "group_commits", "rule_rows", "acl_words",
+                 "acl_word_commits", "acl_root_commits")
 
-    def __init__(self, node_words=0, posted_members=0, committed_members=0, group_commits=0):
+    def __init__(self, node_words=0, posted_members=0, committed_members=0, group_commits=0, rule_rows=0,
+                 acl_words=0, acl_word_commits=0, acl_root_commits=0):
         self.node_words = node_words
         self.posted_members = posted_members
         self.committed_members = committed_members
         self.group_commits = group_commits
+        self.rule_rows = rule_rows
+        self.acl_words = acl_words
+        self.acl_word_commits = acl_word_commits
+        self.acl_root_commits = acl_root_commits
+
+    def _values(self):
+        return [getattr(self, name) for name in self.__slots__]
 
     def add(self, command):
         """The tally with command added."""
-        tally = Tally(self.node_words, self.posted_members, self.committed_members, self.group_commits)
+        tally = Tally(*self._values())
+        head = command.beats[0]
         if command.opcode == cmd.OP_NODE:
             tally.node_words += len(command.beats) - 1
         elif command.opcode == cmd.OP_GROUP:
             tally.group_commits += 1
         elif command.opcode == cmd.OP_MEMBER:
-            words = ((command.beats[0] >> defs.OM_MBRW_CNTM1_LSB) & 0x1FF) + 1
-            if (command.beats[0] >> defs.OM_MBRW_COMMIT_BIT) & 1:
+            words = ((head >> defs.OM_MBRW_CNTM1_LSB) & 0x1FF) + 1
+            if (head >> defs.OM_MBRW_COMMIT_BIT) & 1:
                 tally.committed_members += words
             else:
                 tally.posted_members += words
+        elif command.opcode == cmd.OP_RULE_ROWS:
+            tally.rule_rows += ((head >> 32) & 0x1FFF) + 1
+        elif command.opcode == cmd.OP_ACL_WORDS:
+            tally.acl_words += ((head >> 32) & 0x3FF) + 1
+            tally.acl_word_commits += (head >> 8) & 1
+        elif command.opcode == cmd.OP_ACL_ROOT:
+            tally.acl_root_commits += 1
         return tally
 
     def __sub__(self, other):
-        return Tally(self.node_words - other.node_words, self.posted_members - other.posted_members,
-                     self.committed_members - other.committed_members, self.group_commits - other.group_commits)
+        return Tally(*[mine - theirs for mine, theirs in zip(self._values(), other._values())])
 
 
 class Poster:
@@ -779,11 +949,12 @@ class RateResult:
                  "load", "ring", "poster", "lag")
 
 
-async def rate_run(top, batches, lag, min_cycles=20_000, members=None):
+async def rate_run(top, batches, lag, min_cycles=20_000, members=None, acls=None):
     """Post the batches of an endless iterator under the key load with up to lag + 1 batches in flight, and
     measure over min_cycles. The window opens at the completion of the first fence, once the ring has filled,
     and closes while the ring still holds work; the stream is then let drain, and counter 9 over the whole run
-    is held against every node word posted. members, a MemberStream, is marked at the window's start."""
+    is held against every node word posted. members, a MemberStream, and acls, an AclStream, are marked at the
+    window's start."""
     bench = top.bench
     ring = top.ring
     watch = bench.add(RingWatch(top))
@@ -803,6 +974,8 @@ async def rate_run(top, batches, lag, min_cycles=20_000, members=None):
     # measured window
     if members is not None:
         members.mark()
+    if acls is not None:
+        acls.mark()
     start = bench.edge
     words_start = await top.counter(defs.OM_CNT_NODE_WORDS)
     executed_start = await top.counter(defs.OM_CNT_COMMANDS) - commands_before
@@ -870,36 +1043,40 @@ def report_rate(top, name, result, min_cycles=20_000, intake=True):
 
 
 async def rate_table(top, lag, changes):
-    """The 58k table of a rate row, every route naming a group, with the member stream and a route planner whose
-    frees wait lag batches."""
+    """The 58k table of a rate row, every route naming a group, with the member stream, the ACLs and their stream,
+    and a route planner whose frees wait lag batches."""
     # The starting table's node words go in by the backdoor, since through the ring they take about twice the
     # cycles of the measured stream. The stream itself and its lookups run as usual.
     members = MemberStream(top, lag, changes)
     routes = members.group_routes(generate_table(ipv6=48_000, ipv4=10_000, vrfs=4, seed=top.seed))
     fib = await bring_up(top, routes, backdoor=True, ecmp=members.planner)
     await members.enable()
+    acls = AclStream(top, lag)
+    await acls.load()
     stream = KeyStream(top.rng, routes, focus_share=0.3)
     top.host.read_latency = (20, 120)
     top.host.arready_chance = 1.0
     top.host.rvalid_chance = 1.0
     top.keys.rate = 0.75
-    top.keys.source = stream.lookup
-    return routes, Planner(fib, lag=lag), stream, members
+    top.keys.source = acls.keys(stream.lookup)
+    return routes, Planner(fib, lag=lag), stream, members, acls
 
 
 @cocotb.test()
 async def rate_incremental_stream(dut):
-    """75% offered load on a 58k table whose every route names a weighted ECMP group, with the builder's
-    incremental stream of inserts and withdrawals (a fence every 16 changes) and group and member changes in every
-    batch, offered faster than the block takes it: no intake stall, at least one node word written every 4 cycles,
-    the member stream's rate and the member shares of the unchanged groups against their weights."""
+    """75% offered load on a 58k table whose every route names a weighted ECMP group and whose every key is
+    classified, with the builder's incremental stream of inserts and withdrawals (a fence every 16 changes), group
+    and member changes and an ACL change in every batch, offered faster than the block takes it: no intake stall,
+    at least one node word written every 4 cycles, the member and ACL streams' rates and the member shares of the
+    unchanged groups against their weights."""
     top = Top(dut, "rate_incremental_stream", 56, cmd_size=13)
-    routes, planner, stream, members = await rate_table(top, RATE_LAG, MEMBER_CHANGES)
-    batches = incremental_source(top, planner, routes, stream, members)
-    result = await rate_run(top, batches, RATE_LAG, members=members)
+    routes, planner, stream, members, acls = await rate_table(top, RATE_LAG, MEMBER_CHANGES)
+    batches = incremental_source(top, planner, routes, stream, members, acls)
+    result = await rate_run(top, batches, RATE_LAG, members=members, acls=acls)
     await top.quiesce()
     report_rate(top, "incremental stream", result)
     members.report("incremental stream", result.cycles, result.offered, result.executed)
+    await acls.report("incremental stream", result.cycles, result.offered, result.executed)
     top.bench.notes.extend(spread_lines(top.scoreboard, members.planner, skip=members.planner.touched))
     await top.report_errors()
     top.finish()
@@ -907,18 +1084,20 @@ async def rate_incremental_stream(dut):
 
 @cocotb.test()
 async def rate_leaf_commits(dut):
-    """75% offered load on a 58k table whose every route names a weighted ECMP group, with in-place leaf commits as
-    the only route changes, spread over levels and engines and up to four to a node command, and group and member
-    changes in every batch, offered faster than the block takes them: no intake stall, at least one node word
-    written every 4 cycles and the member stream's rate."""
+    """75% offered load on a 58k table whose every route names a weighted ECMP group and whose every key is
+    classified, with in-place leaf commits as the only route changes, spread over levels and engines and up to four
+    to a node command, and group and member changes and an ACL change in every batch, offered faster than the block
+    takes them: no intake stall, at least one node word written every 4 cycles and the member and ACL streams'
+    rates."""
     top = Top(dut, "rate_leaf_commits", 57, cmd_size=13)
-    routes, planner, stream, members = await rate_table(top, RATE_LAG, MEMBER_CHANGES)
+    routes, planner, stream, members, acls = await rate_table(top, RATE_LAG, MEMBER_CHANGES)
     levels = set()
-    batches = leaf_commit_source(top, planner, stream, members, levels=levels)
-    result = await rate_run(top, batches, RATE_LAG, members=members)
+    batches = leaf_commit_source(top, planner, stream, members, acls, levels=levels)
+    result = await rate_run(top, batches, RATE_LAG, members=members, acls=acls)
     await top.quiesce()
     top.bench.notes.append(f"leaf commits at levels {sorted(levels)}")
     report_rate(top, "leaf commits", result)
     members.report("leaf commits", result.cycles, result.offered, result.executed)
+    await acls.report("leaf commits", result.cycles, result.offered, result.executed)
     await top.report_errors()
     top.finish()

@@ -69,7 +69,7 @@ def bad_cases(group_bits, slot_bits):
         (RESERVED, "member write bit 41", member_beats(2, member, True, 1 << 41), None),
         (RESERVED, "member write bit 255", member_beats(2, member, True, 1 << 255), None),
         (RESERVED, "reserved bit and a word index out of range", member_beats(words, member, extra=1 << 100), None),
-        (OPCODE, "opcode 0x09", [0x09 | (7 << 8)], None),
+        (OPCODE, "opcode 0x0c", [0x0C | (7 << 8)], None),
         (OPCODE, "opcode 0x88", [0x88], None),
         (FETCH_SLVERR, "group write fetched with SLVERR", group_beats(7, entry), {0: SLVERR}),
         (FETCH_DECERR, "committed member word header fetched with DECERR", member_beats(2, member, True),

@@ -65,7 +65,7 @@ def bad_commands(geometry, free_word, free_slot, live_tile, vrf):
     reserved_flip[1] |= 1 << 250
     cases = [
         (OPCODE, "opcode 0x00", [0x00], None),
-        (OPCODE, "opcode 0x09", [0x09 | (0x1234 << 8)], None),
+        (OPCODE, "opcode 0x0c", [0x0C | (0x1234 << 8)], None),
         (OPCODE, "opcode 0xff", [0xFF], None),
         (RESERVED, "node header bit 12", node([good], extra=1 << 12), None),
         (RESERVED, "node target field past the count", node([good], count=1, extra=good << (24 + 29)), None),

@@ -7,7 +7,7 @@ from tb.axil import SLVERR
 from tb.env import LOOKUP_EN, RING_EN, Top
 from tb.tables import Fib, KeyStream, Planner, generate_table, padding, plan, random_updates, snapshot
 
-from test_top_commits import MEMBER_CHANGES, MemberStream, rate_run, report_rate
+from test_top_commits import MEMBER_CHANGES, AclStream, MemberStream, rate_run, report_rate
 
 # group and member changes in each batch; a batch here carries about four times the node words of a batch of the
 # builder's streams, so it carries four times their member changes
@@ -18,9 +18,9 @@ PADDED_LAG = 1
 PADDED_CYCLES = 7_000
 
 
-async def small_table(top, ipv6, ipv4, bubble=None, members=None):
+async def small_table(top, ipv6, ipv4, bubble=None, members=None, acls=None):
     """A table loaded through the ring; with members (a MemberStream), every route names one of its groups and
-    the ECMP window and seed are set after the load."""
+    the ECMP window and seed are set after the load; with acls (an AclStream), its ACLs are loaded after that."""
     await top.start()
     routes = generate_table(ipv6=ipv6, ipv4=ipv4, vrfs=2, seed=top.seed)
     groups = None
@@ -33,6 +33,8 @@ async def small_table(top, ipv6, ipv4, bubble=None, members=None):
     await top.load(fib, routes)
     if members is not None:
         await members.enable()
+    if acls is not None:
+        await acls.load()
     return routes, fib
 
 
@@ -115,14 +117,15 @@ async def latency_under_stalls(dut):
     top.finish()
 
 
-def padded_source(top, fib, planner, routes, stream, members):
+def padded_source(top, fib, planner, routes, stream, members, acls):
     """Batches of 30 route changes without end, every added or changed route naming a group, group and member
-    changes spliced in front of each. Route changes alone write too few words to load the write path, so each batch
-    also carries posted writes of free words, as software staging new subtrees would."""
+    changes and an ACL change spliced in front of each. Route changes alone write too few words to load the write
+    path, so each batch also carries posted writes of free words, as software staging new subtrees would."""
     while True:
         before = snapshot(fib)
         updates = members.grouped(random_updates(top.versions.lpm, top.rng, 30, routes))
         members.splice(planner)
+        acls.splice(planner)
         made = plan(planner, top.versions, updates)
         made[0].commands[0:0] = padding(fib, top.rng, 320, before, top.versions.latest, beats_max=64)
         stream.add_focus([item for _, item in updates], per_route=2)
@@ -133,22 +136,24 @@ def padded_source(top, fib, planner, routes, stream, members):
 @cocotb.test()
 async def update_rate_at_75_percent(dut):
     """At 75% offered load with continuous updates offered faster than the block takes them, every route naming a
-    weighted ECMP group and group and member changes in every batch: no intake stall, a node word written every 4
-    cycles, and the member stream's rate."""
+    weighted ECMP group, every key classified, and group and member changes and an ACL change in every batch: no
+    intake stall, a node word written every 4 cycles, and the member and ACL streams' rates."""
     top = Top(dut, "update_rate_at_75_percent", 14)
     members = MemberStream(top, PADDED_LAG, BATCH_MEMBER_CHANGES)
-    routes, fib = await small_table(top, 6000, 2000, members=members)
+    acls = AclStream(top, PADDED_LAG)
+    routes, fib = await small_table(top, 6000, 2000, members=members, acls=acls)
     stream = KeyStream(top.rng, routes)
     planner = Planner(fib, lag=PADDED_LAG)
     top.host.read_latency = (20, 120)
     top.host.arready_chance = 1.0
     top.host.rvalid_chance = 1.0
     top.keys.rate = 0.75
-    top.keys.source = stream.lookup
-    batches = padded_source(top, fib, planner, routes, stream, members)
-    result = await rate_run(top, batches, PADDED_LAG, min_cycles=PADDED_CYCLES, members=members)
+    top.keys.source = acls.keys(stream.lookup)
+    batches = padded_source(top, fib, planner, routes, stream, members, acls)
+    result = await rate_run(top, batches, PADDED_LAG, min_cycles=PADDED_CYCLES, members=members, acls=acls)
     await top.quiesce()
     report_rate(top, "75% load", result, min_cycles=PADDED_CYCLES)
     members.report("75% load", result.cycles, result.offered, result.executed)
+    await acls.report("75% load", result.cycles, result.offered, result.executed)
     await top.report_errors()
     top.finish()

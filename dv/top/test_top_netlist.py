@@ -1,15 +1,17 @@
 """A short run through the ports for the synthesized netlist: a small table with a quarter of its routes pointing
-at ECMP groups, loaded through the command ring, fenced route and group changes under lookups, and lookups before
-and after them, about half of them with uRPF, checked against the brute force and its resolution through the
-groups."""
+at ECMP groups and two small ACLs, loaded through the command ring, fenced route, group and ACL changes under
+lookups, and lookups before and after them, about half of them with uRPF and most of them classified, checked
+against the brute force, its resolution through the groups and the first-match classifier."""
 
 import os
 
 import cocotb
 
+from model.omodel import aclgen
 from model.omodel import commands as cmd
 
 from tb import defs
+from tb.acl import AclLookup, keys_in_rules
 from tb.env import LOOKUP_EN, RING_EN, Top
 from tb.tables import (Fib, KeyStream, Planner, ecmp, generate_table, group_routes, plan, random_keys,
                        random_updates, sample_keys, with_sources)
@@ -28,6 +30,10 @@ UNWRITTEN_GROUPS = 2
 EMPTY_SHARE = 0.15
 # group changes of each round: two new slot blocks and two member words rewritten in place
 ROUND_CHANGES = ("place", "move", "place", "move")
+# (number, family, rules) of the ACLs of each kind; every round builds one of them again from a new list. The
+# ipc-like list has no catch-all, so its keys also get no match.
+ACLS = {"acl": ((1, 0, 24),), "fw": ((2, 0, 16),), "ipc": ((3, 1, 16),)}
+CLASSIFY_SHARE = 0.8
 
 
 def group_size(rng):
@@ -103,6 +109,57 @@ def group_updates(updates, rng, groups):
             for add, item in updates]
 
 
+class Acls:
+    """The ACLs of the test, their changes, and route keys given a five-tuple inside one of their rules."""
+
+    def __init__(self, top):
+        self.top = top
+        self.rng = top.rng
+        self.acls = {}
+        self.kinds = {}
+        for kind, layout in ACLS.items():
+            self.acls.update(aclgen.generate_acls(kind, layout, seed=top.seed))
+            self.kinds.update({(number, family): (kind, size) for number, family, size in layout})
+        self.pools = {ident: keys_in_rules(acl, self.rng, 40) for ident, acl in self.acls.items()}
+        self.changes = 0
+
+    def describe(self):
+        return ", ".join(f"ACL {number} ({self.kinds[(number, family)][0]}-like, {'IPv6' if family else 'IPv4'}, "
+                         f"{len(acl)} rules)" for (number, family), acl in sorted(self.acls.items()))
+
+    def load(self):
+        return self.top.acl.load(self.acls)
+
+    def change(self):
+        """One ACL built again from a new list, linked by its root entry or in place at its root node, in a batch
+        of its own."""
+        rng = self.rng
+        idents = sorted(self.acls)
+        ident = idents[rng.randrange(len(idents))]
+        kind, size = self.kinds[ident]
+        self.changes += 1
+        acl = aclgen.generate_acl(kind, ident[1], size, self.top.seed * 100 + self.changes)
+        commands = self.top.acl.change(ident, acl, in_place=self.changes % 2 == 0)
+        self.acls[ident] = acl
+        self.pools[ident] = keys_in_rules(acl, rng, 40)
+        commands.append(cmd.fence(rng.getrandbits(64), version=self.top.versions.latest, note="ACL change"))
+        return cmd.Batch(commands=commands)
+
+    def lookup(self, lookup):
+        """A route key, classified with CLASSIFY_SHARE: a five-tuple inside a rule of an ACL of its family, with
+        the key's destination and, for a key with uRPF, its source."""
+        rng = self.rng
+        if rng.random() >= CLASSIFY_SHARE:
+            return lookup
+        idents = [ident for ident in sorted(self.acls) if ident[1] == lookup.family]
+        number, family = idents[rng.randrange(len(idents))]
+        pool = self.pools[(number, family)]
+        key = pool[rng.randrange(len(pool))]
+        return AclLookup(lookup.vrf, family, lookup.address, source=lookup.source, allow_default=lookup.allow_default,
+                         number=number, acl_source=key.source, protocol=key.protocol, source_port=key.source_port,
+                         destination_port=key.destination_port)
+
+
 def routes_of_groups(routes, window, numbers):
     wanted = {window.index_of(number) for number in numbers}
     return [item for item in routes if item.result in wanted]
@@ -129,6 +186,13 @@ async def table_update_and_lookups(dut):
     await top.load(fib, routes)
     await top.set_ecmp_window(True, groups.base)
     await top.set_ecmp_seed(rng.getrandbits(16))
+    acls = Acls(top)
+    await top.set_acl_enable(True)
+    load = acls.load()
+    load.append(cmd.fence(rng.getrandbits(64), version=top.versions.latest, note="ACL load"))
+    await top.ring.run_batches([cmd.Batch(commands=load)], limit=20_000)
+    top.acl.fence_done()
+    top.log.info(acls.describe())
 
     # lookups of the loaded table
     keys = sample_keys(routes, rng, KEYS) + random_keys(rng, KEYS // 5, vrfs + [4095])
@@ -137,34 +201,36 @@ async def table_update_and_lookups(dut):
     top.keys.rate = 0.9
     top.sink.stall_chance = 0.01
     top.sink.stall = (1, 10)
-    top.keys.offer(top.lookups(keys))
+    top.keys.offer([acls.lookup(lookup) for lookup in top.lookups(keys)])
     await top.drain(limit=20 * len(keys) + 2_000)
     first_results = top.sink.received
 
-    # fenced route and group changes under lookups
+    # fenced route, group and ACL changes under lookups
     planner = Planner(fib)
     stream = KeyStream(rng, routes, focus_share=0.6, urpf_share=URPF_SHARE)
-    top.keys.source = stream.lookup
+    top.keys.source = lambda: acls.lookup(stream.lookup())
     changes = batches = fences = 0
     for _ in range(ROUNDS):
         updates = group_updates(random_updates(top.versions.lpm, rng, UPDATES, routes), rng, groups)
         planned = plan(planner, top.versions, updates)
         stream.add_focus([item for _, item in updates], per_route=4)
         group_batch, touched = groups.change(rng)
+        acl_batch = acls.change()
         current = top.versions.lpm.routes_at(top.versions.latest)
         stream.add_focus(routes_of_groups(current, groups.window, touched)[:24], per_route=3)
 
-        # the group batch follows the last route batch in the ring without waiting for its fence
+        # the group and ACL batches follow the last route batch in the ring without waiting for its fence
         await top.ring.run_batches(planned[:-1], limit=20_000)
-        await top.ring.run_together(planned[-1:] + [group_batch], limit=20_000)
+        await top.ring.run_together(planned[-1:] + [group_batch, acl_batch], limit=20_000)
+        top.acl.fence_done()
         stream.set_routes(current)
         await bench.cycles(200)
         changes += len(updates)
-        batches += len(planned) + 1
-        fences += sum(1 for batch in planned + [group_batch] for command in batch.commands
+        batches += len(planned) + 2
+        fences += sum(1 for batch in planned + [group_batch, acl_batch] for command in batch.commands
                       if command.opcode == cmd.OP_FENCE)
-    bench.check(fences >= 2 * ROUNDS, f"{ROUNDS} rounds of route and group changes were planned with {fences} "
-                                      "fences")
+    bench.check(fences >= 3 * ROUNDS, f"{ROUNDS} rounds of route, group and ACL changes were planned with "
+                                      f"{fences} fences")
     await top.quiesce(limit=5_000)
 
     await top.check_counters()
@@ -173,12 +239,19 @@ async def table_update_and_lookups(dut):
     bench.check(scoreboard.unchecked == 0, f"{scoreboard.unchecked} results were not checked against the versions")
     bench.check(scoreboard.resolved > 0, "no result was resolved through a group")
     bench.check(scoreboard.statuses[3] > 0, "no result of an empty group")
+    statuses = scoreboard.acl_statuses
+    bench.check(scoreboard.acl_checked == sum(statuses[1:]) and statuses[1] > 0 and statuses[2] > 0
+                and statuses[0] > 0,
+                f"ACL answers match {statuses[1]}, no match {statuses[2]}, not classified {statuses[0]}, "
+                f"{scoreboard.acl_checked} checked against the classifier")
     group_planner = groups.planner
     bench.notes.append(f"{first_results} results before the updates, {top.sink.received - first_results} during and "
-                       f"after them; {changes} route changes and {len(ROUND_CHANGES) * ROUNDS} group changes in "
-                       f"{batches} batches with {fences} fences; {group_planner.group_commits} group commits "
-                       f"({group_planner.posted_words} posted member words), {group_planner.committed_words} "
-                       f"committed member words; {scoreboard.resolved} resolved and {scoreboard.statuses[3]} "
-                       "empty-group results checked")
+                       f"after them; {changes} route changes, {len(ROUND_CHANGES) * ROUNDS} group changes and "
+                       f"{acls.changes} ACL changes in {batches} batches with {fences} fences; "
+                       f"{group_planner.group_commits} group commits ({group_planner.posted_words} posted member "
+                       f"words), {group_planner.committed_words} committed member words; {scoreboard.resolved} "
+                       f"resolved and {scoreboard.statuses[3]} empty-group results checked; {acls.describe()}: "
+                       f"{top.acl.root_commits} trees linked by their root entry and {top.acl.in_place} in place, "
+                       f"ACL answers match {statuses[1]}, no match {statuses[2]}, not classified {statuses[0]}")
     await top.report_errors()
     top.finish()

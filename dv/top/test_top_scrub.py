@@ -244,7 +244,7 @@ def stream_step(stage, bubble):
 
 
 class StreamWatch:
-    """Each cycle: pass pulses of the 13 scrubbers, reads of the streamed tile, and scrub accesses of its level
+    """Each cycle: pass pulses of the 23 scrubbers, reads of the streamed tile, and scrub accesses of its level
     that went ahead of the posted head."""
 
     def __init__(self, dut, level, tile):
@@ -254,6 +254,7 @@ class StreamWatch:
         self.dir_pass = dut.u_dir.dir_scrub_pass
         self.spt_pass = dut.u_spt.spt_scrub_pass
         self.ecmp_pass = dut.u_ecmp.ecmp_scrub_pass
+        self.acl_pass = dut.u_acl.acl_scrub_pass
         unit = dut.u_mem.g_level[level].u_level
         self.tile_read = unit.tile_read
         self.grant = unit.scrub_grant
@@ -273,7 +274,7 @@ class StreamWatch:
     def sample(self, edge):
         mem = read(self.mem_pass)
         self.pulses += (bin(mem).count("1") + bin(read(self.dir_pass)).count("1") + read(self.spt_pass)
-                        + bin(read(self.ecmp_pass)).count("1"))
+                        + bin(read(self.ecmp_pass)).count("1") + bin(read(self.acl_pass)).count("1"))
         if mem >> self.level & 1:
             self.level_passes.append(edge)
         if not self.counting:

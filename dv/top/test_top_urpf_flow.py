@@ -49,14 +49,15 @@ def check_every_result(top, what):
 
 @cocotb.test()
 async def rate_pairs_no_second_slot(dut):
-    """75% slot load with every key asking for uRPF on a 58k table whose every route names a weighted ECMP group,
-    under the builder's incremental stream with group and member changes in every batch, offered faster than the
-    block takes it, from a pipe that offers no key in a pair's second slot: no intake stall, counter 16 still, at
-    least one node word written every 4 cycles and the member stream's rate."""
+    """75% slot load with every key asking for uRPF and classified on a 58k table whose every route names a weighted
+    ECMP group, under the builder's incremental stream with group and member changes and an ACL change in every
+    batch, offered faster than the block takes it, from a pipe that offers no key in a pair's second slot: no
+    intake stall, counter 16 still, at least one node word written every 4 cycles and the member and ACL streams'
+    rates."""
     top = Top(dut, "rate_pairs_no_second_slot", 91, cmd_size=13)
     bench = top.bench
     keys = top.keys
-    routes, planner, stream, members = await rate_table(top, RATE_LAG, MEMBER_CHANGES)
+    routes, planner, stream, members, acls = await rate_table(top, RATE_LAG, MEMBER_CHANGES)
     keys.source = None
     before = await read_counters(top)
     stream.urpf_share = 1.0
@@ -64,15 +65,16 @@ async def rate_pairs_no_second_slot(dut):
     keys.rate = OFFER_RATE
     top.intake.clear()
     sent, pairs, waits = keys.sent, keys.pairs, keys.second_slot_waits
-    keys.source = stream.lookup
-    batches = incremental_source(top, planner, routes, stream, members)
-    result = await rate_run(top, batches, RATE_LAG, members=members)
+    keys.source = acls.keys(stream.lookup)
+    batches = incremental_source(top, planner, routes, stream, members, acls)
+    result = await rate_run(top, batches, RATE_LAG, members=members, acls=acls)
     await top.quiesce()
     counts = moved(before, await read_counters(top))
 
     name = "pairs, no key offered in second slots"
     report_rate(top, name, result)
     members.report(name, result.cycles, result.offered, result.executed)
+    await acls.report(name, result.cycles, result.offered, result.executed)
     load = result.load
     bench.notes.append(f"{name}: slot load {2 * load:.3f} ({load:.3f} keys per cycle, all with uRPF), counters "
                        f"5, 6, 7, 16 moved by {counts[5]}, {counts[6]}, {counts[7]}, {counts[16]} while keys were "
@@ -96,25 +98,25 @@ async def rate_pairs_no_second_slot(dut):
 async def rate_pairs_random_arrivals(dut):
     """The same load from arrivals in 3 of every 8 cycles at random places, queued in order and offered whatever
     the slot: the wait of each key from its first offer to its transfer is measured, counter 16 equals the
-    second-slot cycles in which a key waited, at least one node word is written every 4 cycles, and the member
-    stream's rate is reported."""
+    second-slot cycles in which a key waited, at least one node word is written every 4 cycles, and the member and
+    ACL streams' rates are reported."""
     top = Top(dut, "rate_pairs_random_arrivals", 92, cmd_size=13)
     bench = top.bench
     keys = top.keys
     intake = top.intake
-    routes, planner, stream, members = await rate_table(top, RATE_LAG, MEMBER_CHANGES)
+    routes, planner, stream, members, acls = await rate_table(top, RATE_LAG, MEMBER_CHANGES)
     keys.source = None
     stream.urpf_share = 1.0
     keys.rate = 1.0
-    arrivals = Arrivals(top, stream.lookup, count=3, window=8)
+    arrivals = Arrivals(top, acls.keys(stream.lookup), count=3, window=8)
     watch = PortWatch(top, arrivals)
     before = await read_counters(top)
     intake.clear()
     watch.clear()
     sent, pairs, waits = keys.sent, keys.pairs, keys.second_slot_waits
     arrivals.start()
-    batches = incremental_source(top, planner, routes, stream, members)
-    result = await rate_run(top, batches, RATE_LAG, members=members)
+    batches = incremental_source(top, planner, routes, stream, members, acls)
+    result = await rate_run(top, batches, RATE_LAG, members=members, acls=acls)
     arrivals.stop()
     await top.drain()
     counts = moved(before, await read_counters(top))
@@ -122,6 +124,7 @@ async def rate_pairs_random_arrivals(dut):
     name = "pairs, random arrivals"
     report_rate(top, name, result, intake=False)
     members.report(name, result.cycles, result.offered, result.executed)
+    await acls.report(name, result.cycles, result.offered, result.executed)
     second = keys.second_slot_waits - waits
     total, mean, longest, share = watch.wait_figures()
     delayed, delay_mean, delay_longest = watch.delay_figures()

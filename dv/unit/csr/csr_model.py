@@ -16,9 +16,10 @@ CPL_BASE_LO, CPL_BASE_HI, CPL_SIZE, CPL_PROD, CPL_CONS = 0x040, 0x044, 0x048, 0x
 INT_STATUS, INT_ENABLE, INT_COALESCE = 0x060, 0x064, 0x068
 URPF_DISCARD_LO, URPF_DISCARD_HI = 0x070, 0x074
 ECMP_WINDOW, ECMP_SEED, ECMP_GEOMETRY = 0x078, 0x07C, 0x080
-COUNTER_BASE, COUNTERS = 0x100, 19
+ACL_CTRL, ACL_GEOMETRY = 0x084, 0x088
+COUNTER_BASE, COUNTERS = 0x100, 23
 ERRLOG_STATUS, ERRLOG_DATA0, ERRLOG_DATA1, ERRLOG_POP = 0x200, 0x204, 0x208, 0x20C
-UELOG_PENDING, UELOG_BASE, RAMS = 0x220, 0x240, 13
+UELOG_PENDING, UELOG_BASE, RAMS = 0x220, 0x240, 23
 
 CTRL_LOOKUP_EN, CTRL_RING_EN, CTRL_RING_RESET, CTRL_RING_RESTART = 0, 1, 2, 3
 INT_COMPLETION, INT_RING_HALT, INT_CPL_WRITE_ERROR, INT_ECC_CORRECTED = 0, 1, 2, 3
@@ -26,8 +27,14 @@ INT_ECC_UNCORRECTABLE, INT_LOG_OVERFLOW, INT_SHAPE_REFUSED, INT_RING_RESET_DONE 
 CNT_CORRECTED, CNT_UNCORRECTABLE, CNT_SCRUB_PASSES = 10, 11, 12
 CNT_URPF_CHECKED, CNT_URPF_FAILS, CNT_URPF_UNKNOWN, CNT_STALL_SECOND_SLOT = 13, 14, 15, 16
 CNT_ECMP_RESOLVED, CNT_ECMP_EMPTY = 17, 18
+CNT_ACL_CLASSIFIED, CNT_ACL_MATCHES, CNT_ACL_NO_MATCH, CNT_ACL_POISONED = 19, 20, 21, 22
 RAM_VDEF, RAM_GROUP, RAM_MEMBER = 10, 11, 12
-VERSION_VALUE = 0x00010002
+RAM_ACL_ROOT, RAM_ACL_LEVEL0, RAM_ACL_RULE = 13, 14, 22
+# bits 3:0 of ERRLOG_DATA1 keep the codes below 15 and read 15 for an ACL RAM
+RAM_OLD_ACL = 15
+ACL_LEVELS, ACL_BANKS = 8, 16
+ACL_CTRL_ENABLE = 0x1
+VERSION_VALUE = 0x00010003
 LATENCY = 56
 ECMP_WINDOW_ENABLE, ECMP_WINDOW_BASE_SHIFT = 0x1, 12
 KIND_CORRECTED, KIND_UNCORRECTABLE, KIND_FORMAT, KIND_MAP_FAULT = 0, 1, 2, 3
@@ -54,9 +61,10 @@ STORED = {
     URPF_DISCARD_HI: (0, 0xFFFFF),
     ECMP_WINDOW: (0, 0xFF << ECMP_WINDOW_BASE_SHIFT | ECMP_WINDOW_ENABLE),
     ECMP_SEED: (0, 0xFFFF),
+    ACL_CTRL: (0, ACL_CTRL_ENABLE),
 }
-READ_ONLY = {ID, VERSION, GEOMETRY, STATUS, HALT_INFO, CPL_PROD, ECMP_GEOMETRY, ERRLOG_STATUS, ERRLOG_DATA0,
-             ERRLOG_DATA1}
+READ_ONLY = {ID, VERSION, GEOMETRY, STATUS, HALT_INFO, CPL_PROD, ECMP_GEOMETRY, ACL_GEOMETRY, ERRLOG_STATUS,
+             ERRLOG_DATA0, ERRLOG_DATA1}
 RANGES = {BUBBLE: (1, 63), CMD_SIZE: (4, 20), CPL_SIZE: (2, 20)}
 W_MIN, W_MAX = 8, 24
 
@@ -94,10 +102,12 @@ class Inputs:
 
 
 class CsrModel:
-    def __init__(self, tile_bits, word_bits, record_bits, bucket_bits, group_bits, slot_bits):
+    def __init__(self, tile_bits, word_bits, record_bits, bucket_bits, group_bits, slot_bits, acl_word_bits,
+                 acl_row_bits):
         self.geometry = (8 | (tile_bits << 4) | (word_bits << 8) | (4 << 12) | (record_bits << 16)
                          | (bucket_bits << 20) | (LATENCY << 24))
         self.ecmp_geometry = group_bits | slot_bits << 4
+        self.acl_geometry = ACL_LEVELS | acl_word_bits << 4 | ACL_BANKS << 8 | acl_row_bits << 16
         self.inputs = Inputs()
         self.reset()
 
@@ -194,6 +204,7 @@ class CsrModel:
             VERSION: VERSION_VALUE,
             GEOMETRY: self.geometry,
             ECMP_GEOMETRY: self.ecmp_geometry,
+            ACL_GEOMETRY: self.acl_geometry,
             STATUS: (inputs.init_done | inputs.halted << 1 | inputs.reset_done << 2 | inputs.ring_idle << 3
                      | inputs.pipe_empty << 4),
             CMD_CONS: inputs.cmd_cons,
@@ -227,7 +238,8 @@ class CsrModel:
 
     @staticmethod
     def data1(entry):
-        return entry["ram"] | entry["kind"] << 4 | entry["scrub"] << 6 | 1 << 31
+        ram = entry["ram"]
+        return min(ram, RAM_OLD_ACL) | entry["kind"] << 4 | entry["scrub"] << 6 | ram << 8 | 1 << 31
 
     def error_events(self, events):
         """One clock edge of the error log, with the events found in that cycle (each a dict with ram, kind, addr,

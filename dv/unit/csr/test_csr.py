@@ -20,14 +20,15 @@ CLOCK_PS = 2500
 TIMEOUT = 64
 GEOMETRY = tuple(int(os.environ.get(f"CSR_{name}", default))
                  for name, default in (("TILE_BITS", "4"), ("WORD_BITS", "10"), ("RECORD_BITS", "14"),
-                                       ("BUCKET_BITS", "12"), ("GROUP_BITS", "12"), ("SLOT_BITS", "14")))
-GROUP_BITS, SLOT_BITS = GEOMETRY[4:]
+                                       ("BUCKET_BITS", "12"), ("GROUP_BITS", "12"), ("SLOT_BITS", "14"),
+                                       ("ACL_WORD_BITS", "10"), ("ACL_ROW_BITS", "9")))
+GROUP_BITS, SLOT_BITS, ACL_WORD_BITS, ACL_ROW_BITS = GEOMETRY[4:]
 INFO_BITS = OM["OM_ERR_INFO_BITS"]
 SIDE_PORTS = ("init_done", "pipe_empty", "halted", "halt_code", "halt_opcode", "reset_done", "ring_idle",
               "cmd_cons", "cpl_prod")
 PULSE_PORTS = ("doorbell", "ring_reset", "restart")
 # registers that leave the block on ports, sampled every cycle
-REGISTER_PORTS = ("discard_lo", "discard_hi", "ecmp_enable", "ecmp_base", "ecmp_seed")
+REGISTER_PORTS = ("discard_lo", "discard_hi", "ecmp_enable", "ecmp_base", "ecmp_seed", "acl_enable")
 # counters that count their own strobe; the others count error events and scrub passes
 COUNT_MASK = (1 << regs.COUNTERS) - 1 & ~(1 << regs.CNT_CORRECTED | 1 << regs.CNT_UNCORRECTABLE
                                           | 1 << regs.CNT_SCRUB_PASSES)
@@ -45,12 +46,13 @@ def register_ports(model):
     window = stored[regs.ECMP_WINDOW]
     return {"discard_lo": stored[regs.URPF_DISCARD_LO], "discard_hi": stored[regs.URPF_DISCARD_HI],
             "ecmp_enable": window & regs.ECMP_WINDOW_ENABLE, "ecmp_base": window >> regs.ECMP_WINDOW_BASE_SHIFT,
-            "ecmp_seed": stored[regs.ECMP_SEED]}
+            "ecmp_seed": stored[regs.ECMP_SEED], "acl_enable": stored[regs.ACL_CTRL] & regs.ACL_CTRL_ENABLE}
 
 
 def error_event(rng, ram, kind, addr=None):
     return {"ram": ram, "kind": kind, "addr": rng.getrandbits(20) if addr is None else addr,
-            "syndrome": rng.getrandbits(8), "codeword": rng.getrandbits(2), "scrub": rng.getrandbits(1)}
+            "syndrome": rng.getrandbits(8), "codeword": rng.randrange(6) if ram == regs.RAM_ACL_RULE else rng.getrandbits(2),
+            "scrub": rng.getrandbits(1)}
 
 
 class CsrBench:
@@ -1006,7 +1008,7 @@ async def unmapped_addresses(dut):
     """Unmapped offsets read 0 with SLVERR; writes to them change nothing and get SLVERR."""
     bench = await start(dut, 10)
     rng = bench.rng
-    holes = [0x038, 0x03C, 0x054, 0x05C, 0x06C, 0x084, 0x088, 0x0FC, 0x100 + 8 * regs.COUNTERS,
+    holes = [0x038, 0x03C, 0x054, 0x05C, 0x06C, 0x08C, 0x0FC, 0x100 + 8 * regs.COUNTERS,
              0x104 + 8 * regs.COUNTERS, 0x1FC, 0x210, 0x21C,
              0x224, 0x23C, 0x240 + 4 * regs.RAMS, 0x300, 0x7FC, 0xFFC]
     holes += [offset for offset in rng.sample(range(0, 0x1000, 4), 60) if not regs.mapped(offset)]
@@ -1072,7 +1074,7 @@ async def random_accesses(dut):
     inputs = bench.model.inputs
     offsets = sorted(regs.STORED) + sorted(regs.READ_ONLY) + [regs.CMD_CONS, regs.INT_STATUS, regs.UELOG_PENDING,
                                                               regs.ERRLOG_POP]
-    offsets += regs.counter_offsets() + regs.uelog_offsets() + [0x038, 0x06C, 0x084, 0x198, 0x274, 0xFFC]
+    offsets += regs.counter_offsets() + regs.uelog_offsets() + [0x038, 0x06C, 0x08C, 0x1B8, 0x29C, 0xFFC]
     for step in range(1500):
         choice = rng.random()
         offset = rng.choice(offsets)
@@ -1141,12 +1143,12 @@ async def ecmp_registers(dut):
     # ECMP_GEOMETRY is read-only, and neighbours leave the ECMP registers alone
     await bench.write(regs.ECMP_WINDOW, 0x00037001, expect=OKAY)
     await bench.write(regs.ECMP_SEED, 0x1234, expect=OKAY)
-    for offset, response in ((regs.ECMP_GEOMETRY, OKAY), (0x084, SLVERR), (regs.URPF_DISCARD_HI, OKAY)):
+    for offset, response in ((regs.ECMP_GEOMETRY, OKAY), (0x08C, SLVERR), (regs.URPF_DISCARD_HI, OKAY)):
         await bench.write(offset, 0xFFFFFFFF, expect=response)
         for read_offset in (regs.ECMP_WINDOW, regs.ECMP_SEED, regs.ECMP_GEOMETRY):
             await bench.read(read_offset)
         await bench.check_ports()
-    await bench.read(0x084)
+    await bench.read(0x08C)
 
     # each write reaches the ports at the edge that accepts it, whatever the channel delays
     cases = [(regs.ECMP_WINDOW, 0x000FF001, 0xF), (regs.ECMP_WINDOW, 0x00000000, 0xF),
@@ -1350,5 +1352,88 @@ async def ecmp_error_log(dut):
     await bench.read(regs.UELOG_BASE + 4 * group_ram)
     assert model.ue_addr[group_ram] == third["addr"]
     await drain()
+    await bench.read(regs.INT_STATUS)
+    await bench.check_irq()
+
+
+@cocotb.test()
+async def acl_registers_and_error_log(dut):
+    """ACL_CTRL and ACL_GEOMETRY; counters 19 to 22; every ACL RAM in the error log with its five-bit RAM field,
+    the low field reading 15, a rule row codeword up to 5, and the held uncorrectable addresses of RAMs 13 to 22."""
+    bench = await start(dut, 19)
+    rng = bench.rng
+    model = bench.model
+    await bench.check_ports()
+    geometry, _ = await bench.read(regs.ACL_GEOMETRY)
+    assert geometry == (regs.ACL_LEVELS | ACL_WORD_BITS << 4 | regs.ACL_BANKS << 8 | ACL_ROW_BITS << 16), \
+        f"ACL_GEOMETRY {geometry:#x} for {ACL_WORD_BITS}/{ACL_ROW_BITS}"
+    version, _ = await bench.read(regs.VERSION)
+    assert version == 0x00010003, f"VERSION {version:#x}"
+
+    # the enable: one stored bit, byte strobes, read-only geometry beside it
+    for data, strobes in ((0xFFFFFFFF, 0xF), (0x0, 0xF), (0x1, 0x1), (0x0, 0xE), (0xFFFFFFFE, 0xF), (0x1, 0x0)):
+        await bench.write(regs.ACL_CTRL, data, strobes, expect=OKAY)
+        await bench.read(regs.ACL_CTRL)
+        await bench.check_ports()
+    await bench.write(regs.ACL_GEOMETRY, 0xFFFFFFFF, expect=OKAY)
+    await bench.read(regs.ACL_GEOMETRY)
+    for _ in range(10):
+        response = await bench.timed_write(regs.ACL_CTRL, rng.getrandbits(32), 0xF, rng.choice((0, 1, 2)),
+                                           rng.choice((0, 1, 2)))
+        assert response == OKAY
+        await bench.read(regs.ACL_CTRL)
+
+    # counters 19 to 22 count their own strobes, in the second counter group
+    for index in (regs.CNT_ACL_CLASSIFIED, regs.CNT_ACL_MATCHES, regs.CNT_ACL_NO_MATCH, regs.CNT_ACL_POISONED):
+        await count_own_strobes(bench, index)
+
+    async def drain(expected_rams):
+        rams = []
+        while model.log:
+            rams.append(model.log[0]["ram"])
+            await bench.read(regs.ERRLOG_DATA0)
+            await bench.read(regs.ERRLOG_DATA1)
+            await bench.write(regs.ERRLOG_POP, 1, expect=OKAY)
+        await bench.read(regs.ERRLOG_STATUS)
+        assert rams == expected_rams, f"log held RAMs {rams}, expected {expected_rams}"
+
+    # every ACL RAM with every kind, the rule RAM with codewords 4 and 5
+    acl_rams = list(range(regs.RAM_ACL_ROOT, regs.RAM_ACL_RULE + 1))
+    for ram in acl_rams:
+        for kind in (regs.KIND_CORRECTED, regs.KIND_UNCORRECTABLE, regs.KIND_FORMAT):
+            event = error_event(rng, ram, kind)
+            if ram == regs.RAM_ACL_RULE:
+                event["codeword"] = 4 + (kind & 1)
+            bench.next_events = {"errors": [event]}
+            await bench.idle(2)
+        await drain([ram] * 3)
+
+    # one cycle with RAMs on both sides of 15: lowest first
+    for rams in ((22, 14, 12, 0), (21, 20, 19, 18, 17, 16, 15, 13), (22, 13, 11)):
+        bench.next_events = {"errors": [error_event(rng, ram, regs.KIND_FORMAT) for ram in rams]}
+        await bench.idle(2)
+        await drain(sorted(rams))
+
+    # held uncorrectable addresses of the ACL RAMs, cleared in byte 1 and byte 2
+    await bench.write(regs.UELOG_PENDING, (1 << regs.RAMS) - 1, expect=OKAY)
+    first = {ram: error_event(rng, ram, regs.KIND_UNCORRECTABLE) for ram in acl_rams}
+    bench.next_events = {"errors": list(first.values())}
+    await bench.idle(2)
+    bench.next_events = {"errors": [error_event(rng, ram, regs.KIND_UNCORRECTABLE) for ram in acl_rams]}
+    await bench.idle(2)
+    await bench.read(regs.UELOG_PENDING)
+    for ram in acl_rams:
+        address, _ = await bench.read(regs.UELOG_BASE + 4 * ram)
+        assert address == first[ram]["addr"], f"UELOG_ADDR {ram} holds {address:#x}"
+    await bench.write(regs.UELOG_PENDING, 1 << regs.RAM_ACL_ROOT | 1 << regs.RAM_ACL_RULE, 0x2, expect=OKAY)
+    await bench.read(regs.UELOG_PENDING)
+    assert not model.ue_pending[regs.RAM_ACL_ROOT] and model.ue_pending[regs.RAM_ACL_RULE]
+    await bench.write(regs.UELOG_PENDING, 1 << regs.RAM_ACL_RULE, 0x4, expect=OKAY)
+    await bench.read(regs.UELOG_PENDING)
+    assert not model.ue_pending[regs.RAM_ACL_RULE]
+    await bench.read(regs.UELOG_BASE + 4 * regs.RAMS)
+    while model.log:
+        await bench.write(regs.ERRLOG_POP, 1, expect=OKAY)
+    await bench.read(regs.ERRLOG_STATUS)
     await bench.read(regs.INT_STATUS)
     await bench.check_irq()

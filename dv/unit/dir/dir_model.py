@@ -88,7 +88,7 @@ def disp_encode(d0, d1):
 
 
 def error_info(kind, codeword, syndrome, address, scrub=0):
-    return (kind << 31) | (scrub << 30) | (codeword << 28) | (syndrome << 20) | address
+    return (kind << 32) | (scrub << 31) | (codeword << 28) | (syndrome << 20) | address
 
 
 def disp_event(raw, address, scrub=0):

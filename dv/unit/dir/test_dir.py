@@ -26,7 +26,7 @@ REC_BANK_BITS = 3
 CLOCK_PS = 2500
 FLIP_MAX = 32
 COMMIT_DEPTH = 9
-INFO_MASK = (1 << 33) - 1
+INFO_MASK = (1 << 34) - 1
 SCRUB_WINDOW = 64
 
 IDLE, LOOKUP, FLIP, RECORD = "idle", "lookup", "flip", "record"
@@ -273,10 +273,10 @@ class Bench(SlotBench):
         if disp_answer is not None:
             if disp_answer.disp_err is not None:
                 self.stats["disp_err"] += 1
-            self.lookup_event("disp", seen["err_valid"] >> 1, seen["err_info"] >> 33, disp_answer.disp_err,
+            self.lookup_event("disp", seen["err_valid"] >> 1, seen["err_info"] >> 34, disp_answer.disp_err,
                               disp_answer.disp_addr, t - 4)
         elif seen["err_valid"] & 2:
-            self.scrub_event("disp", seen["err_info"] >> 33)
+            self.scrub_event("disp", seen["err_info"] >> 34)
         answer = self.expected.pop(t - 7, None)
         if answer is None:
             self.check(seen["hit"] == 0 and seen["poison"] == 0 and seen["def_valid"] == 0 and seen["roots"] == 0,
@@ -304,7 +304,7 @@ class Bench(SlotBench):
     def lookup_event(self, port, valid, info, expected, address, slot):
         if expected is None:
             self.check(not valid, f"slot {slot}: unexpected {port} event {info:#x}")
-        elif self.scrub and not valid and expected >> 31 == ERRK_CORRECTED:
+        elif self.scrub and not valid and expected >> 32 == ERRK_CORRECTED:
             # the scrubber repaired the word before this lookup read it
             self.stats["repaired_before_lookup"] += 1
             if port == "disp":
@@ -331,7 +331,7 @@ class Bench(SlotBench):
             values = self.model.values_since(("rec", address), self.model.rec[address],
                                              SCRUB_WINDOW) if ok_address else []
             wanted = [record_event(raw, address, scrub=1) for raw in values]
-        self.stats[f"scrub_{port}_{'ue' if info >> 31 else 'ce'}"] += 1
+        self.stats[f"scrub_{port}_{'ue' if info >> 32 else 'ce'}"] += 1
         self.check(self.scrub and info in wanted,
                    f"{port} event {info:#x} without a lookup, expected one of {[hex(w) for w in wanted if w]}")
 
@@ -658,11 +658,11 @@ def scrub_all(model):
     for bank in range(2):
         for bucket, raw in enumerate(model.disp[bank]):
             event = disp_event(raw, 0)
-            if event is not None and event >> 31 == ERRK_CORRECTED:
+            if event is not None and event >> 32 == ERRK_CORRECTED:
                 model.disp[bank][bucket] = model.scrubbed(raw, 1)
     for slot, raw in enumerate(model.rec):
         event = record_event(raw, slot)
-        if event is not None and event >> 31 == ERRK_CORRECTED:
+        if event is not None and event >> 32 == ERRK_CORRECTED:
             model.rec[slot] = model.scrubbed(raw, 3)
 
 

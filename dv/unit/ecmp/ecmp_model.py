@@ -51,7 +51,7 @@ def chosen_slot(base, size, mixed):
 
 
 def error_info(kind, syndrome, address, scrub=0):
-    return (kind << 31) | (scrub << 30) | (syndrome << 20) | address
+    return (kind << 32) | (scrub << 31) | (syndrome << 20) | address
 
 
 def read_event(raw, address, scrub=0):

@@ -31,7 +31,7 @@ SLOTS = 1 << SLOT_BITS
 CLOCK_PS = 2500
 COMMIT_QUEUE = 4
 POSTED_QUEUE = 8
-INFO_MASK = (1 << 33) - 1
+INFO_MASK = (1 << 34) - 1
 ADDRESS_MASK = (1 << 20) - 1
 SCRUB_WINDOW = 64
 SWEEP_LIMIT = 8192
@@ -310,7 +310,7 @@ class Bench(SlotBench):
             self.stats["empty"] += answer.empty
             self.stats["resolved"] += int(not answer.poison and not answer.empty)
         group_info = seen["err_info"] & INFO_MASK
-        member_info = seen["err_info"] >> 33
+        member_info = seen["err_info"] >> 34
         answer = self.expected.get(t - 3)
         if answer is not None:
             self.lookup_event("group", seen["err_valid"] & 1, group_info, answer.group_event,
@@ -331,11 +331,11 @@ class Bench(SlotBench):
     def lookup_event(self, table, valid, info, expected, address, slot):
         if expected is None:
             # a lookup without an event of its own leaves the cycle to the scrubber's
-            if valid and info >> 30 & 1:
+            if valid and info >> 31 & 1:
                 self.scrub_event(table, info)
             else:
                 self.check(not valid, f"slot {slot}: unexpected {table} event {info:#x}")
-        elif self.scrub and not valid and expected >> 31 == ERRK_CORRECTED:
+        elif self.scrub and not valid and expected >> 32 == ERRK_CORRECTED:
             # the scrubber repaired the word before this lookup read it
             self.stats["repaired_before_lookup"] += 1
             if table == "group":
@@ -345,8 +345,8 @@ class Bench(SlotBench):
         else:
             self.check(valid and info == expected,
                        f"slot {slot}: {table} event {valid}/{info:#x}, expected {expected:#x}")
-            self.stats[f"lookup_{table}_{'ue' if expected >> 31 else 'ce'}"] += expected >> 32 == 0
-            self.stats["format"] += expected >> 32 == 1
+            self.stats[f"lookup_{table}_{'ue' if expected >> 32 else 'ce'}"] += expected >> 33 == 0
+            self.stats["format"] += expected >> 33 == 1
 
     def scrub_event(self, table, info):
         """An event of no lookup must be the scrubber's, for a word whose contents now or within the last
@@ -355,7 +355,7 @@ class Bench(SlotBench):
         count = GROUPS if table == "group" else WORDS
         values = self.model.values_since((table, address), SCRUB_WINDOW) if address < count else []
         wanted = [read_event(raw, address, scrub=1) for raw in values]
-        self.stats[f"scrub_{table}_{'ue' if info >> 31 else 'ce'}"] += 1
+        self.stats[f"scrub_{table}_{'ue' if info >> 32 else 'ce'}"] += 1
         self.check(self.scrub and info in wanted,
                    f"{table} event {info:#x} without a lookup, expected one of {[hex(w) for w in wanted if w]}")
 

@@ -7,6 +7,10 @@ from the second slot, the enables, the free credits counting the key that cycle 
 not), and the bubble due after a run of max(BUBBLE - 1, 1) lookup slots while a write waits. Inputs change in
 the middle of the cycle, so a ready that followed tvalid within the cycle would be seen by the bound checker.
 
+A key may also ask for classification. Its destination half carries the request to stage 1 when ACL_CTRL.ENABLE
+is 1 in its stage-0 cycle, with the ACL number, the normalized source, the protocol and both ports; a source half
+never carries it. These fields come from a generator of their own, so the traffic of each seed is unchanged.
+
 Each cycle is logged as one letter: K a key without uRPF admitted, P a pair's first half, S its second half,
 s, d, c or b a key refused for the second slot, disabled, credits or bubble, a dot a cycle with no key offered.
 """
@@ -74,6 +78,7 @@ class KinBench:
         self.rng = random.Random(seed)
         # flow hashes come from a generator of their own, so the traffic of each seed is as before
         self.hash_rng = random.Random(seed + 1)
+        self.acl_rng = random.Random(seed + 2)
         self.model = KinModel()
         self.outstanding = 0
         self.stage0 = None
@@ -85,16 +90,17 @@ class KinBench:
         self.wait_run = 0
         self.wait_run_max = 0
         self.counts = {"admit": 0, "pair": 0, "token": 0, "second": 0, "credit": 0, "bubble": 0, "disabled": 0,
-                       "full": 0, "source_s1": 0}
+                       "full": 0, "source_s1": 0, "classified": 0, "unclassified": 0}
         self.settings = {"lookup_en": 1, "init_done": 1, "bubble_limit": 63, "key_rate": 0.8, "urpf_rate": 0.0,
-                         "token_rate": 0.3, "waiting_rate": 0.0, "return_rate": 0.7, "hold_returns": False}
+                         "token_rate": 0.3, "waiting_rate": 0.0, "return_rate": 0.7, "hold_returns": False,
+                         "classify_rate": 0.5, "acl_enable_rate": 0.8}
 
     async def reset(self):
         """Reset from the middle of a cycle; returns just after a falling edge with the reset released."""
         dut = self.dut
         dut.rst_n.value = 0
         for name in ("s_key_tvalid", "s_key_tdata", "kin_lookup_en", "kin_init_done", "kin_write_waiting",
-                     "kin_tok_valid", "kin_tok_mask", "kin_credit_return"):
+                     "kin_tok_valid", "kin_tok_mask", "kin_credit_return", "kin_acl_enable"):
             getattr(dut, name).value = 0
         dut.kin_bubble_limit.value = 63
         dut.kin_w_ipv4.value, dut.kin_w_ipv6.value = self.widths
@@ -133,11 +139,19 @@ class KinBench:
         address, source = rng.getrandbits(128), rng.getrandbits(128)
         tag, vrf, allow = rng.getrandbits(16), rng.getrandbits(12), rng.getrandbits(1)
         flow_hash = self.hash_rng.getrandbits(16)
+        acl_rng = self.acl_rng
+        classify = int(acl_rng.random() < settings["classify_rate"])
+        acl_enable = int(acl_rng.random() < settings["acl_enable_rate"])
+        number, proto = acl_rng.getrandbits(6), acl_rng.getrandbits(8)
+        sport, dport = acl_rng.getrandbits(16), acl_rng.getrandbits(16)
         mask = rng.randrange(1, 1 << TOKEN_MASK_BITS)
         dut.s_key_tvalid.value = s["tvalid"]
         dut.s_key_tdata.value = (address | tag << 128 | vrf << 144 | family << 156 | s["urpf"] << 157
                                  | allow << 158 | rng.getrandbits(1) << 159 | source << 160
-                                 | flow_hash << OM["OM_KEY_HASH_LSB"])
+                                 | flow_hash << OM["OM_KEY_HASH_LSB"] | proto << OM["OM_KEY_PROTO_LSB"]
+                                 | sport << OM["OM_KEY_SPORT_LSB"] | dport << OM["OM_KEY_DPORT_LSB"]
+                                 | number << OM["OM_KEY_ACL_LSB"] | classify << OM["OM_KEY_CLASSIFY_BIT"]
+                                 | acl_rng.getrandbits(1) << (OM["OM_KEY_CLASSIFY_BIT"] + 1))
         dut.kin_lookup_en.value = s["lookup_en"]
         dut.kin_init_done.value = s["init_done"]
         dut.kin_bubble_limit.value = s["bubble_limit"]
@@ -145,6 +159,7 @@ class KinBench:
         dut.kin_tok_valid.value = s["tok_valid"]
         dut.kin_tok_mask.value = mask
         dut.kin_credit_return.value = s["credit_return"]
+        dut.kin_acl_enable.value = acl_enable
 
         await ReadOnly()
         shown = self.model.step(s)
@@ -172,15 +187,23 @@ class KinBench:
             f"run of {self.wait_run} lookup slots with a write waiting, limit {s['bubble_limit']}"
         self.wait_run_max = max(self.wait_run_max, self.wait_run)
 
-        # what enters stage 0 at this edge
+        # what enters stage 0 at this edge; a key's classification is decided by the enable of its stage 0
         token_taken = bool(s["tok_valid"] and shown["tok_ready"])
         self.stage1 = self.stage0
+        if self.stage1 not in (None, "idle") and self.stage1[0] == "key" and self.stage1[9] is not None:
+            if acl_enable:
+                self.counts["classified"] += 1
+            else:
+                self.stage1 = self.stage1[:9] + (None,)
+                self.counts["unclassified"] += 1
         if shown["admit"]:
             urpf = s["urpf"]
             flags_allow = urpf and allow
-            self.stage0 = ("key", normalize(address, family), tag, vrf, family, urpf, 0, flags_allow, flow_hash)
-            self.pending = (("key", normalize(source, family), tag, vrf, family, 1, 1, flags_allow, None) if urpf
-                            else None)
+            acl = (number, normalize(source, family), proto, sport, dport) if classify else None
+            self.stage0 = ("key", normalize(address, family), tag, vrf, family, urpf, 0, flags_allow, flow_hash,
+                           acl)
+            self.pending = (("key", normalize(source, family), tag, vrf, family, 1, 1, flags_allow, None, None)
+                            if urpf else None)
             self.outstanding += 1
             self.counts["admit"] += 1
             self.counts["pair"] += urpf
@@ -215,13 +238,21 @@ class KinBench:
         item = self.stage1
         valid, mask = int(dut.kin_valid_s1.value), int(dut.kin_tok_mask_s1.value)
         flags = (int(dut.kin_urpf_s1.value), int(dut.kin_source_s1.value), int(dut.kin_allow_default_s1.value))
+        classify = int(dut.kin_classify_s1.value)
+        if item == "idle" or item[0] == "token" or item[9] is None:
+            assert classify == 0, "classify request in stage 1 without a classified key"
+        else:
+            got = (int(dut.kin_acl_number_s1.value), int(dut.kin_acl_src_s1.value), int(dut.kin_acl_proto_s1.value),
+                   int(dut.kin_acl_sport_s1.value), int(dut.kin_acl_dport_s1.value))
+            assert classify == 1 and got == item[9], \
+                f"stage 1 classification {classify} {[hex(v) for v in got]}, expected {[hex(v) for v in item[9]]}"
         if item == "idle":
             assert valid == 0 and mask == 0 and flags == (0, 0, 0), "stage 1 not empty"
         elif item[0] == "token":
             assert valid == 0 and mask == item[1] and flags == (0, 0, 0), \
                 f"stage 1 token {mask:#x}, expected {item[1]:#x}"
         else:
-            _, key, tag, vrf, family, urpf, source, allow, flow_hash = item
+            _, key, tag, vrf, family, urpf, source, allow, flow_hash, _ = item
             width = self.widths[family]
             got = (int(dut.kin_key_s1.value), int(dut.kin_tag_s1.value), int(dut.kin_vrf_s1.value),
                    int(dut.kin_family_s1.value), int(dut.kin_bin_s1.value)) + flags
@@ -301,6 +332,9 @@ async def forced_bubbles(dut):
     bench.settings.update(key_rate=1.0, return_rate=1.0, token_rate=0.5)
     for limit, waiting in ((1, 1.0), (2, 1.0), (5, 0.5), (17, 1.0), (63, 1.0), (63, 0.0), (8, 0.1)):
         bench.settings.update(bubble_limit=limit, waiting_rate=waiting)
+        if waiting == 0.0:
+            # a bubble decided in the last cycle of the previous phase, with a write waiting, shows in the first
+            await bench.run(1)
         before = bench.counts["bubble"]
         await bench.run(300)
         if waiting == 1.0:
@@ -456,7 +490,7 @@ async def random_mix(dut):
         await bench.run(250)
     dut._log.info("counts %s", bench.counts)
     for name, least in (("pair", 500), ("second", 200), ("token", 200), ("bubble", 20), ("credit", 20),
-                        ("disabled", 20), ("source_s1", 500)):
+                        ("disabled", 20), ("source_s1", 500), ("classified", 500), ("unclassified", 100)):
         assert bench.counts[name] >= least, f"only {bench.counts[name]} {name}"
     assert 0.35 < bench.counts["pair"] / bench.counts["admit"] < 0.65
 

@@ -22,7 +22,7 @@ SCRUB_AGE = 4
 ERRK_CORRECTED = 0
 ERRK_UNCORRECTABLE = 1
 ERRK_MAP_FAULT = 3
-ERR_INFO_BITS = 33
+ERR_INFO_BITS = 34
 
 
 def slot(level, engine):
@@ -65,16 +65,16 @@ def decode_word(code):
 
 
 def err_info(addr, syndrome, codeword, kind, scrub):
-    return addr | (syndrome << 20) | (codeword << 28) | (int(scrub) << 30) | (kind << 31)
+    return addr | (syndrome << 20) | (codeword << 28) | (int(scrub) << 31) | (kind << 32)
 
 
 def split_info(info):
     return {
         "addr": info & 0xFFFFF,
         "syndrome": (info >> 20) & 0xFF,
-        "codeword": (info >> 28) & 3,
-        "scrub": (info >> 30) & 1,
-        "kind": (info >> 31) & 3,
+        "codeword": (info >> 28) & 7,
+        "scrub": (info >> 31) & 1,
+        "kind": (info >> 32) & 3,
     }
 
 

@@ -13,6 +13,11 @@ The bench also plays om_ecmp. A destination answer with status hit whose index l
 cycle in which it is in stage 49 must ask for its group in that cycle, and no other lookup may ask. Five
 cycles later the bench answers with poison, an empty group or a member index, and the pushed result must
 follow the outcome table of the specification.
+
+The bench plays om_acl as well. About half the keys are classified: in stage 54 of the destination half the
+bench raises the classify request with an ACL status and, for a match, a rule number, which must reach bits
+111:92 of that key's result and counters 19 to 22. Every other key carries zeros there. The ACL answers come from
+a generator of their own, so the traffic of each seed is unchanged.
 """
 
 import random
@@ -44,7 +49,9 @@ BASE_MASK = (1 << OM["OM_WINDOW_BASE_BITS"]) - 1
 RESET_RANGE = (OM["OM_DISCARD_LO_RESET"], OM["OM_DISCARD_HI_RESET"])
 RESULT_MASK = (1 << OM["OM_RESULT_BITS"]) - 1
 COUNT_NAMES = ("lookup", "hit", "miss", "poison", "spt", "urpf_checked", "urpf_fail", "urpf_unknown", "resolved",
-               "empty")
+               "empty", "acl_classified", "acl_match", "acl_no_match", "acl_poison")
+ACL_NONE, ACL_MATCH, ACL_NO_MATCH, ACL_POISON = (OM["OM_ACL_NONE"], OM["OM_ACL_MATCH"], OM["OM_ACL_NO_MATCH"],
+                                                 OM["OM_ACL_POISON"])
 WINDOW_OFF = (0, 0)
 
 
@@ -195,6 +202,8 @@ class Key:
         self.answered = None
         # om_ecmp's outcome (kind, member, group) once the destination half has asked
         self.ecmp = None
+        # om_acl's answer (status, rule) of a classified key
+        self.acl = None
 
     def answer(self, ranges):
         """Return (result word, destination status, from short-prefix table, verdict)."""
@@ -214,6 +223,8 @@ class Key:
             judged = verdict(source_status, source_length, source_result, self.allow_default,
                              ranges[self.sent + TO_RANGE])
             word |= source_result << 48 | source_length << 68 | source_status << 76 | judged << 78
+        if self.acl is not None:
+            word |= self.acl[0] << OM["OM_RES_ACL_STATUS_LSB"] | self.acl[1] << OM["OM_RES_RULE_LSB"]
         return word, status, from_spt, judged, resolved
 
 
@@ -221,6 +232,7 @@ class ResBench:
     def __init__(self, dut, seed):
         self.dut = dut
         self.rng = random.Random(seed)
+        self.acl_rng = random.Random(seed + 1)
         self.cycle_number = 0
         self.clear()
         self.ranges = {}
@@ -231,13 +243,14 @@ class ResBench:
         self.outcomes = deque()
         self.settings = {"lookup_rate": 0.8, "ready_rate": 1.0, "poison_rate": 0.02, "urpf_rate": 0.0,
                          "range_rate": 0.0, "small_results": False, "window_rate": 0.0, "window_bases": None,
-                         "group_poison_rate": 0.1, "group_empty_rate": 0.1}
+                         "group_poison_rate": 0.1, "group_empty_rate": 0.1, "classify_rate": 0.5}
         self.stats = {"sent": 0, "taken": 0, "late": 0, "credit_wait": 0, "spt": 0, "ties": 0, "pairs": 0,
                       "back_to_back": 0, "last_credit_pair": 0, "pair_behind_stall": 0, "pass": 0, "fail": 0,
                       "unknown": 0, "source_poison": 0, "dest_poison_checked": 0, "discarded": 0, "asked": 0,
                       "resolved": 0, "group_poison": 0, "group_empty": 0, "source_in_window": 0,
                       "edge_outside": 0, "unresolved_in_window": 0, "window_changed_after": 0,
-                      "resolved_from": {"eng": 0, "def": 0, "spt": 0, "vdef": 0}}
+                      "resolved_from": {"eng": 0, "def": 0, "spt": 0, "vdef": 0},
+                      "acl": {ACL_MATCH: 0, ACL_NO_MATCH: 0, ACL_POISON: 0}}
 
     def clear(self):
         self.pending = deque()
@@ -250,12 +263,14 @@ class ResBench:
         self.stage48 = None
         self.stage49 = None
         self.answers = {}
+        self.acl_answers = {}
 
     async def reset(self):
         dut = self.dut
         dut.rst_n.value = 0
         self.drive(None)
         self.drive_member(None)
+        self.drive_acl(None)
         dut.res_ecmp_enable.value, dut.res_ecmp_base.value = self.window
         dut.m_res_tready.value = 0
         for _ in range(3):
@@ -294,6 +309,14 @@ class ResBench:
         dut.res_ecmp_poison_s54.value = int(kind == "poison")
         dut.res_ecmp_empty_s54.value = int(kind == "empty")
         dut.res_ecmp_member_s54.value = member
+
+    def drive_acl(self, answer):
+        """om_acl's answer in stage 54, status 0 and rule 0 when no classified key is there."""
+        dut = self.dut
+        status, rule = answer if answer is not None else (ACL_NONE, 0)
+        dut.res_acl_classify_s54.value = int(answer is not None)
+        dut.res_acl_status_s54.value = status
+        dut.res_acl_rule_s54.value = rule
 
     def choose_outcome(self, group):
         rng, settings = self.rng, self.settings
@@ -372,6 +395,7 @@ class ResBench:
         self.windows_seen[now] = self.window
         dut.res_ecmp_enable.value, dut.res_ecmp_base.value = self.window
         self.drive_member(self.answers.pop(now, None))
+        self.drive_acl(self.acl_answers.pop(now, None))
         self.stage49, self.stage48 = self.stage48, None
 
         key = None
@@ -387,6 +411,11 @@ class ResBench:
             if chosen is not None:
                 dest, source, allow_default = chosen
                 key = Key(dest, source, allow_default, now)
+                if self.acl_rng.random() < settings["classify_rate"]:
+                    acl_status = self.acl_rng.choice((ACL_MATCH, ACL_MATCH, ACL_NO_MATCH, ACL_POISON))
+                    key.acl = (acl_status, self.acl_rng.getrandbits(16) if acl_status == ACL_MATCH else 0)
+                    self.acl_answers[now + TO_MEMBER] = key.acl
+                    self.stats["acl"][acl_status] += 1
                 self.credits -= 1
                 self.stage48 = ("dest", key)
                 urpf = int(source is not None)
@@ -441,8 +470,11 @@ class ResBench:
             _, counted = self.counted.popleft()
             _, status, from_spt, judged, resolved = counted.answer(self.ranges)
             checked = int(judged != NONE)
+            acl_status = counted.acl[0] if counted.acl is not None else ACL_NONE
             expected = (1, int(status == HIT), int(status == MISS), int(status == POISON), int(from_spt), checked,
-                        int(judged == FAIL), int(judged == UNKNOWN), resolved, int(status == EMPTY))
+                        int(judged == FAIL), int(judged == UNKNOWN), resolved, int(status == EMPTY),
+                        int(acl_status != ACL_NONE), int(acl_status == ACL_MATCH), int(acl_status == ACL_NO_MATCH),
+                        int(acl_status == ACL_POISON))
             if counted.ecmp is not None:
                 self.stats[{"poison": "group_poison", "empty": "group_empty", "member": "resolved"}[
                     counted.ecmp[0]]] += 1
@@ -516,6 +548,7 @@ async def resolution_on_time(dut):
     dut._log.info("stats %s", bench.stats)
     assert bench.stats["late"] == 0 and bench.stats["sent"] == bench.stats["taken"]
     assert bench.stats["spt"] > 50 and bench.stats["ties"] > 50
+    assert min(bench.stats["acl"].values()) > 100, "too few ACL answers of some status"
 
 
 @cocotb.test()
@@ -531,6 +564,7 @@ async def backpressure(dut):
     dut._log.info("stats %s", bench.stats)
     assert bench.stats["sent"] == bench.stats["taken"] and bench.credits == CREDITS
     assert bench.stats["credit_wait"] > 0 and bench.stats["late"] > 0
+    assert min(bench.stats["acl"].values()) > 50, "too few ACL answers of some status under backpressure"
 
 
 @cocotb.test()

@@ -37,7 +37,7 @@ def vdef_event(raw, index, scrub=0):
     _, single, double, syndrome = secded.decode(raw)
     if not (single or double):
         return None
-    return (int(double) << 31) | (scrub << 30) | (syndrome << 20) | index
+    return (int(double) << 32) | (scrub << 31) | (syndrome << 20) | index
 
 
 def repaired(raw):
@@ -214,7 +214,7 @@ class SptBench(SlotBench):
             self.check(seen == want, f"slot {t - 7} key {self.slots[t - 7][1]}: got {seen}, expected {want}")
             if answer["err"] is None:
                 self.check(not err_valid, f"slot {t - 7}: unexpected error event")
-            elif self.scrub and not err_valid and not answer["err"] >> 31:
+            elif self.scrub and not err_valid and not answer["err"] >> 32:
                 # the scrubber repaired the word before this lookup read it
                 self.stats["repaired_before_lookup"] += 1
                 self.model.write_vdef(answer["index"], repaired(self.model.vdef[answer["index"]]))
@@ -231,7 +231,7 @@ class SptBench(SlotBench):
         index = info & ((1 << 20) - 1)
         wanted = [vdef_event(raw, index, scrub=1) for raw in self.model.values_since(index, 64)] \
             if index < VDEF_ENTRIES else []
-        self.stats["scrub_ue" if info >> 31 else "scrub_ce"] += 1
+        self.stats["scrub_ue" if info >> 32 else "scrub_ce"] += 1
         self.check(self.scrub and info in wanted,
                    f"event {info:#x} without a lookup, expected one of {[hex(w) for w in wanted if w]}")
 
@@ -434,7 +434,7 @@ async def vdef_scrubbing(dut):
     for index in range(VDEF_ENTRIES):
         expected = bench.model.vdef[index]
         event = vdef_event(expected, index)
-        if event is not None and not event >> 31:
+        if event is not None and not event >> 32:
             expected = repaired(expected)
         value = bench.vdef_handle(index).value
         if not value.is_resolvable or int(value) != expected:

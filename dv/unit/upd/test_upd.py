@@ -1,4 +1,4 @@
-"""Unit tests of om_upd: command ring fetch, checks, commit tokens, fences, completions and ECMP writes."""
+"""Unit tests of om_upd: command ring fetch, checks, commit tokens, fences, completions, ECMP and ACL writes."""
 
 import os
 import random
@@ -44,9 +44,63 @@ def random_member(rng, geometry, commit=None):
 WITHOUT_ECMP = (6, 2, 2, 1, 1, 1)
 
 
+def random_rule_row(rng):
+    """A row that passes the row checks: invalid with any fields, or a rule of either family."""
+    if rng.random() < 0.2:
+        return model.rule_row(kind=0, family=rng.getrandbits(1), src_len=rng.getrandbits(8),
+                              dst_len=rng.getrandbits(8), any_proto=rng.getrandbits(1), proto=rng.getrandbits(8),
+                              number=rng.getrandbits(16), sport=(rng.getrandbits(16), rng.getrandbits(16)),
+                              dport=(rng.getrandbits(16), rng.getrandbits(16)), src=rng.getrandbits(128),
+                              dst=rng.getrandbits(128))
+    family = rng.getrandbits(1)
+    longest = model.RULE_LEN_MAX[family]
+    sport = sorted((rng.getrandbits(16), rng.getrandbits(16)))
+    dport = sorted((rng.getrandbits(16), rng.getrandbits(16)))
+    return model.rule_row(family=family, src_len=rng.randint(0, longest), dst_len=rng.randint(0, longest),
+                          any_proto=rng.getrandbits(1), proto=rng.getrandbits(8), number=rng.getrandbits(16),
+                          sport=tuple(sport), dport=tuple(dport), src=rng.getrandbits(128), dst=rng.getrandbits(128))
+
+
+def random_root(rng):
+    entry = model.acl_root_entry(rng.getrandbits(14), rng.randrange(8), rng.getrandbits(1), rng.getrandbits(16))
+    return model.acl_root_command(rng.randrange(64), rng.getrandbits(1), entry)
+
+
+def random_acl_words(rng, geometry, commit=None):
+    """A write of up to 24 ACL words, which fits the smallest command ring of the tests twice."""
+    commit = rng.random() < 0.3 if commit is None else commit
+    count = 1 if commit else rng.choice((1, 2, 3, rng.randint(1, 24)))
+    first = rng.randrange(geometry.acl_words - count + 1)
+    return model.acl_words_command(rng.randrange(model.ACL_LEVELS), first,
+                                   [random_beat(rng) for _ in range(count)], 1 if commit else 0)
+
+
+def random_rules(rng, geometry, commit=None):
+    """A write of up to 16 rule rows (24 payload beats)."""
+    commit = rng.random() < 0.3 if commit is None else commit
+    count = 1 if commit else rng.choice((1, 2, 3, rng.randint(1, 16)))
+    address = rng.randrange(geometry.rules - count + 1)
+    beats = model.rule_rows_command(address % model.ACL_BANKS, address // model.ACL_BANKS,
+                                    [random_rule_row(rng) for _ in range(count)], 1 if commit else 0)
+    if count % 2:
+        # the high half of the last beat of an odd count is ignored
+        beats[-1] |= rng.getrandbits(128) << 128
+    return beats
+
+
+ACL_KINDS = (0, 0, 0, 0, 0, 1, 0, 0, 2, 4, 4)
+
+
 def random_command(rng, geometry, weights=(6, 2, 2, 1, 1, 1, 2, 2)):
-    weights = tuple(weights) + (0,) * (8 - len(weights))
-    kind = rng.choices(("node", "record", "entry", "reassign", "flip", "fence", "group", "member"), weights)[0]
+    weights = tuple(weights) + (0,) * (11 - len(weights))
+    kind = rng.choices(("node", "record", "entry", "reassign", "flip", "fence", "group", "member", "root",
+                        "aclw", "rules"), weights)[0]
+    if kind == "root":
+        return random_root(rng)
+    if kind == "aclw":
+        return random_acl_words(rng, geometry)
+    if kind == "rules":
+        return random_rules(rng, geometry)
     if kind == "group":
         return random_group(rng, geometry)
     if kind == "member":
@@ -238,7 +292,7 @@ def malformed_cases(geometry):
     target_base = model.TARGET_BASE
     cases = [
         ("opcode 0", [0], model.ERR_OPCODE, 0x00),
-        ("opcode 9", [0x09], model.ERR_OPCODE, 0x09),
+        ("opcode 12", [0x0C], model.ERR_OPCODE, 0x0C),
         ("opcode ff with reserved bits", [0xFF | (1 << 200)], model.ERR_OPCODE, 0xFF),
         ("node header reserved", [node([node_ok]) | (1 << 12), 5], model.ERR_RESERVED, 1),
         ("node unused target", [node([node_ok, node_ok]) | (1 << (target_base + 29 * 5 + 8)), 1, 2],
@@ -419,12 +473,15 @@ def ecmp_good_cases(geometry):
 @cocotb.test()
 async def test_malformed(dut):
     """Every malformed case halts with its code and stops fetching; software repairs the ring and restarts."""
-    env = await start_env(dut, 2, cmd_size=7, cpl_size=4)
+    await run_malformed(dut, 2, *malformed_cases(GEOMETRY))
+
+
+async def run_malformed(dut, seed_offset, cases, good, weights=(6, 2, 2, 1, 1, 1, 2, 2)):
+    env = await start_env(dut, seed_offset, cmd_size=7, cpl_size=4)
     env.knobs.read_latency = (1, 60)
     env.knobs.write_latency = (1, 60)
-    rng = random.Random(SEED + 2)
+    rng = random.Random(SEED + seed_offset)
     sw = Software(env)
-    cases, good = malformed_cases(GEOMETRY)
     for name, beats in good:
         await sw.post(beats)
     await sw.post(model.fence_command(1))
@@ -434,13 +491,13 @@ async def test_malformed(dut):
     for number, (name, beats, code, opcode) in enumerate(cases):
         dut._log.info("malformed case: %s", name)
         for _ in range(rng.randint(0, 3)):
-            await sw.post(random_command(rng, GEOMETRY))
+            await sw.post(random_command(rng, GEOMETRY, weights))
         first = await sw.post(beats)
         index = sw.index_of(first)
         for _ in range(rng.randint(1, 3)):
-            await sw.post(random_command(rng, GEOMETRY))
+            await sw.post(random_command(rng, GEOMETRY, weights))
         halts = env.counts["halt_event"]
-        await post_behind_error(env, sw, rng, first)
+        await post_behind_error(env, sw, rng, first, weights)
         await expect_halt(env, code, opcode, index)
         check(env.counts["halt_event"] == halts + 1, f"{name}: no single halt event")
         check_fetch_stopped(env, sw, first, name)
@@ -779,7 +836,7 @@ def group_kinds(env, sw, group):
     kinds = []
     for seq in group:
         event = events[seq]
-        kinds.append(f"{event.kind}{event.level}" if event.kind == "mem" else
+        kinds.append(f"{event.kind}{event.level}" if event.kind in ("mem", "aclw") else
                      f"{event.kind}{'v' if event.table else 's'}" if event.kind == "spt" else event.kind)
     return kinds
 
@@ -1278,3 +1335,417 @@ async def test_member_order(dut):
     check(len(env.groups) > groups + 10, "too few tokens in the member stream")
     check(not env.halted, "halted on good commands")
     check_counters(env)
+
+
+def acl_malformed_cases(geometry):
+    """(name, beats, code, opcode) of ACL writes that must halt the ring, and good ones at the limits."""
+    root = model.acl_root_command
+    words = model.acl_words_command
+    rules = model.rule_rows_command
+    row = model.rule_row
+    entry = model.acl_root_entry(0x0412, 2, 1, 9)
+    last_word = geometry.acl_words - 1
+    last_row = geometry.acl_rows - 1
+    good_rows = [row(number=k + 1, src_len=24, sport=(10, 20)) for k in range(3)]
+
+    def with_bits(beats, *bits):
+        header = beats[0]
+        for bit in bits:
+            header |= 1 << bit
+        return [header] + beats[1:]
+
+    cases = [
+        ("opcode 12", [0x0C], model.ERR_OPCODE, 0x0C),
+        ("opcode 12 shaped as a rule row write", [(rules(0, 0, [row()])[0] & ~0xFF) | 0x0C], model.ERR_OPCODE, 0x0C),
+        ("opcode 255 shaped as an ACL word write", [(words(1, 0, [0])[0] & ~0xFF) | 0xFF], model.ERR_OPCODE, 0xFF),
+        ("root header reserved 15", with_bits(root(1, 0, entry), 15), model.ERR_RESERVED, 9),
+        ("root header reserved 63", with_bits(root(1, 0, entry), 63), model.ERR_RESERVED, 9),
+        ("root entry reserved 34", with_bits(root(1, 0, entry), 64 + 34), model.ERR_RESERVED, 9),
+        ("root entry reserved 63", with_bits(root(1, 0, entry), 64 + 63), model.ERR_RESERVED, 9),
+        ("root reserved 128", with_bits(root(1, 1, entry), 128), model.ERR_RESERVED, 9),
+        ("root reserved 255", with_bits(root(1, 1, entry), 255), model.ERR_RESERVED, 9),
+        ("words header reserved 9", with_bits(words(0, 0, [1]), 9), model.ERR_RESERVED, 10),
+        ("words header reserved 11", with_bits(words(0, 0, [1]), 11), model.ERR_RESERVED, 10),
+        ("words header reserved 26", with_bits(words(0, 0, [1]), 26), model.ERR_RESERVED, 10),
+        ("words header reserved 31", with_bits(words(0, 0, [1]), 31), model.ERR_RESERVED, 10),
+        ("words header reserved 42", with_bits(words(0, 0, [1]), 42), model.ERR_RESERVED, 10),
+        ("words header reserved 255", with_bits(words(0, 0, [1]), 255), model.ERR_RESERVED, 10),
+        ("words reserved and level 8", with_bits(words(8, 0, [1]), 30), model.ERR_RESERVED, 10),
+        ("words level 8", words(8, 0, [1]), model.ERR_LEVEL, 10),
+        ("words level 15 and a run past the end", words(15, last_word, [1, 2]), model.ERR_LEVEL, 10),
+        ("words level 9 and a commit of two", words(9, 0, [1, 2], 1), model.ERR_LEVEL, 10),
+        ("words run past the end", words(3, last_word - 2, [1, 2, 3, 4]), model.ERR_WORD, 10),
+        ("words first word 1023", words(3, 1023, [1]), model.ERR_WORD, 10),
+        ("words run past the end and a commit of two", words(2, last_word, [1, 2], 1), model.ERR_WORD, 10),
+        ("words commit of two", words(2, 0, [1, 2], 1), model.ERR_COUNT, 10),
+        ("words commit of 40, header and a beat", words(2, 0, list(range(40)), 1)[:2], model.ERR_COUNT, 10),
+        ("rules header reserved 9", with_bits(rules(0, 0, [row()]), 9), model.ERR_RESERVED, 11),
+        ("rules header reserved 11", with_bits(rules(0, 0, [row()]), 11), model.ERR_RESERVED, 11),
+        ("rules header reserved 25", with_bits(rules(0, 0, [row()]), 25), model.ERR_RESERVED, 11),
+        ("rules header reserved 31", with_bits(rules(0, 0, [row()]), 31), model.ERR_RESERVED, 11),
+        ("rules header reserved 45", with_bits(rules(0, 0, [row()]), 45), model.ERR_RESERVED, 11),
+        ("rules header reserved 255", with_bits(rules(0, 0, [row()]), 255), model.ERR_RESERVED, 11),
+        ("rules reserved and a commit of two", with_bits(rules(0, 0, good_rows[:2], 1), 28), model.ERR_RESERVED, 11),
+        ("rules commit of two", rules(0, 0, good_rows[:2], 1), model.ERR_COUNT, 11),
+        ("rules commit of two past the end", rules(15, last_row, good_rows[:2], 1), model.ERR_COUNT, 11),
+        ("rules first row 511", rules(0, 511, [row()]), model.ERR_ROW, 11),
+        ("rules run past the last bank", rules(15, last_row, good_rows[:2]), model.ERR_ROW, 11),
+        ("rules of 8192, header only", [model.OP_RULES | (8191 << 32)], model.ERR_ROW, 11),
+        ("row type 2", rules(0, 0, [row(kind=2)]), model.ERR_RESERVED, 11),
+        ("row type 3 after two good rows", rules(3, 1, good_rows[:2] + [row(kind=3)]), model.ERR_RESERVED, 11),
+        ("row bit 256", rules(0, 0, [row(reserved=1)]), model.ERR_RESERVED, 11),
+        ("row bit 275 in the second row", rules(0, 0, [row(), row(reserved=1 << 19)]), model.ERR_RESERVED, 11),
+        ("invalid row with bit 270", rules(0, 0, [row(kind=0, reserved=1 << 14)]), model.ERR_RESERVED, 11),
+        ("row reserved and a bad length", rules(0, 0, [row(reserved=2, src_len=200)]), model.ERR_RESERVED, 11),
+        ("ipv4 source length 33", rules(0, 0, [row(src_len=33)]), model.ERR_RULE, 11),
+        ("ipv4 destination length 33 in the third row", rules(5, 2, good_rows[:2] + [row(dst_len=33)]),
+         model.ERR_RULE, 11),
+        ("ipv6 source length 129", rules(0, 0, [row(family=1, src_len=129)]), model.ERR_RULE, 11),
+        ("ipv6 destination length 255", rules(0, 0, [row(family=1, dst_len=255)]), model.ERR_RULE, 11),
+        ("source ports reversed", rules(0, 0, [row(sport=(81, 80))]), model.ERR_RULE, 11),
+        ("destination ports reversed in the fourth row", rules(9, 4, good_rows + [row(dport=(0xFFFF, 0))]),
+         model.ERR_RULE, 11),
+        ("committed row with a bad length", rules(4, 2, [row(src_len=40)], 1), model.ERR_RULE, 11),
+        ("committed row of type 2", rules(4, 2, [row(kind=2)], 1), model.ERR_RESERVED, 11),
+    ]
+    if geometry.acl_rows < 512:
+        cases.append(("rules first row out of range", rules(0, geometry.acl_rows, [row()]), model.ERR_ROW, 11))
+    if geometry.acl_words < 1024:
+        cases.append(("words first word out of range", words(0, geometry.acl_words, [1]), model.ERR_WORD, 10))
+    odd = rules(6, 3, [row(number=k, dst_len=k) for k in range(5)])
+    odd[-1] |= 0x5A5A << 200
+    good = [
+        ("root with every field", root(63, 1, model.acl_root_entry(0x3FFF, 7, 1, 0xFFFF))),
+        ("words to the end of a level", words(7, geometry.acl_words - 5, list(range(5)))),
+        ("word committed at the end", words(7, last_word, [0xAB], 1)),
+        ("rules over a row boundary", rules(13, 2, [row(number=k) for k in range(5)])),
+        ("rule committed at the last address", rules(15, last_row, [row(number=7)], 1)),
+        ("rules to the last address", rules(12, last_row, [row(number=k) for k in range(4)])),
+        ("invalid rows with any fields", rules(0, 5, [row(kind=0, src_len=255, dst_len=200, sport=(9, 1),
+                                                          dport=(5, 4))] * 2)),
+        ("ipv4 lengths 32 and equal ports", rules(1, 6, [row(src_len=32, dst_len=32, sport=(80, 80),
+                                                             dport=(7, 7))])),
+        ("ipv6 lengths 128", rules(2, 6, [row(family=1, src_len=128, dst_len=128)])),
+        ("rules of odd count with a used high half", odd),
+    ]
+    return cases, good
+
+
+ACL_WEIGHTS = (4, 1, 1, 1, 1, 1, 0, 0, 2, 3, 3)
+
+
+@cocotb.test()
+async def test_acl_malformed(dut):
+    """Every ACL check and error code, in the specified order, with the rows before a failing row written."""
+    await run_malformed(dut, 21, *acl_malformed_cases(GEOMETRY), weights=ACL_WEIGHTS)
+
+
+@cocotb.test()
+async def test_acl_stream(dut):
+    """Random ACL root, word and rule row writes, posted and committed, among the other commands over a small
+    ring that wraps many times, with slow and busy units."""
+    env = await start_env(dut, 20, cmd_size=6, cpl_size=3)
+    rng = random.Random(SEED + 20)
+    sw = Software(env)
+    for number in range(200):
+        if number % 40 == 20:
+            env.tok_hold = env.cycle + rng.choice((0, 300, 1500))
+            env.knobs.tok_ready = rng.choice((0.05, 0.5, 1.0))
+            env.knobs.acl_word_ready = rng.choice((0.2, 0.7, 1.0))
+            env.knobs.acl_rule_ready = rng.choice((0.2, 0.7, 1.0))
+            env.knobs.acl_land_slow = rng.choice((0.0, 0.05, 0.3))
+            env.knobs.read_latency = rng.choice(((1, 20), (1, 500), (400, 500)))
+        await sw.post(random_command(rng, GEOMETRY, weights=(2, 1, 1, 1, 1, 1, 1, 1, 2, 4, 4)))
+    await sw.post(model.fence_command(0xAC1))
+    await env.settle()
+    check(not env.halted, "the ring halted on good commands")
+    check(env.counts["command"] == sw.model.commands,
+          f"{env.counts['command']} command strobes for {sw.model.commands} commands")
+    kinds = {event.kind for event in sw.model.events}
+    check({"root", "aclw", "rule"} <= kinds, f"the stream lacks an ACL write kind: {kinds}")
+    committed = {event.kind for event in sw.model.events if event.kind in ("aclw", "rule") and event.commit}
+    check(committed == {"aclw", "rule"}, f"the stream lacks a committed ACL word or row: {committed}")
+    check(env.counts["acl_landed"] == env.counts["acl_posted"] and env.counts["acl_posted"] > 100,
+          f"{env.counts['acl_landed']} ACL writes landed of {env.counts['acl_posted']}")
+    check(sw.model.commands > (1 << env.cmd_size) // 8, "the ring did not wrap")
+    check_consumed(env, sw)
+
+
+@cocotb.test()
+async def test_acl_fetch_errors(dut):
+    """SLVERR and DECERR on the beats of ACL writes: a rule row fails with the first fetch error among its own
+    beats, after its own checks only when its beats arrived whole, and the rows before it stay written."""
+    env = await start_env(dut, 22, cmd_size=7, cpl_size=3)
+    env.knobs.read_latency = (1, 120)
+    rng = random.Random(SEED + 22)
+    sw = Software(env)
+    rules = model.rule_rows_command
+    row = model.rule_row
+    words5 = model.acl_words_command(4, 10, [random_beat(rng) for _ in range(5)])
+    word_commit = model.acl_words_command(6, 3, [random_beat(rng)], 1)
+    rows4 = rules(2, 3, [row(number=k, src_len=k) for k in range(4)])
+    rows3 = rules(7, 1, [row(number=k, dst_len=k) for k in range(3)])
+    row_commit = rules(5, 7, [row(number=3)], 1)
+    reserved_first = rules(2, 3, [row(number=1, reserved=4)] + [row(number=k) for k in range(3)])
+    root = model.acl_root_command(5, 1, model.acl_root_entry(0x2001, 3))
+    cases = [
+        ("root header", root, {0: model.RESP_SLVERR}, model.ERR_SLVERR, 0),
+        ("words header", words5, {0: model.RESP_SLVERR}, model.ERR_SLVERR, 0),
+        ("words payload", words5, {3: model.RESP_DECERR}, model.ERR_DECERR, model.OP_ACL_WORDS),
+        ("words first payload", words5, {1: model.RESP_SLVERR}, model.ERR_SLVERR, model.OP_ACL_WORDS),
+        ("word commit payload", word_commit, {1: model.RESP_DECERR}, model.ERR_DECERR, model.OP_ACL_WORDS),
+        ("rules header", rows4, {0: model.RESP_DECERR}, model.ERR_DECERR, 0),
+        ("rules first beat of a row", rows4, {1: model.RESP_SLVERR}, model.ERR_SLVERR, model.OP_RULES),
+        ("rules beat shared by two rows", rows4, {2: model.RESP_DECERR}, model.ERR_DECERR, model.OP_RULES),
+        ("rules last beat of a pair", rows4, {3: model.RESP_SLVERR}, model.ERR_SLVERR, model.OP_RULES),
+        ("rules second pair", rows4, {5: model.RESP_DECERR}, model.ERR_DECERR, model.OP_RULES),
+        ("rules second pair twice", rows4, {4: model.RESP_SLVERR, 6: model.RESP_DECERR}, model.ERR_SLVERR,
+         model.OP_RULES),
+        ("rules last beat of an odd count", rows3, {5: model.RESP_SLVERR}, model.ERR_SLVERR, model.OP_RULES),
+        ("row commit payload", row_commit, {2: model.RESP_DECERR}, model.ERR_DECERR, model.OP_RULES),
+        ("rules fetch error after a reserved row", reserved_first, {3: model.RESP_SLVERR}, model.ERR_RESERVED,
+         model.OP_RULES),
+        ("rules fetch error inside a reserved row", reserved_first, {2: model.RESP_DECERR}, model.ERR_DECERR,
+         model.OP_RULES),
+    ]
+    repairs = {"rules fetch error after a reserved row": rows4, "rules fetch error inside a reserved row": rows4}
+    for name, beats, resps, code, opcode in cases:
+        dut._log.info("fetch error case: %s", name)
+        for _ in range(rng.randint(1, 3)):
+            await sw.post(random_command(rng, GEOMETRY, ACL_WEIGHTS))
+        first = await sw.post(beats, resps)
+        for _ in range(rng.randint(1, 3)):
+            await sw.post(random_command(rng, GEOMETRY, ACL_WEIGHTS),
+                          {0: model.RESP_SLVERR} if rng.random() < 0.5 else None)
+        await post_behind_error(env, sw, rng, first, ACL_WEIGHTS)
+        await expect_halt(env, code, opcode, sw.index_of(first))
+        check_fetch_stopped(env, sw, first, name)
+        mine = [event for event in sw.model.events if event.position == first and event.kind != "error"]
+        written = [(channel, seq) for channel, seq, _ in env.log if seq in {event.seq for event in mine}]
+        check(len(written) == len(mine), f"{name}: {len(written)} writes of the failing command, expected "
+              f"{len(mine)}")
+        for position in range(first, len(sw.stream)):
+            sw.rewrite(position, sw.stream[position][0])
+        for number, beat in enumerate(repairs.get(name, [])):
+            sw.rewrite(first + number, beat)
+        await restart(env, sw)
+        await env.settle()
+        check(not env.halted, f"{name}: halted again after the repair")
+    check_counters(env)
+
+
+def token_cycle(env, seq):
+    cycles = [cycle for channel, logged, cycle in env.log if channel == "tok" and logged == seq]
+    check(cycles, f"no token for event {seq}")
+    return cycles[0]
+
+
+def last_acl_landing(env, sw, position):
+    writes = {event.seq for event in sw.model.events if event.position == position}
+    landings = [cycle for seq, cycle in env.acl_landings if seq in writes]
+    check(landings, f"no ACL write of the command at {position} landed")
+    return max(landings)
+
+
+@cocotb.test()
+async def test_acl_order(dut):
+    """ACL commits take the root, level and rule bits of the token under the group-closing rules, and posted
+    ACL words and rule rows land before the token of any later commit or fence."""
+    env, rng, sw = await start_settled(dut, 23, 8, acl_land_slow=0.0)
+    root = model.acl_root_command
+    words = model.acl_words_command
+    rules = model.rule_rows_command
+    row = model.rule_row
+
+    # one commit per ACL RAM in a group, beside a node commit at the same level number
+    first_group = hold_groups(env)
+    await sw.post(root(1, 0, model.acl_root_entry(0x0401, 1)))
+    await sw.post(words(2, 5, [random_beat(rng)], 1))
+    await sw.post(rules(3, 4, [row(number=4)], 1))
+    await sw.post(words(3, 6, [random_beat(rng)], 1))
+    await sw.post(model.node_command([(2, 1, 1, 1, 1)], [random_beat(rng)]))
+    await sw.post(words(2, 7, [random_beat(rng)], 1))
+    await sw.post(root(2, 1, model.acl_root_entry(0x0402, 0)))
+    await sw.post(rules(0, 9, [row(number=5)], 1))
+    seen = await offer_groups(env, sw, first_group, 2, 200)
+    dut._log.info("groups: %s", seen)
+    check(seen == [["root", "aclw2", "rule", "aclw3", "mem2"], ["aclw2", "root", "rule"]],
+          f"groups {seen}, expected a close at the second word of ACL level 2")
+
+    # every ACL RAM in one group: a token with bits 23 to 32 all set
+    first_group = hold_groups(env)
+    await sw.post(rules(15, GEOMETRY.acl_rows - 1, [row(number=9)], 1))
+    for level in reversed(range(model.ACL_LEVELS)):
+        await sw.post(words(level, GEOMETRY.acl_words - 1 - level, [random_beat(rng)], 1))
+    await sw.post(root(63, 1, model.acl_root_entry(0x0001, 7)))
+    await sw.post(model.fence_command(0xAC2))
+    seen = await offer_groups(env, sw, first_group, 1, 200)
+    dut._log.info("groups: %s", seen)
+    check(seen == [["rule"] + [f"aclw{level}" for level in reversed(range(model.ACL_LEVELS))] + ["root", "fence"]],
+          f"groups {seen}, expected every ACL RAM and the fence in one group")
+
+    # posted ACL words that have not landed hold a root commit and the commits behind it
+    env.knobs.acl_land_delay = (250, 250)
+    first_group = hold_groups(env)
+    await sw.post(model.node_command([(1, 2, 3, 1, 1)], [random_beat(rng)]))
+    block = await sw.post(words(4, 20, [random_beat(rng) for _ in range(9)]))
+    committed = await sw.post(root(5, 0, model.acl_root_entry(0x0414, 3)))
+    await sw.post(model.node_command([(2, 2, 3, 1, 1)], [random_beat(rng)]))
+    await sw.post(model.fence_command(0xAC3))
+    await sw.post(model.record_command(4, 1 << 67))
+    seen = await offer_groups(env, sw, first_group, 3, 400, acl_land_delay=(1, 30))
+    dut._log.info("groups: %s", seen)
+    check(seen == [["mem1"], ["root", "mem2", "fence"], ["rec"]],
+          f"groups {seen}, expected a close at the root entry behind unlanded ACL words")
+    seq = [event.seq for event in sw.model.events if event.position == committed][0]
+    landed = last_acl_landing(env, sw, block)
+    check(token_cycle(env, seq) > landed, f"the root entry's token before the last word landed at {landed}")
+
+    # posted rule rows hold a committed word of any level, a node commit and a fence: the open group closes
+    # in front of each
+    expected = {"aclw": [["rec"], ["aclw6", "rec"]], "mem": [["rec"], ["mem5", "rec"]],
+                "fence": [["rec"], ["fence"], ["rec"]]}
+    for follower in ("aclw", "mem", "fence"):
+        env.knobs.acl_land_delay = (200, 200)
+        first_group = hold_groups(env)
+        await sw.post(model.record_command(5, 1 << 68))
+        block = await sw.post(rules(9, 2, [row(number=k) for k in range(7)]))
+        if follower == "aclw":
+            committed = await sw.post(words(6, 1, [random_beat(rng)], 1))
+        elif follower == "mem":
+            committed = await sw.post(model.node_command([(5, 1, 1, 1, 1)], [random_beat(rng)]))
+        else:
+            committed = await sw.post(model.fence_command(0xAC4))
+        await sw.post(model.record_command(6, 1 << 69))
+        seen = await offer_groups(env, sw, first_group, len(expected[follower]), 300, acl_land_delay=(1, 30))
+        dut._log.info("%s behind rule rows: groups %s", follower, seen)
+        check(seen == expected[follower], f"groups {seen}, expected {expected[follower]}")
+        seq = [event.seq for event in sw.model.events if event.position == committed][0]
+        landed = last_acl_landing(env, sw, block)
+        check(token_cycle(env, seq) > landed, f"the {follower} token before the last rule row landed at {landed}")
+
+    # a stream of ACL blocks and commits with slow and reordered landings across the RAMs
+    env.knobs.tok_ready = 0.5
+    env.knobs.acl_land_slow = 0.2
+    env.knobs.acl_rule_ready = 0.4
+    groups = len(env.groups)
+    for number in range(60):
+        await sw.post(random_command(rng, GEOMETRY, weights=(2, 1, 0, 0, 0, 1, 1, 1, 3, 5, 5)))
+    await sw.post(model.fence_command(0xAC5))
+    await env.settle()
+    check(env.counts["acl_landed"] == env.counts["acl_posted"],
+          f"{env.counts['acl_landed']} ACL writes landed of {env.counts['acl_posted']}")
+    check(len(env.groups) > groups + 10, "too few tokens in the ACL stream")
+    check(not env.halted, "halted on good commands")
+    check_counters(env)
+
+
+@cocotb.test()
+async def test_acl_cut(dut):
+    """A ring reset or a CMD_CONS write cuts a posted rule row write while its payload is fetched: the rows
+    written stay, and the commits behind it never go into force."""
+    env = await start_env(dut, 24, cmd_size=9, cpl_size=3)
+    rng = random.Random(SEED + 24)
+    sw = Software(env)
+    count = min(200, GEOMETRY.rules)
+    cuts = {"ring reset": 0, "CMD_CONS write": 0}
+    for attempt in range(6):
+        how = "ring reset" if attempt % 2 == 0 else "CMD_CONS write"
+        env.knobs.read_latency = (1, 60)
+        await sw.post(model.fence_command(0x2800 + attempt))
+        await env.settle()
+        env.knobs.read_latency = (100, 400)
+        block = await sw.post(model.rule_rows_command(0, 0, [random_rule_row(rng) for _ in range(count)]))
+        behind = [await sw.post(model.rule_rows_command(3, 1, [random_rule_row(rng)], 1)),
+                  await sw.post(model.acl_words_command(1, 2, [attempt], 1)),
+                  await sw.post(random_root(rng))]
+        block_seqs = sorted(event.seq for event in sw.model.events if event.position == block)
+        behind_seqs = {event.seq for event in sw.model.events if event.position in behind}
+
+        def written():
+            return [seq for channel, seq, _ in env.log if channel == "rule" and seq in block_seqs]
+
+        stop_after = rng.randint(1, count - 40)
+        await env.wait_for(lambda: len(written()) >= stop_after, 40000, f"{stop_after} rule rows")
+        env.ring_en = 0
+        if how == "ring reset":
+            await ring_reset(env)
+            follow_reset(env)
+        else:
+            await write_cons(env, sw.prod)
+            env.cut_at_stop(how)
+        await env.wait_for(lambda: env.units_empty() and env.expect_empty(), 5000, "the rows written to land")
+        rows = written()
+        check(rows == block_seqs[:len(rows)], f"{how}: the rows written are not the first of the command")
+        late = [(channel, seq) for channel, seq, _ in env.log if seq in behind_seqs]
+        check(not late, f"{how}: commands behind the cut rule row write were done: {late[:4]}")
+        dut._log.info("attempt %d: %s after %d rule rows, %d of %d written", attempt, how, stop_after,
+                      len(rows), count)
+        if len(rows) < count:
+            cuts[how] += 1
+        env.ring_en = 1
+        if how == "ring reset":
+            sw = Software(env)
+        else:
+            sw.model.position = len(sw.stream)
+        await sw.post(model.fence_command(0x2A00 + attempt))
+        await env.settle()
+    check(all(cuts.values()), f"not every kind of stop cut the rule row write: {cuts}")
+    check_counters(env)
+
+
+@cocotb.test()
+async def test_acl_resets(dut):
+    """Ring resets at random moments of ACL traffic, then a power-up reset in mid-traffic: what was started
+    finishes, the rest is dropped, every ACL channel is idle in reset and the ring starts clean."""
+    env = await start_env(dut, 25, cmd_size=7, cpl_size=2)
+    rng = random.Random(SEED + 25)
+    sw = Software(env)
+    for attempt in range(12):
+        env.knobs.read_latency = rng.choice(((1, 30), (1, 500)))
+        env.knobs.acl_rule_ready = rng.choice((0.1, 0.7))
+        env.knobs.acl_land_slow = rng.choice((0.0, 0.3))
+        env.auto_consume = rng.random() < 0.6
+        if rng.random() < 0.4:
+            env.tok_hold = env.cycle + rng.randint(100, 1500)
+        while True:
+            command = random_command(rng, GEOMETRY, ACL_WEIGHTS)
+            if len(command) > sw.space():
+                break
+            await sw.post(command)
+        await env.cycles(rng.randint(10, 1200))
+        await ring_reset(env)
+        check(env.cmd_cons == 0 and env.dut_cpl_prod == 0 and not env.halted,
+              f"attempt {attempt}: ring state after the reset")
+        follow_reset(env)
+        env.tok_hold = 0
+        env.auto_consume = True
+        await env.wait_for(lambda: env.units_empty(), 5000, "handed-over commands to finish")
+        sw = Software(env)
+    check(env.counts["reset_event"] == 12, "a ring reset without its event")
+    check(env.counts["acl_posted"] > 0, "no posted ACL write before the resets")
+
+    for _ in range(25):
+        await sw.post(random_command(rng, GEOMETRY, ACL_WEIGHTS))
+    def acl_traffic():
+        return env.read_bursts and any(entry[0] in ("aclw", "rule") for entry in env.log[-20:])
+
+    await env.wait_for(acl_traffic, 20000, "ACL traffic")
+    env.rst_n = 0
+    env.init_done = 0
+    await env.cycles(2)
+    env.clear_models()
+    env.cmd_prod = 0
+    for name in ("upd_tok_valid", "acl_root_wr_valid", "acl_word_wr_valid", "acl_rule_wr_valid",
+                 "upd_write_waiting", "upd_cmd_cons", "upd_cpl_prod"):
+        check(int(getattr(dut, name).value) == 0, f"{name} is not 0 in reset")
+    await env.cycles(4)
+    env.rst_n = 1
+    await env.cycles(20)
+    env.init_done = 1
+    sw = Software(env)
+    for _ in range(20):
+        await sw.post(random_command(rng, GEOMETRY, ACL_WEIGHTS))
+    await sw.post(model.fence_command(0x2C00))
+    await env.settle()
+    check_consumed(env, sw)

@@ -4,8 +4,8 @@ One coroutine steps every cycle at the falling clock edge: it reads the unit's
 outputs (all registered), decides every input for the cycle, and books the
 handshakes that complete at the next rising edge. Around the unit it plays host
 memory (AXI4 slave with random latency and error injection), om_mem, om_dir,
-om_spt, om_ecmp and intake, and it checks every write, token and completion
-against the reference model.
+om_spt, om_ecmp, om_acl and intake, and it checks every write, token and
+completion against the reference model.
 """
 
 import random
@@ -21,6 +21,8 @@ BEAT_BYTES = 32
 FENCE_DRAIN_DELAY = 53
 ECMP_COMMIT_QUEUE = 4
 ECMP_POSTED_FIFO = 8
+ACL_COMMIT_QUEUE = 4
+ACL_POSTED_FIFO = 8
 
 
 class CheckError(AssertionError):
@@ -53,6 +55,12 @@ class Knobs:
         self.member_land_delay = (1, 12)
         self.member_land_slow = 0.03
         self.member_land_slow_delay = (100, 300)
+        self.acl_root_ready = 0.6
+        self.acl_word_ready = 0.7
+        self.acl_rule_ready = 0.7
+        self.acl_land_delay = (1, 30)
+        self.acl_land_slow = 0.05
+        self.acl_land_slow_delay = (100, 300)
 
 
 class ReadRequest:
@@ -132,6 +140,11 @@ class UpdEnv:
         self.grp_commits = deque()
         self.mbr_commits = deque()
         self.mbr_posted = deque()
+        self.root_commits = deque()
+        self.aclw_commits = [deque() for _ in range(model.ACL_LEVELS)]
+        self.aclw_posted = [deque() for _ in range(model.ACL_LEVELS)]
+        self.rule_commits = deque()
+        self.rule_posted = deque()
         self.flip_entries = []
         self.flip_busy = False
         self.flip_busy_until = None
@@ -145,8 +158,8 @@ class UpdEnv:
         self.tok_until = None
 
         # expectations
-        self.expect = {name: deque() for name in ("mem", "map", "rec", "spt", "flip", "grp", "mbr", "tok",
-                                                  "cpl")}
+        self.expect = {name: deque() for name in ("mem", "map", "rec", "spt", "flip", "grp", "mbr", "root",
+                                                  "aclw", "rule", "tok", "cpl")}
         self.unlanded = set()
         self.max_seen = -1
         self.seq_base = 0
@@ -158,9 +171,10 @@ class UpdEnv:
         self.log = []
         self.counts = dict(command=0, cpl_event=0, halt_event=0, cpl_error=0, reset_event=0,
                            b_okay=0, b_error=0, tokens=0, members=0, posted=0, ar=0,
-                           member_posted=0, member_landed=0)
+                           member_posted=0, member_landed=0, acl_posted=0, acl_landed=0)
         self.groups = []
         self.member_landings = []
+        self.acl_landings = []
         self.reads_before_init = 0
         self.halted = 0
         self.halt_code = 0
@@ -223,18 +237,19 @@ class UpdEnv:
                      "upd_tok_ready", "upd_fence_drained", "mem_wr_ready", "mem_map_wr_ready",
                      "dir_rec_wr_ready", "dir_flip_wr_ready", "dir_flip_staged",
                      "dir_flip_busy", "spt_wr_ready", "ecmp_grp_wr_ready", "ecmp_mbr_wr_ready",
-                     "ecmp_posted_landed"):
+                     "ecmp_posted_landed", "acl_root_wr_ready", "acl_word_wr_ready", "acl_rule_wr_ready"):
             getattr(dut, name).value = 0
         for name in ("upd_cmd_base", "upd_cmd_size", "upd_cmd_prod", "upd_cmd_cons_wdata",
                      "upd_cpl_base", "upd_cpl_size", "upd_cpl_cons", "m_axi_rid", "m_axi_rdata",
-                     "m_axi_rresp", "m_axi_bid", "m_axi_bresp", "mem_posted_landed"):
+                     "m_axi_rresp", "m_axi_bid", "m_axi_bresp", "mem_posted_landed",
+                     "acl_posted_landed"):
             getattr(dut, name).value = 0
 
     # ------------------------------------------------------------- expectations
     def add_events(self, events):
         for event in events:
             event.seq += self.seq_base
-            if event.kind in ("mem", "map", "rec", "spt", "flip", "grp", "mbr"):
+            if event.kind in ("mem", "map", "rec", "spt", "flip", "grp", "mbr", "root", "aclw", "rule"):
                 self.expect[event.kind].append(event)
             if model.is_posted(event):
                 self.unlanded.add(event.seq)
@@ -337,7 +352,9 @@ class UpdEnv:
             "upd_reset_done", "upd_idle", "upd_cpl_event", "upd_halt_event",
             "upd_cpl_wr_error_event", "upd_reset_done_event", "upd_write_waiting",
             "upd_cnt_command", "ecmp_grp_wr_valid", "ecmp_grp_wr_group", "ecmp_mbr_wr_valid",
-            "ecmp_mbr_wr_word", "ecmp_mbr_wr_commit")}
+            "ecmp_mbr_wr_word", "ecmp_mbr_wr_commit", "acl_root_wr_valid", "acl_root_wr_index",
+            "acl_word_wr_valid", "acl_word_wr_level", "acl_word_wr_word", "acl_word_wr_commit",
+            "acl_rule_wr_valid", "acl_rule_wr_addr", "acl_rule_wr_commit")}
         self.halted = out["upd_halted"]
         self.halt_code = out["upd_halt_code"]
         self.halt_opcode = out["upd_halt_opcode"]
@@ -353,7 +370,8 @@ class UpdEnv:
             self.counts["reset_event"] += out["upd_reset_done_event"]
         waiting = (out["upd_tok_valid"] or out["mem_wr_valid"] or out["mem_map_wr_valid"] or
                    out["dir_rec_wr_valid"] or out["dir_flip_wr_valid"] or out["spt_wr_valid"] or
-                   out["ecmp_grp_wr_valid"] or out["ecmp_mbr_wr_valid"])
+                   out["ecmp_grp_wr_valid"] or out["ecmp_mbr_wr_valid"] or out["acl_root_wr_valid"] or
+                   out["acl_word_wr_valid"] or out["acl_rule_wr_valid"])
         if waiting and not out["upd_write_waiting"]:
             raise CheckError(f"cycle {now}: a write or token is pending but upd_write_waiting is low")
 
@@ -598,6 +616,7 @@ class UpdEnv:
                 raise CheckError("flip without a last entry")
 
         self._ecmp(out, now)
+        self._acl(out, now)
 
     def _ecmp(self, out, now):
         """om_ecmp's side: two commit queues of four, and a FIFO of posted member words."""
@@ -636,6 +655,66 @@ class UpdEnv:
             self.member_landings.append((seq, now))
             self.counts["member_landed"] += 1
         dut.ecmp_posted_landed.value = landed
+
+    def _acl_posted(self, queue, now):
+        knobs = self.knobs
+        delay = (self.rng.randint(*knobs.acl_land_slow_delay) if self._rand(knobs.acl_land_slow)
+                 else self.rng.randint(*knobs.acl_land_delay))
+        land = now + delay
+        if queue:
+            land = max(land, queue[-1][0] + 1)
+        return land
+
+    def _acl(self, out, now):
+        """om_acl's side: a commit queue of four per RAM, a FIFO of posted writes per level and for the rules."""
+        dut = self.dut
+        knobs = self.knobs
+        root_ready = 1 if (self._rand(knobs.acl_root_ready) and
+                           len(self.root_commits) < ACL_COMMIT_QUEUE) else 0
+        dut.acl_root_wr_ready.value = root_ready
+        if out["acl_root_wr_valid"] and root_ready:
+            self.root_commits.append(self._take("root", dict(
+                index=out["acl_root_wr_index"], data=int(dut.acl_root_wr_data.value))))
+
+        # the word port is ready by the level of the word on it
+        level = out["acl_word_wr_level"]
+        room = (len(self.aclw_commits[level]) < ACL_COMMIT_QUEUE if out["acl_word_wr_commit"] else
+                len(self.aclw_posted[level]) < ACL_POSTED_FIFO)
+        word_ready = 1 if (self._rand(knobs.acl_word_ready) and room) else 0
+        dut.acl_word_wr_ready.value = word_ready
+        if out["acl_word_wr_valid"] and word_ready:
+            event = self._take("aclw", dict(level=level, word=out["acl_word_wr_word"],
+                                            commit=out["acl_word_wr_commit"],
+                                            data=int(dut.acl_word_wr_data.value)))
+            if event.commit:
+                self.aclw_commits[level].append(event)
+            else:
+                queue = self.aclw_posted[level]
+                queue.append((self._acl_posted(queue, now), event.seq))
+                self.counts["acl_posted"] += 1
+
+        room = (len(self.rule_commits) < ACL_COMMIT_QUEUE if out["acl_rule_wr_commit"] else
+                len(self.rule_posted) < ACL_POSTED_FIFO)
+        rule_ready = 1 if (self._rand(knobs.acl_rule_ready) and room) else 0
+        dut.acl_rule_wr_ready.value = rule_ready
+        if out["acl_rule_wr_valid"] and rule_ready:
+            event = self._take("rule", dict(addr=out["acl_rule_wr_addr"], commit=out["acl_rule_wr_commit"],
+                                            data=int(dut.acl_rule_wr_data.value)))
+            if event.commit:
+                self.rule_commits.append(event)
+            else:
+                self.rule_posted.append((self._acl_posted(self.rule_posted, now), event.seq))
+                self.counts["acl_posted"] += 1
+
+        landed = 0
+        for number, queue in enumerate(self.aclw_posted + [self.rule_posted]):
+            if queue and queue[0][0] <= now:
+                landed |= 1 << number
+                seq = queue.popleft()[1]
+                self.unlanded.discard(seq)
+                self.acl_landings.append((seq, now))
+                self.counts["acl_landed"] += 1
+        dut.acl_posted_landed.value = landed
 
     def _take(self, channel, seen):
         queue = self.expect[channel]
@@ -694,6 +773,12 @@ class UpdEnv:
             queue = self.grp_commits
         elif bit == model.TOK_MEMBER:
             queue = self.mbr_commits
+        elif bit == model.TOK_ACL_ROOT:
+            queue = self.root_commits
+        elif model.TOK_ACL_LEVEL_LSB <= bit < model.TOK_ACL_RULE:
+            queue = self.aclw_commits[bit - model.TOK_ACL_LEVEL_LSB]
+        elif bit == model.TOK_ACL_RULE:
+            queue = self.rule_commits
         else:
             queue = None
             if not last:
@@ -720,10 +805,11 @@ class UpdEnv:
         self.write_data.clear()
         self.write_responses.clear()
         self.b_beat = None
-        for queue in self.posted + self.node_commits:
+        for queue in self.posted + self.node_commits + self.aclw_commits + self.aclw_posted:
             queue.clear()
         for queue in (self.map_queue, self.rec_queue, self.spt_queue, self.flip_queue, self.drains,
-                      self.grp_commits, self.mbr_commits, self.mbr_posted):
+                      self.grp_commits, self.mbr_commits, self.mbr_posted, self.root_commits,
+                      self.rule_commits, self.rule_posted):
             queue.clear()
         self.flip_entries = []
         self.flip_busy = False
@@ -746,6 +832,8 @@ class UpdEnv:
         return (not any(self.posted) and not any(self.node_commits) and not self.map_queue
                 and not self.rec_queue and not self.spt_queue and not self.flip_queue
                 and not self.grp_commits and not self.mbr_commits and not self.mbr_posted
+                and not self.root_commits and not any(self.aclw_commits) and not any(self.aclw_posted)
+                and not self.rule_commits and not self.rule_posted
                 and not self.flip_entries and not self.drains and not self.write_responses
                 and self.b_beat is None)
 

@@ -1,8 +1,9 @@
 """Reference model of the command ring, written from the specification.
 
 The model walks the beats software has posted, applies the command checks in
-the specified order and lists what each command must do: node-word writes,
-commits (each followed by its token), fences and error completions.
+the specified order and lists what each command must do: node-word, member,
+ACL word and rule row writes, commits (each followed by its token), fences and
+error completions.
 """
 
 OP_NODE = 0x01
@@ -13,6 +14,9 @@ OP_FLIP = 0x05
 OP_FENCE = 0x06
 OP_GROUP = 0x07
 OP_MEMBER = 0x08
+OP_ACL_ROOT = 0x09
+OP_ACL_WORDS = 0x0A
+OP_RULES = 0x0B
 
 ERR_NONE = 0
 ERR_OPCODE = 1
@@ -29,6 +33,8 @@ ERR_SLVERR = 11
 ERR_DECERR = 12
 ERR_GROUP = 13
 ERR_MEMBER = 14
+ERR_ROW = 15
+ERR_RULE = 16
 
 RESP_OKAY = 0
 RESP_SLVERR = 2
@@ -44,7 +50,10 @@ TOK_FLIP = 19
 TOK_FENCE = 20
 TOK_GROUP = 21
 TOK_MEMBER = 22
-TOK_MASK_BITS = 23
+TOK_ACL_ROOT = 23
+TOK_ACL_LEVEL_LSB = 24
+TOK_ACL_RULE = 32
+TOK_MASK_BITS = 33
 
 
 def token_members(mask):
@@ -71,6 +80,13 @@ SPT_LEN_MAX = 24
 GROUP_SIZE_MAX = 1024
 MEMBER_PER_BEAT = 4
 MEMBER_WORDS_MAX = 512
+ACL_LEVELS = 8
+ACL_BANKS = 16
+ACL_WORDS_MAX = 1024
+RULE_ROWS_MAX = 8192
+ROW_BITS = 384
+ROOT_RESERVED_LSB = 34
+RULE_LEN_MAX = {0: 32, 1: 128}
 
 
 def field(value, lsb, width):
@@ -78,7 +94,8 @@ def field(value, lsb, width):
 
 
 class Geometry:
-    def __init__(self, tile_bits, word_bits, record_bits, bucket_bits, group_bits, slot_bits):
+    def __init__(self, tile_bits, word_bits, record_bits, bucket_bits, group_bits, slot_bits, acl_word_bits,
+                 acl_row_bits):
         self.tiles = 1 << tile_bits
         self.words = 1 << word_bits
         self.records = 1 << record_bits
@@ -86,10 +103,13 @@ class Geometry:
         self.groups = 1 << group_bits
         self.slots = 1 << slot_bits
         self.member_words = self.slots // 2
+        self.acl_words = 1 << acl_word_bits
+        self.acl_rows = 1 << acl_row_bits
+        self.rules = ACL_BANKS * self.acl_rows
 
 
-SIM_GEOMETRY = Geometry(4, 8, 14, 12, 10, 12)
-PNR_GEOMETRY = Geometry(1, 8, 10, 8, 8, 10)
+SIM_GEOMETRY = Geometry(4, 8, 14, 12, 10, 12, 8, 7)
+PNR_GEOMETRY = Geometry(1, 8, 10, 8, 8, 10, 6, 5)
 
 
 class Target:
@@ -113,6 +133,28 @@ def flip_payload_beats(count):
 
 def member_payload_beats(count):
     return (count + MEMBER_PER_BEAT - 1) // MEMBER_PER_BEAT
+
+
+def rule_payload_beats(count):
+    return (3 * count + 1) // 2
+
+
+def rule_row_beats(row):
+    """Payload beats that hold row number row of a rule row write."""
+    return range(ROW_BITS * row // 256, (ROW_BITS * row + ROW_BITS - 1) // 256 + 1)
+
+
+def rule_row_code(row):
+    """Code of the first failing check of one rule row."""
+    kind = field(row, 382, 2)
+    if kind >= 2 or field(row, 256, 20):
+        return ERR_RESERVED
+    if kind == 1:
+        longest = RULE_LEN_MAX[field(row, 381, 1)]
+        if (field(row, 373, 8) > longest or field(row, 365, 8) > longest or
+                field(row, 324, 16) > field(row, 308, 16) or field(row, 292, 16) > field(row, 276, 16)):
+            return ERR_RULE
+    return ERR_NONE
 
 
 def fetch_code(resp):
@@ -202,6 +244,32 @@ def check_header(header, geometry):
         if first >= geometry.member_words or first + count > geometry.member_words:
             return ERR_MEMBER
         return ERR_NONE
+    if opcode == OP_ACL_ROOT:
+        if field(header, 15, 49) or (header >> 128) or field(header, 64, 64) >> ROOT_RESERVED_LSB:
+            return ERR_RESERVED
+        return ERR_NONE
+    if opcode == OP_ACL_WORDS:
+        if field(header, 9, 3) or field(header, 26, 6) or (header >> 42):
+            return ERR_RESERVED
+        first = field(header, 16, 10)
+        count = field(header, 32, 10) + 1
+        if field(header, 12, 4) >= ACL_LEVELS:
+            return ERR_LEVEL
+        if first >= geometry.acl_words or first + count > geometry.acl_words:
+            return ERR_WORD
+        if field(header, 8, 1) and count != 1:
+            return ERR_COUNT
+        return ERR_NONE
+    if opcode == OP_RULES:
+        if field(header, 9, 3) or field(header, 25, 7) or (header >> 45):
+            return ERR_RESERVED
+        count = field(header, 32, 13) + 1
+        if field(header, 8, 1) and count != 1:
+            return ERR_COUNT
+        row = field(header, 16, 9)
+        if row >= geometry.acl_rows or row * ACL_BANKS + field(header, 12, 4) + count > geometry.rules:
+            return ERR_ROW
+        return ERR_NONE
     return ERR_OPCODE
 
 
@@ -215,6 +283,10 @@ def command_beats(header):
         return 1 + flip_payload_beats(field(header, 8, 6))
     if opcode == OP_MEMBER:
         return 1 + member_payload_beats(field(header, 32, 9) + 1)
+    if opcode == OP_ACL_WORDS:
+        return 1 + field(header, 32, 10) + 1
+    if opcode == OP_RULES:
+        return 1 + rule_payload_beats(field(header, 32, 13) + 1)
     return 1
 
 
@@ -345,6 +417,33 @@ class RingModel:
                     return False
                 self._emit(Event("mbr", word=first + word, commit=commit,
                                  data=field(data, 64 * (word % MEMBER_PER_BEAT), 64)))
+        elif opcode == OP_ACL_ROOT:
+            self._emit(Event("root", index=field(header, 8, 7), data=field(header, 64, 64)))
+        elif opcode == OP_ACL_WORDS:
+            # posted words stream to their level as their beats arrive
+            level = field(header, 12, 3)
+            first = field(header, 16, 10)
+            commit = field(header, 8, 1)
+            for word, (data, beat_resp) in enumerate(payload):
+                if beat_resp != RESP_OKAY:
+                    self._halt(fetch_code(beat_resp), index, OP_ACL_WORDS)
+                    return False
+                self._emit(Event("aclw", level=level, word=first + word, commit=commit, data=data))
+        elif opcode == OP_RULES:
+            # each row is checked as its beats arrive; the rows before a failing one stay written
+            address = field(header, 16, 9) * ACL_BANKS + field(header, 12, 4)
+            commit = field(header, 8, 1)
+            stream_bits = 0
+            for number, (data, _) in enumerate(payload):
+                stream_bits |= data << (256 * number)
+            for row in range(field(header, 32, 13) + 1):
+                failed = [payload[beat][1] for beat in rule_row_beats(row) if payload[beat][1] != RESP_OKAY]
+                data = field(stream_bits, ROW_BITS * row, ROW_BITS)
+                code = fetch_code(failed[0]) if failed else rule_row_code(data)
+                if code != ERR_NONE:
+                    self._halt(code, index, OP_RULES)
+                    return False
+                self._emit(Event("rule", addr=address + row, commit=commit, data=data))
         self.command_positions.append(start)
         self.position = start + length
         self.commands += 1
@@ -404,12 +503,18 @@ def token_of(event):
         return TOK_GROUP
     if event.kind == "mbr":
         return TOK_MEMBER if event.commit else None
+    if event.kind == "root":
+        return TOK_ACL_ROOT
+    if event.kind == "aclw":
+        return TOK_ACL_LEVEL_LSB + event.level if event.commit else None
+    if event.kind == "rule":
+        return TOK_ACL_RULE if event.commit else None
     return TOK_FENCE
 
 
 def is_posted(event):
     """A write that lands in a free word without a token."""
-    return event.kind in ("mem", "mbr") and not event.commit
+    return event.kind in ("mem", "mbr", "aclw", "rule") and not event.commit
 
 
 def completion_of(event):
@@ -493,3 +598,34 @@ def spt_entry(valid, vrf, family, length, prefix, result):
 
 def vdef_entry(valid, result):
     return result | (valid << 20)
+
+
+def acl_root_entry(reference, level, catch_valid=0, catch_rule=0):
+    return reference | (level << 14) | (catch_valid << 17) | (catch_rule << 18)
+
+
+def acl_root_command(acl, family, entry):
+    return [OP_ACL_ROOT | (acl << 8) | (family << 14) | (entry << 64)]
+
+
+def acl_words_command(level, first, words, commit=0):
+    """words: one 256-bit ACL word each, one to a payload beat."""
+    return [OP_ACL_WORDS | (commit << 8) | (level << 12) | (first << 16) | ((len(words) - 1) << 32)] + list(words)
+
+
+def rule_row(kind=1, family=0, src_len=0, dst_len=0, any_proto=1, proto=0, number=0, sport=(0, 0xFFFF),
+             dport=(0, 0xFFFF), src=0, dst=0, reserved=0):
+    return ((kind << 382) | (family << 381) | (src_len << 373) | (dst_len << 365) | (any_proto << 364) |
+            (proto << 356) | (number << 340) | (sport[0] << 324) | (sport[1] << 308) | (dport[0] << 292) |
+            (dport[1] << 276) | (reserved << 256) | (src << 128) | dst)
+
+
+def rule_rows_command(bank, row, rows, commit=0):
+    """rows: one 384-bit rule row each, two to three payload beats."""
+    beats = [OP_RULES | (commit << 8) | (bank << 12) | (row << 16) | ((len(rows) - 1) << 32)]
+    stream_bits = 0
+    for number, data in enumerate(rows):
+        stream_bits |= data << (ROW_BITS * number)
+    for number in range(rule_payload_beats(len(rows))):
+        beats.append(field(stream_bits, 256 * number, 256))
+    return beats
