@@ -24,6 +24,7 @@ SHARES = {
     "om_csr": (["rtl/csr"], 2, 1),
     "om_ecmp": (["rtl/ecmp"], 2, 1),
     "om_top": (["rtl/top"], 2, 1),
+    "om_acl": (["rtl/acl"], 4, 2),
 }
 
 # the shortest test that runs the file, else the unit's
@@ -50,6 +51,8 @@ TESTS = {
     "om_csr": "csr_unit",
     "om_ecmp": "ecmp_unit",
     "om_top": "top_short_prefix",
+    "om_acl": "acl_unit",
+    "rtl/upd/om_upd_acl.v": "upd_unit_acl_stream",
 }
 
 OPERATORS = ("eq_ne", "relational", "logic_and_or", "bit_and_or", "invert_condition", "drop_not",

@@ -25,7 +25,7 @@ MAXIMUM_WAIVERS = 2
 MINIMUM_TIMEOUT = 120
 TIMEOUT_FACTOR = 5
 
-# results that fail the run unless the row is waived and survived
+# results that fail the run unless the row is waived or proved equivalent and survived
 FAILING = {"survived", "unbuilt", "gone", "timeout", "error"}
 
 
@@ -158,6 +158,8 @@ def prove(row, out_root, jobs):
         return False, detail
     make_copy(folder / "gold")
     config = folder / f"{row['id']}.eqy"
+    if not (PROOFS / config.name).is_file():
+        return False, f"no proof {config.name} in dv/mutants/proofs"
     shutil.copy(PROOFS / config.name, config)
     with open(folder / "eqy.log", "w") as log:
         status = subprocess.run(["eqy", "-f", "-j", str(jobs), config.name], cwd=folder, stdout=log,
@@ -211,6 +213,10 @@ def run_jobs(jobs, first, work):
     return failures
 
 
+def proved_equivalent(row):
+    return row["status"].startswith("equivalent")
+
+
 def record(results):
     """Write killed and survived into the status column; rows that did not build or are gone leave."""
     lines = TABLE.read_text().splitlines()
@@ -219,7 +225,10 @@ def record(results):
         if line.startswith("#") or len(fields) != len(COLUMNS) or fields[0] not in results:
             continue
         result, _ = results[fields[0]]
-        # a survivor's note stays until the row is killed or waived
+        # A survivor's note stays until the row is killed or waived. A row proved equivalent keeps its
+        # status even when killed, because that run fails and the proof must be looked at.
+        if fields[-1].startswith("equivalent"):
+            continue
         kept = fields[-1].startswith(("waived", "survived"))
         if result == "killed" or (result == "survived" and not kept):
             lines[index] = "\t".join(fields[:-1] + [result])
@@ -280,9 +289,10 @@ def main():
     results = {}
     proofs = {}
 
-    # a waiver that rests on an equivalence proof holds only while the proof passes
-    proved_rows = [row for row in rows
-                   if row["status"].startswith("waived") and (PROOFS / f"{row['id']}.eqy").is_file()]
+    # A waiver that rests on an equivalence proof holds only while the proof passes. A row proved equivalent
+    # must have its proof, and the proof must pass.
+    proved_rows = [row for row in rows if proved_equivalent(row)
+                   or (row["status"].startswith("waived") and (PROOFS / f"{row['id']}.eqy").is_file())]
 
     def work(job):
         kind, key = job
@@ -333,19 +343,26 @@ def main():
     for row in rows:
         result, detail = results[row["id"]]
         counts[result] += 1
-        waived = row["status"].startswith("waived")
+        equivalent = proved_equivalent(row)
+        accepted = row["status"].startswith("waived") or equivalent
         note = ""
         if row["id"] in proofs:
             proved, proof_detail = proofs[row["id"]]
             note = f" ({proof_detail})"
             if not proved:
-                waived = False
-                note = f" (waiver void: {proof_detail})"
-        if result == "survived" and waived:
+                accepted = False
+                note = f" ({'equivalence' if equivalent else 'waiver'} void: {proof_detail})"
+        elif equivalent:
+            accepted = False
+            note = " (equivalence void: the proof did not run)"
+        if result == "survived" and accepted:
             note = f" ({row['status']})" + note
-        elif result == "killed" and waived:
+        elif result == "killed" and equivalent:
+            note = " (proved equivalent, but killed now)" + note
+        elif result == "killed" and accepted:
             note = " (waived, but killed now)"
-        failing = failing or (result in FAILING and not (result == "survived" and waived))
+        failing = (failing or (result in FAILING and not (result == "survived" and accepted))
+                   or (equivalent and result != "survived"))
         print(f"{row['id']} {result} {row['unit']} {row['file']}:{row['line']} {row['kind']} {row['operator']} "
               f"[{row['test']}]{note}: {detail}")
 
