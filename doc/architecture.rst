@@ -5,7 +5,8 @@ Omegna-LPM is a fixed-latency pipeline. A key enters at the intake, finds its ad
 hash in the directory, and is then looked up by four group engines in lockstep, each walking one hybrid trie-tree
 over eight memory levels. The resolution stage picks the longest answer, and an answer that names a weighted ECMP
 group is resolved to one of the group's members from the key's flow hash. A short-prefix table and a VRF default
-table run beside the directory. Updates arrive as commands from host memory and are written either into memory
+table run beside the directory, and om_acl classifies the keys that ask for it against an ordered five-tuple rule
+list on RAMs of its own, handing the rule number to the resolution stage. Updates arrive as commands from host memory and are written either into memory
 cycles that lookups leave idle (posted writes) or by tokens that travel down the pipeline (commits). The method is
 the two-level scheme of "SHIP: A Scalable High-performance IPv6 Lookup Algorithm that Exploits Prefix
 Characteristics" (Sections IV and V), with the formats of the interface specification.
@@ -13,12 +14,14 @@ Characteristics" (Sections IV and V), with the formats of the interface specific
 .. code-block:: text
 
     keys --> om_kin --> om_dir ------> om_eng 0..3 (8 levels) --> om_res --> results
-               |   ^       |   roots      |  requests ^ data        ^  ^
-               |   |       +-> om_spt ----|-----------|-------------+  | group, member
-               |   |                      v           |                v
-               |   |                   om_mem (8 levels x tiles, ECC)  om_ecmp
-               |   | tokens               ^ posted and commit writes   ^
-               |   +-------- om_upd ------+--> om_dir, om_spt ---------+
+               |   ^       |   roots      |  requests ^ data        ^  ^  ^
+               |   |       +-> om_spt ----|-----------|-------------+  |  | group, member
+               |   |                      v           |                |  v
+               |   |                   om_mem (8 levels x tiles, ECC)  |  om_ecmp
+               |   |                      ^                            | ACL answer
+               +---|----------------------|------> om_acl (root, 8 levels, 16 rule banks)
+               |   | tokens               ^ posted and commit writes
+               |   +-------- om_upd ------+--> om_dir, om_spt, om_ecmp, om_acl
                |                ^ AXI4 master (command and completion rings)
                +------------ om_csr <-- AXI4-Lite; interrupt
 
@@ -59,6 +62,10 @@ credits, the forced-bubble rule and the enables. A key accepted at an edge is in
      - om_ecmp
      - Group RAM address at 50, entry data at 51, member request at 52, member RAM address at 53, member data at
        54, corrected member to om_res in the cycle after 54
+   * - 2 to 54
+     - om_acl
+     - Root read at 2, ACL level *l* read at 7 + 5\ *l*, rule RAM read at 47, compare and bank-order select to 53,
+       answer to om_res in stage 54 (see `ACL classification`_)
 
 The result transfers 56 edges after its key. The key, tag, token fields, the uRPF flags and the mixed flow hash
 travel in one context pipeline in om_top, which every unit taps at its stage; the directory and short-prefix answers
@@ -98,17 +105,22 @@ Units
        queue served by tokens, clearing sweep
    * - om_res
      - Resolution across engines, bin default, short-prefix table and VRF default; poison; the join of a source
-       answer with its destination answer and the uRPF verdict; the ECMP window compare and the member patch;
-       result FIFO
+       answer with its destination answer and the uRPF verdict; the ECMP window compare and the member patch; the
+       merge of the ACL answer; result FIFO
    * - om_ecmp
      - Group and member tables with ECC, commit queues, posted member words, scrubbers and clearing sweep; the
        member slot; the flow hash mixing function
+   * - om_acl
+     - ACL root table, eight ACL levels and the sixteen rule banks with ECC, commit queues, posted queues,
+       scrubbers and clearing sweep; the tree walk (cut extraction, child select, descriptor select), the parallel
+       rule compare, the bank-order select and the catch-all
    * - om_upd
      - Ring fetch, command checks, sequence accounting, token issue, fences, completions, halt, ring reset
    * - om_csr
      - AXI4-Lite registers, interrupt, counters, error log
    * - om_top
-     - The units, the context pipeline with the flow hash mixing, token strobes and delay lines
+     - The units, the context pipeline with the flow hash mixing, the ACL context pipeline, token strobes and delay
+       lines
 
 Common modules sit in ``rtl/common``: the RAM wrappers (behavioral in simulation, ASAP7 macros in synthesis), the
 SECDED (72,64) encoder and decoder, FIFOs, the reset synchronizer and a delay line.
@@ -197,6 +209,124 @@ commit queue in its stage-52 cycle, so a lookup reads its group entry and member
 mask therefore travels on to stage 53, where the fence is drained, and STATUS.PIPE_EMPTY covers every stage up to the
 result FIFO.
 
+ACL classification
+------------------
+
+A forwarding pipe checks every packet against an ordered rule list on its five-tuple, and the first rule that
+matches decides. om_acl classifies each key that asks for it at the full key rate, beside the route lookup and inside
+the same latency, and returns the rule number in the same result. The LPM levels are read in every cycle at full load
+and have no spare read bandwidth, so classification has RAMs of its own: a root table of 128 one-codeword entries
+(one per ACL number and family), eight ACL levels of 2^ACL_WORD_BITS words of 288 bits, and sixteen rule banks of
+2^ACL_ROW_BITS rows of 432 bits (384 data bits in six codewords). At the full size that is 256 KiB of tree and
+384 KiB of rules, 8,192 stored rules. Every ACL RAM is a single-port RAM behind the RAM wrapper.
+
+Each ACL is a decision tree after HiCuts and HyperCuts, the packet-classification trees from which the reference
+document's D-tree leaves come. A node cuts on a slice of one or two fields (1 to 4 bits in all), so it has up to 16
+children, and it holds their 14-bit references in its own word: the 28-bit header and 16 references take 252 of
+the 256 data bits. Equal children share one reference, as in HiCuts' pointer arrays, so no subtree is copied. Leaf
+words pack up to eight leaf descriptors, and a descriptor names a block of 1 to 16 rules, one row across
+consecutive banks. The sixteen banks of a row are read in one cycle and compared in parallel, and because the rules
+of a block sit in list order along the banks, a priority encoder over the bank match bits finds the first match
+without comparing rule numbers. Blocks hold up to 16 rules, not 8, because rules of real lists nest: nine rules that
+all contain one point, none covering a cut region whole, cannot be cut apart and must share one block. A leaf word
+sits at the level after its parent, so a node at level 7 can have no children, and a tree whose root starts at level
+*s* has at most 7 − *s* node levels. The root's start level lets a small tree sit deep, as in the LPM, and leaves
+the shallow levels to the large trees.
+
+The key carries the source address, protocol, ports, ACL number and the CLASSIFY bit. The released pipeline carries
+a source address only as the address of a uRPF key's second slot, so om_kin loads the normalized source, protocol,
+ports, ACL number, family and the classify bit (176 bits) into an ACL context pipeline in om_top for every key,
+from stage 1 to the rule compare in stage 50. The destination address comes from the shared context pipeline. The
+classify bit is the key's CLASSIFY bit and ``ACL_CTRL.ENABLE`` of the stage-0 cycle, and it is 0 in a source half,
+a token and a bubble, so those slots leave every ACL RAM free.
+
+Pipeline. Every classified key reads the rule RAM in the same stage, so a walk that reaches its leaf word above
+level 7 carries its descriptor down the remaining levels, and every key's answer reaches om_res in stage 54 whatever
+its start level. The table gives the cut points, by the stage in whose cycle the work is done; a value computed in
+stage *n* is registered at edge *n* + 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 0
+     - Classify bit from CLASSIFY and ``ACL_CTRL.ENABLE``
+   * - 1
+     - ACL context loaded with the normalized source; root index (family × 64 + ACL number) into the root request
+       register
+   * - 2
+     - Root RAM address, or the root commit of a token
+   * - 3
+     - Root entry data and syndrome
+   * - 4
+     - Corrected root entry and error flag
+   * - 5, 6
+     - Root reference decode, range and kind checks, walk state (reference, level, catch-all) for level 0
+   * - 7 + 5\ *l*
+     - ACL level *l* address, or the level's commit of a token; only a walk whose next word is at level *l* reads
+   * - 8 + 5\ *l*
+     - Word data and syndromes
+   * - 9 + 5\ *l*
+     - Corrected word and error flags
+   * - 10 + 5\ *l*
+     - Node: cut field selection and the two slices, child index; leaf: descriptor select by slot
+   * - 11 + 5\ *l*
+     - Node: reference select from 16 and its checks; leaf: descriptor checks; walk state for level *l* + 1
+   * - 47
+     - Rule RAM address (row to the banks of the block), or the rule commit of a token
+   * - 48
+     - Row data and syndromes of the block's banks
+   * - 49
+     - Corrected rows and error flags
+   * - 50
+     - Field compares per bank: both prefixes under their length masks, four port bounds, protocol, type and family
+   * - 51
+     - Match bit per bank, masked to the block
+   * - 52
+     - Bank-order priority select, error and format flags gathered
+   * - 53
+     - Rule number of the first match, catch-all, ACL status; the answer is registered at edge 54
+   * - 54
+     - om_res merges the ACL answer into the result, which goes to the output register at edge 55
+
+Level 7 is read at 42 and its walk state is ready for the rule request at 47. The select is split over stages 52
+and 53 so that the 16-way priority encoder and the rule number mux each have a cycle of their own, and no stage is
+left spare between the root read and the merge. The prefix compare of stage 50 is a 128-bit masked equality per
+address and bank, 32 of them; the masks are decoded from the lengths in stage 49 beside the correction, so that
+stage 50 holds only the comparison and its AND tree.
+
+Updates. om_upd decodes three commands: write ACL root entry (always a commit), write ACL words (a level, first word
+and count, posted or one committed word) and write rule rows (a first bank and row and a count over rule addresses,
+posted or one committed row). Rule rows come two to three beats, so om_upd assembles each row from a beat and a half
+and checks it (type, reserved bits, lengths against the family, port ranges) before handing it to om_acl. Posted ACL
+words go to a queue per level and posted rows to one queue for the rule RAM, whose head waits for a cycle in which
+its bank is free. Commits go to a commit queue of 4 entries per RAM (the root table, each level and the rule RAM) and
+are written by the token bits ``OM_TOK_ACL_ROOT_BIT`` (23), ``OM_TOK_ACL_LEVEL_LSB`` + *l* (24 to 31) and
+``OM_TOK_ACL_RULE_BIT`` (32) in their read stages, so the token mask grows to 33 bits. The ordering rules of the
+route RAMs hold unchanged: a commit joins a group only when the posted writes before it have landed, and a group goes
+into force whole, so a route change and an ACL change under one token are seen together. The fence drain point stays
+at the member table's read in stage 52, after the rule RAM's read in stage 47.
+
+A committed rule row repairs a row and never changes a rule. The tree's cuts, the rule copies in several blocks and
+the shadowed rules that the builder dropped all depend on a rule's match fields, and a rule stored in several blocks
+cannot change in all of them under one token. Software changes an ACL as it changes a route tree: new blocks, leaf
+words and nodes posted into free rows and words, then a commit of the topmost changed word or of the root entry.
+
+Errors. Every ACL RAM is SECDED per 64 bits, cleared by the power-up sweep, and scrubbed by a scrubber of its own
+under the scrub-age rule; the rule RAM's scrubber walks rule addresses and takes one bank per access. An
+uncorrectable word, a reserved reference or word type, a reference or row past the geometry, or a leaf slot or block
+that overruns its word or the banks makes the ACL status poison, and is logged under RAM numbers 13 (root table),
+14 to 21 (levels) and 22 (rule RAM), never a wrong rule. The error log's RAM field widens to five bits for them and
+its codeword field to three bits for the six codewords of a row; the old four-bit field keeps its place and reads
+15 for an ACL RAM. om_csr holds ``ACL_CTRL``, ``ACL_GEOMETRY`` and counters 19 to 22, and its 23 counters fit the
+counter page (13 to 32).
+
+Geometry. om_top's parameters ``ACL_WORD_BITS`` and ``ACL_ROW_BITS`` set the sizes: 10 and 9 at the full size,
+8 and 7 for simulation (256 words per level, 128 rows per bank) and 6 and 5 for place and route (64 words, 32 rows).
+The formats do not change with the geometry; a smaller size only narrows the legal word and row range, and a
+reference or row past it is a format error. make pnr lays out om_acl as a unit of its own.
+
 Verification
 ------------
 
@@ -213,9 +343,9 @@ low, because a random start can leave the reset high, over random state, until t
 that reaches the end of the run without having seen its reset low reports an error, which fails the test on the
 simulator and on Verilator.
 ``make formal`` proves, at small sizes, the FIFOs' order and occupancy, SECDED correction, the intake's admission and
-credits, the tile scheduling rules and the trie node's child index against a plain reference; the update engine is
-checked to a stated depth. The update-ordering protocol is model-checked in Murphi (``make model``), and runs of the
-superseded rules must find their counterexamples. Line and branch coverage comes from the same tests on Verilator
-(``make coverage``), and the mutant table in ``dv/mutants`` holds deliberate one-line test bugs, each with the test
-that must catch it (``make mutants``).
+credits, the scheduling rules of the memory tiles and of the ACL RAMs and the trie node's child index against a
+plain reference; the update engine is checked to a stated depth. The update-ordering protocol is model-checked in
+Murphi (``make model``), and runs of the superseded rules must find their counterexamples. Line and branch coverage
+comes from the same tests on Verilator (``make coverage``), and the mutant table in ``dv/mutants`` holds deliberate
+one-line test bugs, each with the test that must catch it (``make mutants``).
 The verification document describes each of these checks, their figures and the CI schedule.

@@ -96,7 +96,7 @@ or run that covers each finding, or says that none does yet.
      - high (budget)
      - Sequence-numbered writes; commits wait as tokens, not in the decoder; several targets per command; fetch
        deep enough for a 500-cycle host latency.
-     - ``top_rate75`` (no intake stall at 75% load; node words written at the offered 0.535 per cycle) and
+     - ``top_rate75`` (no intake stall at 75% load; node words landed at 0.509 per cycle) and
        ``upd_unit_fetch_rate`` (fetch at one word every 4 cycles with a 500-cycle host latency).
    * - R-12
      - A nearly full memory had no free runs for copy-on-write of large child blocks.
@@ -172,7 +172,8 @@ or run that covers each finding, or says that none does yet.
        barrier and completions wait in a queue in ring order.
      - ``upd_unit_group_close``, ``upd_unit_fence_no_barrier``, ``upd_unit_cpl_retry``, ``top_fence_no_barrier``,
        ``top_rate75_incremental`` and ``top_rate75_leaf_commits`` (75% load over 20,000 cycles on a 58k table, no
-       intake stall, a node word every 3.1 to 3.2 cycles); the update-ordering models (``make model``).
+       intake stall; with every key classified and an ACL update stream a node word every 5.0 and 5.4 cycles, below
+       the target, see the known issues document); the update-ordering models (``make model``).
    * - R-21
      - Keys offered in every cycle with no update waiting forced no bubble, so the directory, VRF-default and
        busy tile scrubbers never got a slot.
@@ -303,8 +304,9 @@ or run that covers each finding, or says that none does yet.
      - The second slot is a stated reason for ``s_key_tready`` low with its own counter (16). The uRPF rate target
        is defined for a pipe that offers no key in a second slot, and the wait of random arrivals is measured and
        reported.
-     - ``top_urpf_rate75`` (a pipe that offers no key in a second slot: no stall, counters 5, 6, 7 and 16 still, node
-       words at least every 4 cycles), ``top_urpf_rate75_random`` (random arrivals: the wait per key is reported and
+     - ``top_urpf_rate75`` (a pipe that offers no key in a second slot: no stall, counters 5, 6, 7 and 16 still; the
+       node-word rate is below its target with the ACL update stream, see the known issues document),
+       ``top_urpf_rate75_random`` (random arrivals: the wait per key is reported and
        counter 16 equals the testbench's count), ``top_urpf_flow_control``.
    * - R-36
      - A source address with a /32 route whose result the forwarding pipe maps to discard (a source-based
@@ -369,3 +371,55 @@ or run that covers each finding, or says that none does yet.
        member with *w* slots of *n* gets its share *w* / *n* to within *w* / 65,536.
      - ``make model-test`` (all 65,536 mixed values counted per slot for the tested sizes, bound checked exactly);
        the measured member shares over random flow hashes are reported by the ECMP random-table rows.
+   * - R-43
+     - ACL 3 holds rule 5, deny tcp 198.51.100.0/24 any eq 22, and rule 9, permit tcp any any eq 22. A key without
+       uRPF that classifies from source 198.51.100.7, tcp, port 22 should hit rule 5, but the pipeline carried a
+       source only as a uRPF key's second-slot address, so the compare saw a zero source or the next key's address
+       and answered rule 9.
+     - high
+     - The key beat's source bits are read when the key asks for uRPF or classification, and the normalized source,
+       protocol, ports and request of every classified key travel in a context pipeline of their own to the rule
+       compare.
+     - ``top_acl_fields`` (keys with and without uRPF back to back, with different sources, against rules that
+       match on the source alone), ``kin_unit``.
+   * - R-44
+     - Nine tcp/22 rules, four sources (10.1.1.0/24, 10.1.0.0/16, 10.0.0.0/8, any) to 192.0.2.10/32, the same four to
+       192.0.2.0/24 and 10.0.0.0/8 to any, all contain the point 10.1.1.5 to 192.0.2.10 and none covers a cut region
+       whole, so that point's leaf needs nine rules, and blocks of eight refuse the list. A leaf word one level below
+       its node also left a node at level 7 no place for its leaves.
+     - high
+     - Sixteen rule banks and blocks of 1 to 16 rules, read in one cycle; at most 7 - *s* node levels below a root
+       at level *s*; the builder reports each set's largest overlap that cannot be shadowed.
+     - ``top_acl_tree`` (the nine rules through the builder and lookups of that point, a block of sixteen rules over
+       all banks, a tree at full depth with its leaf word at level 7), ``make model-test``
+       (``test_nine_nested_rules_fit_one_block_of_nine``), the overlap figures of ``make fit``.
+   * - R-45
+     - Codes 0 to 12 of the error log's 4-bit RAM field were taken, so an uncorrectable word at ACL level 3 (code 17)
+       read back as 1, a memory level of the route table.
+     - medium
+     - The RAM field is 5 bits (ERRLOG_DATA1 bits 12:8) with codes 0 to 12 kept, bits 3:0 read 15 for an ACL RAM,
+       and the held uncorrectable addresses cover the ten ACL RAMs.
+     - ``top_acl_lookup_errors`` (uncorrectable words at the root, a node, a leaf word at level 7 and a rule row in
+       bank 15, read back from the error log and the held addresses), ``csr_unit``.
+   * - R-46
+     - Rule 10, permit tcp 10.1.1.0/24 any eq 22, shares a leaf with rule 20, deny tcp 10.0.0.0/8 any eq 22, and
+       the leaf for 10.1.2.0/24 holds only rule 20. Rewriting rule 10 in place to 10.1.0.0/16 leaves key 10.1.2.5
+       port 22 with deny where the new list says permit, and a rule stored in two blocks would need two tokens, so
+       keys between them would see a mix that no list version explains.
+     - medium
+     - A committed rule-row write must keep the rule's match fields and number, so it serves to repair a damaged
+       row. A rule changes through new blocks and a commit of the topmost changed word. The block does not check
+       the fields, the reference model does.
+     - ``top_acl_changes`` (rebuilds through new blocks under lookups, row repairs, and the model refusing the
+       same change as a committed row), ``make model-test``
+       (``test_committed_row_that_changes_its_rule_is_refused``).
+   * - R-47
+     - A header of 26 bits and sixteen references of 16 bits (kind 2, word 10, slot 4) take 282 bits, over the 256
+       data bits of a node word.
+     - low
+     - A leaf word holds at most eight descriptors, so a reference is 14 bits (bits 13:10 give the kind, or a leaf
+       and its 3-bit slot), and a node takes 28 + 224 = 252 bits. The include files refuse a field layout that does
+       not fit.
+     - ``top_acl_tree`` (a node with sixteen distinct children over two fields), ``make model-test``
+       (``test_node_word_fits_sixteen_references_of_fourteen_bits``), the elaboration guard in the ACL include
+       file.

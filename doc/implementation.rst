@@ -62,7 +62,7 @@ Place and route
 ``make pnr`` takes the place-and-route geometry of ``om_top`` (two 256-word tiles per level, RAM wrappers on the
 ASAP7 fakeram and fakeregfile macros) through synthesis and the stock OpenROAD flow at 400 MHz. It is timed at the
 slow (WC) and fast (BC) corners with separate minimum and maximum delays on every port. After synthesis this build
-has 819,182 cells, so it is laid out unit by unit from one configuration (``syn/pnr/config.mk``) and the constraints
+has 1,118,312 cells, so it is laid out unit by unit from one configuration (``syn/pnr/config.mk``) and the constraints
 of ``syn/om_top.sdc``. The units are om_kin, om_dir, om_spt, om_eng (one of four engines), om_mem_level (one of
 eight levels), om_res, om_ecmp, om_upd and om_csr. The glue of ``om_top``, and of ``om_mem`` around its levels, is
 not laid out. ``make pnr-UNIT`` runs one unit, and ``make pnr`` runs every unit and then ``make pnr-gate``
@@ -196,9 +196,12 @@ top-level testbench through the ports. It covers the reset and clearing sweep, a
 command ring and closed by a fence and its completion, 7,200 lookups, and sixteen rounds of route changes under
 lookups (about half of all keys with uRPF), each closed by its own fence and completion, and then the counters. A
 quarter of its routes name ECMP groups (24 groups with members, some empty). Each round also moves two groups to new
-slot blocks and rewrites one member word of two others in place. Every result is checked against the reference
-model. The test runs on the simulator's two-state compiled model from a random start, because the four-state
-simulator took over half a second per cycle with the cocotb testbench on this netlist (see ``tools/README.rst``).
+slot blocks and rewrites one member word of two others in place. Three small ACLs (acl- and fw-like IPv4 lists of
+24 and 16 rules and an ipc-like IPv6 list of 16 rules, the last without a catch-all) are loaded through the ring
+after the table, about four fifths of the keys are classified against them, and each round also builds one of them
+again from a new list and links it. Every result, its ACL answer included, is checked against the reference model.
+The test runs on the simulator's two-state compiled model from a random start, because the four-state simulator
+took over half a second per cycle with the cocotb testbench on this netlist (see ``tools/README.rst``).
 Only the reset test therefore starts the netlist from x. A shorter run of the same test (1,800 lookups and four
 rounds) is part of ``make test``, on the RTL at the same geometry (``top_netlist_table_pnr``).
 
@@ -210,11 +213,12 @@ rounds) is part of ``make test``, on the RTL at the same geometry (``top_netlist
      - Figures
    * - Synthesis of ``om_top``
      - done
-     - 819,182 cells, 194 s
+     - 1,118,312 cells, 277 s
    * - Reset test
      - pass
      - every control output known in reset and after it
    * - Table test
      - pass
-     - 18,268 answers checked (12,128 keys, about half of them with uRPF, 3,284 results resolved through ECMP
-       groups and 281 empty-group results) over 24,383 cycles, 116 s with its model build
+     - 18,737 answers checked (12,486 keys, about half of them with uRPF, 3,542 results resolved through ECMP
+       groups and 302 empty-group results) and 9,985 ACL answers (5,219 matches, 4,766 no match, 2,501 keys not
+       classified) over 25,117 cycles, 212 s with its model build

@@ -1,8 +1,8 @@
 Omegna-LPM known issues
 =======================
 
-Tests that fail on the current RTL are listed in ``dv/known_issues.txt`` (none at present). Features not yet built,
-targets not yet measured, and weaknesses found:
+Tests that fail on the current RTL are listed in ``dv/known_issues.txt`` (four rate rows, see below). Features not
+yet built, targets not yet measured, and weaknesses found:
 
 - ``.ci/run`` misses its time targets. Held to two cores (``taskset -c 0,1``) on a clean clone with an empty home
   folder, its run took 127 min (7,604 s) against the target of 100, closing line 170 passed, 0 failed, exit 0 (commit
@@ -13,10 +13,7 @@ targets not yet measured, and weaknesses found:
   (971 s CPU); 15,047 s of CPU time in all, against 16,263 s and 142 min in the earlier measured run (commit
   6e0e5bf). CI's limit is 120 minutes, so a machine with two cores still cannot land a change.
   On 8 cores this tree was not measured. CI's own run of the previous tree (commit e39e57c) took 34 min (2,050 s)
-  against the target of 30. Held to 6 cores (``taskset -c 2-7``) beside other work, the tree with the testbench's
-  Python work cut (commit decf136) took 53 min (3,203 s), closing line 170 passed, 0 failed, exit 0, with 13,504 s
-  of CPU time in all (formal 398 s, test 4,344 s, coverage 6,297 s, mutants 826 s), a tenth less than the two-core
-  run's tree. Spread over 8 cores that is about 28 minutes and over 2 about 113, neither measured.
+  against the target of 30, close to the 2-core run's CPU time spread over 8 cores.
   The run is bound by CPU time on both machines, and by profiles of ``top_rate75`` the simulators, not the testbench,
   take most of it: the simulator's compiled design and run time 78% of the test's CPU time and Python 17%, and on
   Verilator's coverage model the model 80% and Python 17% (a Verilator run of a top-level test takes about one and a
@@ -31,6 +28,25 @@ targets not yet measured, and weaknesses found:
   Running the coverage of those three alone would bring the two-core run to about 85 minutes by these CPU times, but
   it would drop the second run of 76 top-level tests on Verilator, with their checks and assertions, so it is left
   to a decision on what the coverage check must run.
+- In an ACL RAM a cycle that no lookup reads goes unused when an aged scrub read waits for its error event to go out
+  behind a lookup's and the posted-queue head targets the same RAM or bank. The head waits for the aged access,
+  which may not read yet. Nothing is lost, and the posted write is only delayed. The om_acl proof found the case and
+  leaves it out of its free-cycle property, but the bound checker's assertion that a free bank is used
+  (``a_free_bank_used``) fails there. No test in the suite has reached it. Letting the head land while the aged access
+  is held would close it.
+- The acl-like fit target is missed. ``make fit`` stores the 2,040 rules of the eight acl-like lists that stay out of
+  the root entries as 12,428 rules in 811 rows of the rule RAM, against its 512 rows (8,192 rules), a replication of
+  6.09, while the trees take only 710 of the 8,192 ACL words. The builder's lookahead and the sharing of rows between
+  blocks took the figure down from 13,596 rules in 871 rows. Trial builds outside the suite saved at most 2% more in
+  the leaf blocks, with cuts built out from more bit positions (12,775 rules against 12,830) or with a second level of
+  lookahead near the root (12,689). Most copies come from rules that name a source and leave the destination open,
+  which land in every block of the destination cuts beneath them, and from the reverse kind. In a trial, the plain
+  cuts of ACL 0 stored 427 rules instead of 1,272 once its 30 rules of the first kind were left out. One block of 16
+  rules per key and seven node levels of at most four cut bits cannot keep the two kinds apart more cheaply. Blocks
+  that may also hold rules that no key of their region matches, which the ACL images rules of the interface
+  specification do not allow, would still take 9,349 rules in 605 rows with the same trees (``python3 -m omodel.fit
+  --acl-only --shared-blocks`` in ``dv/model``). The fw-like lists are refused, a region of each keeping 17 to 21
+  rules at node depth 7, and the ipc-like lists need 1,007 rows. Both are reported only.
 - A bound checker that ends a run without having seen its reset low fails the test, but the check is made once per
   simulation run, so in a run of several test functions the first reset arms the checkers for all of them.
 - A poisoned source answer is tested from a memory-level word, a bin record, a displacement entry and a VRF default
@@ -52,13 +68,27 @@ targets not yet measured, and weaknesses found:
   has not been placed and routed.
 - The node-word rate has little room beside a member stream, and the block's command handling, not its free
   write slots, sets it. The rate rows now keep the ring fed (up to nine batches in flight, no cycle of the measured
-  window without an unread command), and their node-word figures barely moved (``top_urpf_rate75`` 0.260 against
-  the target of 0.25, the others 0.27 to 0.51). The update engine takes about a cycle per beat plus about 2 cycles
+  window without an unread command), and their node-word figures barely moved (before classification and the ACL
+  stream were added, ``top_urpf_rate75`` 0.260 against the target of 0.25, the others 0.27 to 0.51). The update
+  engine takes about a cycle per beat plus about 2 cycles
   per command, about 4 more for a command with one commit, 7 more with four, and about 19 per fence, the same at
   0% and 75% key load, which predicts the measured batch times; many small node commands therefore hold the rows
   near 0.26 to 0.29. Member and group commands cost command time, not write slots: a trial outside the suite with
   four member changes per batch gave 0.238 node words per cycle, below the target. The rate rows run the member
   stream chosen before any run (two member changes per batch of route updates, eight in ``top_rate75``).
+- Four of the five rate rows miss the node-word target now that every key is classified and one ACL change goes
+  into every batch of their update streams (verification document, section Rate tests). ``top_rate75_incremental``
+  gives 0.200 node words per cycle, ``top_rate75_leaf_commits`` 0.184, ``top_urpf_rate75`` 0.204 and
+  ``top_urpf_rate75_random`` 0.196, where the same rows without classification and the ACL stream gave 0.260 to
+  0.301 on the same RTL. ``top_rate75`` keeps 0.509, and no row stalled its key port. In the four rows the ACL stream
+  offers 0.11 to 0.13 rule rows per cycle (a rule row is 1.5 beats of a command) and about 0.011 ACL words per cycle.
+  The update engine's command handling, not the free cycles of the ACL RAMs, takes the difference. Two trials of
+  ``top_rate75_incremental`` outside the suite gave 0.216 node words per cycle with the same ACL stream and no key
+  classified, so that no lookup read an ACL RAM, and 0.274 with every key classified and no ACL stream. By the cost
+  per beat and per command in the item above, the ACL stream's commands take roughly a fifth of the update engine's
+  cycles, about the drop measured. The ACL stream was chosen before any run and was not made lighter to meet the
+  target.
+  The four rows are listed in ``dv/known_issues.txt``.
 - The scrubbers of om_dir, om_spt and om_ecmp no longer close their unit's commit port for good when scrubbing is
   turned off while an aged access waits (``record_port_after_scrub_turned_off``,
   ``entry_port_after_scrub_turned_off``, ``commit_ports_after_scrub_turned_off`` failed on the earlier RTL), but

@@ -20,8 +20,23 @@ values. The top-level scoreboard checks every result against the versions that c
 key was in flight, and a completion, of a fence or an error, marks the point after which every earlier commit must
 be seen. The Reference model document lists the model's modules and commands.
 
-``make model-test`` runs the model's own tests, among them the group planner's rules and the exact spread bound of
-ECMP groups (section ECMP spread).
+For classification the model holds a versioned brute-force first-match classifier over the rule lists of every
+ACL (``omodel.acl``), from which every expected ACL answer comes, committed under the same version numbers as the
+routes, so a key's route, source and ACL answers must come from one version. A rule-set generator after the method
+of "ClassBench: A Packet Classification Benchmark" (``omodel.aclgen``, with the team's own seed parameters for acl-,
+fw- and ipc-like sets in ``dv/tests/cases/acl_seed_*.json``) derives IPv6 sets from IPv4 ones as the route generator
+does. A builder after HiCuts and HyperCuts (``omodel.aclbuild``) cuts each list into a tree that follows the image
+rules of the interface specification (section ACL images), refuses a list that it cannot fit and says why, and
+software on top of it rebuilds subtrees make-before-break into free words and rows. The builder ranks the cuts of a
+node by their space measure, builds out the best eight with plain cuts below them and keeps the one whose subtrees
+store the fewest rules, and it keeps a tree of plain cuts where that stores fewer. Blocks of one tree share the
+banks of a row where one is a run of the other. Its images are checked against the classifier by a walker, and each
+block against the image rules by a check that works from the image alone, in the model's own tests only.
+
+``make model-test`` runs the model's own tests, among them the group planner's rules, the exact spread bound of
+ECMP groups (section ECMP spread), the ACL classifier's edges, the nine nested rules of one block, the command checks
+of the three ACL commands, the builder against the classifier on generated sets and its blocks against the image
+rules.
 
 Test list
 ---------
@@ -31,7 +46,12 @@ The options set top-level parameters (``NAME=VALUE``), defines, environment vari
 to run, a time-out (900 s unless given) and ``random-init``, which starts every register and memory from values drawn
 from the seed. The geometry of a top-level row is set by its parameters. The top-level rows run the simulation
 geometry, and three of them the place-and-route geometry. The longest rows come first, so that they start first
-under ``make -j``.
+under ``make -j``. The classification rows (``top_acl_*``) cover every field at its edges, trees of one to seven node
+levels, blocks of 1 to 16 rules, every format error and malformed ACL command, uncorrectable words in every ACL RAM,
+scrubbing, a route and an ACL change under one token, reset, and random 29k and 58k tables with acl-, fw- and ipc-like
+sets under update streams. The five rate rows (section Rate tests) classify every key, and the netlist table test
+(``top_netlist_table_pnr``) about four fifths of its keys. Every other top-level row sends its keys unclassified,
+with random protocol, ports and ACL number, and checks each result as such.
 
 ``make test`` runs every row, each in its own folder below ``build/test``, and ``make test-NAME`` runs one. A test
 passes only if the simulator exits with 0 before the time-out and cocotb's results list at least one test case, of
@@ -40,8 +60,9 @@ test even where cocotb reported a pass. A bound checker that reaches the end of 
 low also fails it. Each test leaves a verdict, and the summary prints ``N passed, N failed``.
 
 A test that fails on the current RTL is listed in ``dv/known_issues.txt`` with its reason and stays in the test list.
-A listed test may fail without failing ``make test``, but the summary still counts it as failed. The list is empty
-at present.
+A listed test may fail without failing ``make test``, but the summary still counts it as failed. The list holds four
+of the rate rows, which miss the node-word target with every key classified and an ACL update stream (known issues
+document).
 
 Rate tests
 ----------
@@ -49,14 +70,23 @@ Rate tests
 Five top-level rows measure the rate targets under a continuous update stream. In all five every route names an
 ECMP group, so every hit is resolved, and a stream of member words (posted blocks and committed single words) and
 group commits runs beside the route stream. The member stream was chosen before any run: two member changes per
-batch of route updates, and eight in ``top_rate75``. Software posts batch *n* once the fence of batch *n* - *lag* - 1
-has completed, with one lag shared by the route planner, the group planner and the poster, so no word is reused while
-a key may still read it: 8 (up to nine batches in flight) in the four rows on a 58k table and 1 in ``top_rate75``.
+batch of route updates, and eight in ``top_rate75``. Every key is classified against one of six ACLs, an acl-, fw-
+and ipc-like list in each family of 24 to 48 rules, loaded through the ring before the stream starts. The key's
+destination, and with uRPF its source, is the route key's own, and the rest of its five-tuple lies inside a rule of
+the ACL. The ACL stream was also chosen before any run: one ACL change per batch, the kinds taken in turn. They are a
+tree built again from a new list of the same kind and size and linked by its root entry, the same committed in
+place into the old root node word, and a rule block copied to a free row and linked by its leaf word committed in
+place. Software posts batch *n* once the fence of batch *n* - *lag* - 1 has completed, with one lag shared by the
+route planner, the group planner, the ACL software and the poster, so no word or rule row is reused while a key may
+still read it: 8 (up to nine batches in flight) in the four rows on a 58k table and 1 in ``top_rate75``.
 The measured window opens when the first fence completes and closes while the ring still holds work, and each row
 checks that the command ring held an unread beat in every cycle of it, so the streams offer more than the block
 takes. Each row reports node words landed (counter 9) and offered (posted in the window), member words and group
-commits offered and executed, the ring's occupancy, and intake stalls, against the target of one node-word write
-every 4 cycles; counter 9 is checked against the words posted over the whole run and counter 8 against the commands.
+commits offered and executed, rule rows, ACL words and ACL root commits offered and executed, the ring's occupancy,
+and intake stalls, against the target of one node-word write every 4 cycles. Counter 9 is checked against the words
+posted over the whole run and counter 8 against the commands. No counter counts ACL words or rule rows written, so
+those executed are the ones in the commands that counter 8 counted in the window. Each row also checks that every
+result was classified (counters 0 and 19 agree) and that counters 20 to 22 match the ACL answers received.
 
 .. list-table::
    :header-rows: 1
@@ -103,8 +133,8 @@ given below (``make test``).
      - Members
      - Largest deviation
    * - ``top_rate75_incremental``
-     - 14, in 4 groups
-     - 1.9 (weights 6 and 1 of 7 gave 0.848 and 0.152 against 0.857 and 0.143, over 1,728 results)
+     - 16, in 4 groups
+     - 2.0 (weight 7 of 29 gave 0.263 against 0.241, over 1,524 results)
    * - ``top_ecmp_random_29k``
      - 21
      - 2.2
@@ -208,11 +238,13 @@ mutants. A mutant is killed when its test fails, an assertion fires or the testb
 survivor, a wall-clock time-out, a build error or a run that cannot start fails the target. At most two rows may be
 waived, each with its reason in the status column. A waiver that rests on an equivalence proof
 (``dv/mutants/proofs``) holds only while the proof passes, and ``make mutants`` runs the proof again each time.
+A row whose status begins with ``equivalent`` is proved equivalent by its own eqy proof and is not a waiver. It
+must survive, and its proof must be present and pass on every run, or the target fails.
 
 In the current table 48 rows are drawn: 10 of them over om_ecmp and the lines that ECMP changed in om_res, om_upd and
 om_csr, and 12 over the lines that uRPF, the scrub age and om_csr's counter read map changed. Four rows are
-hand-placed for the posted-write and fence-drain tests. M07 and M36 are waived with an equivalence proof. M20 and
-M28 left the table because ECMP rewrote their lines.
+hand-placed for the posted-write and fence-drain tests. M07 and M36 are waived with an equivalence proof, and M68
+is proved equivalent. M20 and M28 left the table because ECMP rewrote their lines.
 
 Proofs
 ------
@@ -251,12 +283,41 @@ depth, or as not proved. A failed, undecided or timed-out task fails the target.
      - Wider group table, wider member table
      - Table scheduling: every accepted word is written once, in order, to its own word, and a result comes five
        cycles after its lookup
+   * - ``om_acl``
+     - Pipeline at ``ACL_WORD_BITS`` = 2 and ``ACL_ROW_BITS`` = 1; root table; one level of 4 words; rule RAM of
+       16 banks of 2 rows
+     - RAM scheduling: no ACL RAM (the root table, a level or a rule bank) is read and written in one cycle or
+       written twice, a lookup read is never moved or turned into a write, every accepted commit is written once,
+       in its token's cycle, to its own word and in order, every accepted posted write lands once and in order with
+       one landing pulse, a corrected scrub read gets one write-back unless a write to the word drops it and never
+       one over a newer write, a free RAM or bank goes to the posted head or the scrub access that waits for it
+       (except while an aged scrub read waits behind a lookup's event, see the known issues), and a waiting scrub
+       access is made by the ninth free cycle of its RAM or bank.
+       Pipeline: the read slots of every ACL RAM are exactly the slots of the classified keys, the clearing sweep
+       ends once and before any key or scrub access, a token never meets a read or the sweep, and the word port
+       reaches the addressed level alone
    * - ``om_upd``
      - One, bounded to depth 24
      - Update ordering, including the two ECMP commands: every commit handed to a unit goes into force by a token
        and none twice, a node command's commits go into force in one token, a group commit waits for the member
        words posted before it, a completion is written only after its fence has drained, and ECMP writes stay
        inside the geometry
+
+The ``om_acl`` proof is split at the table. Its pipeline task takes om_acl whole and proves its properties by
+k-induction of depth 8. The tokens are free there, but a token may only take a slot in which no key entered at the key
+port, so the task shows that a commit never meets a lookup read. The root, level and rules tasks each take one
+om_acl_table with the parameters that om_acl gives it at that geometry and prove the scheduling unbounded (abc pdr).
+They assume the rules that the pipeline task proves (a token never meets a read, and the clearing sweep ends once
+after reset, before any read, token or scrub access) and the update engine's rule that a token claims a commit already
+handed over.
+
+In every task the RAM is a stand-in with free read data. The proof script also makes free the walk state that the root
+table and the levels pass on and the ready of each table's write port in the pipeline task, and the error flags of
+every codeword in the table tasks, so the proof holds for every table content, walk and error. The scrub interval is
+limited to 0 to 3 cycles. A cycle counts as free for a scrub access when no lookup reads its RAM or bank and no scrub
+event waits behind a lookup's, and the ninth such cycle is the *K* of 9 that the interface specification gives for the
+ACL RAMs (section Scrubbing). The four tasks took 119 s of CPU time in all under ``make formal`` (pipeline 26 s, root
+5 s, level 15 s, rules 73 s).
 
 Protocol models
 ---------------
@@ -274,7 +335,42 @@ Fit check
 ``make fit`` builds the team's 256k-prefix synthetic IPv6 table with 64k IPv4 prefixes at the full geometry in the
 reference model and reports the bytes per prefix. Bytes count data bits only: 32 per tile word in use, 24 per bin
 record, 8 per displacement codeword of a bucket in use in each bank, and 8 per valid VRF default or short-prefix
-entry. The target fails unless the table fits the memory within the target of 14 bytes per prefix.
+entry. It also builds the acl-like target of the requirements' later work, 1,536 IPv4 and 512 IPv6 rules over eight
+ACLs, at the full geometry and reports words per level, stored rules, the replication and the largest overlap that
+cannot be shadowed, with the fw- and ipc-like sets of the same sizes. The target fails unless the table fits the
+memory within the target of 14 bytes per prefix and the acl-like sets fit.
+
+The route table takes 11.90 bytes per prefix and fits. The ACL sets, measured by ``make fit``, give the figures
+below against 512 rows of 16 rules and eight levels of 1,024 words. The acl-like sets miss their target (see the
+known issues), so ``make fit`` fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sets
+     - Rules stored (in leaf blocks)
+     - Rows
+     - Replication
+     - ACL words (fullest level)
+     - Result
+   * - acl-like, the target
+     - 12,428 (12,830)
+     - 811
+     - 6.09
+     - 710 (181)
+     - Does not fit
+   * - fw-like
+     - None
+     - None
+     - None
+     - None
+     - Refused, a region of each list keeps 17 to 21 rules at node depth 7
+   * - ipc-like
+     - 13,996 (14,257)
+     - 1,007
+     - 6.85
+     - 774 (203)
+     - Does not fit
 
 CI schedule
 -----------

@@ -99,24 +99,24 @@ tests, and `tools/README.rst` names the tool and version behind each step.
 | --- | --- | --- | --- |
 | Key-to-result latency | at most 56 cycles, one value | 56 cycles for every result checked, with and without uRPF, resolved through an ECMP group or not, the value that GEOMETRY gives | `make test` (every top-level test) |
 | Bytes per prefix, 256k IPv6 + 64k IPv4 at full geometry | at most 14 | 11.90 | `make fit` |
-| No intake stall at 75% offered load with updates, and node-word writes, mostly posted stream. In this row and the four below every route names an ECMP group and member and group updates run beside the routes (verification document, section Rate tests) | none; at least one every 4 cycles | none; 0.509 node words per cycle landed, 0.471 offered in the window, the command ring never without an unread command; member words 0.058 per cycle executed, 5.57 group commits per 1,000 cycles; 6,267 of 6,267 hits resolved | `make test` (`top_rate75`) |
-| The same on a 58k table over 20,000 cycles, with the builder's incremental stream | none; at least one every 4 cycles | none; 0.286 node words per cycle landed, 0.276 offered, ring never empty, up to 9 batches in flight; member words 0.057 per cycle, 4.40 group commits per 1,000 cycles | `make test` (`top_rate75_incremental`) |
-| The same, in-place leaf commits alone over levels and engines | none; at least one every 4 cycles | none; 0.271 node words per cycle landed and offered, ring never empty; member words 0.053 per cycle, 4.00 group commits per 1,000 cycles | `make test` (`top_rate75_leaf_commits`) |
-| With uRPF on every key, 75% slot load (37.5% of cycles offer a key), incremental stream on a 58k table, from a pipe that offers no key in a second slot | no intake stall; at least one node-word write every 4 cycles | none (counters 5, 6, 7 and 16 still); 0.260 node words per cycle landed, 0.250 offered, ring never empty; member words 0.058 per cycle, 4.75 group commits per 1,000 cycles (see the known issues) | `make test` (`top_urpf_rate75`) |
-| The same with random arrivals that ignore the second slot: wait per key from first offer to transfer | measured, no target | mean 0.383 cycles, maximum 1 (all in second slots); no stall; 0.287 node words per cycle landed, 0.276 offered; member words 0.063 per cycle | `make test` (`top_urpf_rate75_random`) |
-| Spread of a weighted group: each member's share of random flow hashes against its weight | two slots of a group receive numbers of mixed hash values that differ by at most one (checked over all 65,536 values); shares from traffic reported | the bound holds exactly for every size checked (verification document, section ECMP spread); from traffic, the largest deviation of a member's share from its weight is 1.9 standard errors over 14 members of 4 groups, 2.2 over 21 members and 0.9 over 8 members | `make model-test`, `make test` (`top_rate75_incremental`, `top_ecmp_random_29k`, `top_ecmp_random_58k`) |
+| No intake stall at 75% offered load with updates, and node-word writes, mostly posted stream. In this row and the four below every route names an ECMP group, every key is classified against one of six ACLs, and member, group and ACL updates run beside the routes (verification document, section Rate tests) | none; at least one every 4 cycles | none; 0.509 node words per cycle landed, 0.473 offered in the window, the command ring never without an unread command; member words 0.038 per cycle executed, 4.00 group commits per 1,000 cycles; rule rows 0.029 and ACL words 0.0026 per cycle executed, 0.29 ACL root commits per 1,000 cycles; 6,609 of 6,609 hits resolved, 8,065 of 8,065 keys classified | `make test-top_rate75` |
+| The same on a 58k table over 20,000 cycles, with the builder's incremental stream | none; at least one every 4 cycles | no stall; not met: 0.200 node words per cycle landed, 0.196 offered, ring never empty, up to 9 batches in flight; member words 0.036 per cycle, 2.80 group commits per 1,000 cycles; rule rows 0.116 and ACL words 0.011 per cycle executed, 1.45 ACL root commits per 1,000 cycles (see the known issues) | `make test-top_rate75_incremental` |
+| The same, in-place leaf commits alone over levels and engines | none; at least one every 4 cycles | no stall; not met: 0.184 node words per cycle landed and offered, ring never empty; member words 0.037 per cycle, 3.05 group commits per 1,000 cycles; rule rows 0.119 and ACL words 0.011 per cycle executed, 1.30 ACL root commits per 1,000 cycles (see the known issues) | `make test-top_rate75_leaf_commits` |
+| With uRPF on every key, 75% slot load (37.5% of cycles offer a key), incremental stream on a 58k table, from a pipe that offers no key in a second slot | no intake stall; at least one node-word write every 4 cycles | no stall (counters 5, 6, 7 and 16 still); not met: 0.204 node words per cycle landed and offered, ring never empty; member words 0.043 per cycle, 3.75 group commits per 1,000 cycles; rule rows 0.126 and ACL words 0.011 per cycle executed, 1.50 ACL root commits per 1,000 cycles (see the known issues) | `make test-top_urpf_rate75` |
+| The same with random arrivals that ignore the second slot: wait per key from first offer to transfer | measured, no target | mean 0.393 cycles, maximum 1 (all in second slots); no stall; 0.196 node words per cycle landed, below the target of the rows above, 0.189 offered; member words 0.031 per cycle; rule rows 0.135 and ACL words 0.012 per cycle executed (see the known issues) | `make test-top_urpf_rate75_random` |
+| Spread of a weighted group: each member's share of random flow hashes against its weight | two slots of a group receive numbers of mixed hash values that differ by at most one (checked over all 65,536 values); shares from traffic reported | the bound holds exactly for every size checked (verification document, section ECMP spread); from traffic, the largest deviation of a member's share from its weight is 2.0 standard errors over 16 members of 4 groups, 2.2 over 21 members and 0.9 over 8 members | `make model-test`, `make test` (`top_rate75_incremental`, `top_ecmp_random_29k`, `top_ecmp_random_58k`) |
 | Each tile gets a write slot at 75% load and above | at least once every 64 cycles | while anything waits no run of lookup slots is longer than BUBBLE (63 after reset), with or without uRPF; keys without uRPF see the bubble after 62 | `make test` (`kin_unit`, `top_urpf_pairs_meet`, `top_latency`), `make formal` (om_kin) |
 | A memory level's scrub pass beside a steady posted stream to one tile at 75% load, with a planted single-bit error in that tile | within the specification's bound with updates waiting (1,361,528 cycles at BUBBLE 63), error corrected; no stall and a node word every 4 cycles | first pass in 7,051 cycles, error corrected; no stall; 0.387 node words per cycle | `make test` (`top_scrub_posted_stream`) |
 | `.ci/run` on a clean clone with an empty home folder, held to 2 cores (`taskset -c 0,1`) | at most 100 minutes | not met: 127 min (7,604 s), closing line 170 passed, 0 failed, exit 0 (commit 181e36f, before the testbench's Python work was cut); formal 0 to 6 min (355 s CPU); test 15 to 89 min (4,747 s CPU); lint-format 17 to 17 min (1 s CPU); lint-full 20 to 21 min (79 s CPU); lint-sim 22 to 23 min (81 s CPU); lint-pnr 23 to 25 min (75 s CPU); elab 25 to 25 min (3 s CPU); model-test 25 to 27 min (109 s CPU); cover 91 to 91 min; coverage 27 to 127 min (7,143 s CPU, with all model builds but the two of om_top); mutants 91 to 107 min (971 s CPU); 15,047 s of CPU time in all (see the known issues) | `.ci/run` |
-| The same on 8 cores | at most 30 minutes | not measured on 8 cores for this tree; CI's own run of the previous tree (commit e39e57c) took 34 min (2,050 s). Held to 6 cores (`taskset -c 2-7`) beside other work, with the testbench's Python work cut (commit decf136): 53 min (3,203 s), closing line 170 passed, 0 failed, exit 0; formal 0 to 16 min (398 s CPU); test 0 to 39 min (4,344 s CPU); lint-format 0 to 0 min (1 s CPU); lint-full 0 to 5 min (77 s CPU); lint-sim 4 to 6 min (68 s CPU); lint-pnr 6 to 9 min (61 s CPU); elab 9 to 9 min (2 s CPU); model-test 9 to 13 min (83 s CPU); cover 39 to 39 min; coverage 15 to 53 min (6,297 s CPU); mutants 39 to 48 min (826 s CPU); 13,504 s of CPU time in all (see the known issues) | `.ci/run` |
+| The same on 8 cores | at most 30 minutes | not measured on 8 cores for this tree; CI's own run of the previous tree (commit e39e57c) took 34 min (2,050 s), which by the CPU times of the 2-core run is about what 8 cores give (see the known issues) | `.ci/run` |
 | Test-plan cover points | none at zero | 145 points (14 of them for uRPF verdicts and source answers, 23 for ECMP), none at zero | `make cover` |
-| Proofs | proved, or bounded with the depth stated | 12 proved (two of om_ecmp's table scheduling); the update engine, with the two ECMP commands, bounded to depth 24 | `make formal` |
+| Proofs | proved, or bounded with the depth stated | 16 proved (two of om_ecmp's table scheduling, four of om_acl's RAM scheduling); the update engine, with the two ECMP commands, bounded to depth 24 | `make formal` |
 | Worst setup slack, full geometry, ASAP7 slow corner, 400 MHz | not negative | +141 ps by ideal clocks before buffering; +129 ps by the synthesis tool's layout estimate (see the known issues) | `make synth` |
 | Cells after synthesis, full geometry | — | 1,069,927 | `make synth` |
 | Line and branch coverage per unit | at least 90% of lines and of branches | 99.7% to 100% of lines and 98.5% to 100% of branches in every unit, om_ecmp 100% of both, with no waiver (verification document, section Line and branch coverage) | `make coverage` |
 | Mutants (deliberate test bugs, `dv/mutants`) | every row killed, at most two waived with a proof | 52 killed (48 drawn, 4 hand-placed), 2 waived with an equivalence proof (M07, M36), see the verification document, section Mutants | `make mutants` |
 | Layout at the place-and-route geometry, per unit: setup WNS at WC, hold WNS at BC, router DRC, unrouted nets and wiring faults | no negative slack, no violation, every net routed | met in every unit (setup from +492 ps in om_spt, hold from +17.2 ps in om_eng, 0 violations, 0 unrouted nets, 0 wiring faults; implementation document, section Place and route) | `make pnr` |
-| Synthesized netlist of `om_top` at the place-and-route geometry: reset from x, and one top-level test | every control output known after reset; the test passes | both pass; the table test checked 18,268 answers (12,128 keys) over 24,383 cycles, 116 s with its model build; synthesis 194 s, 819,182 cells | `make pnr-gate` |
+| Synthesized netlist of `om_top` at the place-and-route geometry: reset from x, and one top-level test | every control output known after reset; the test passes | both pass; the table test checked 18,737 answers and 9,985 ACL answers (12,486 keys, about four fifths classified) over 25,117 cycles, 212 s with its model build; synthesis 277 s, 1,118,312 cells | `make pnr-gate` |
 
 ## Known issues
 
