@@ -7,28 +7,32 @@ memory. Software updates the table without stopping lookups by posting commands 
 follows "SHIP: A Scalable High-performance IPv6 Lookup Algorithm that Exploits Prefix Characteristics" (Sections IV
 and V). A key may also ask for a lookup of its source address, for a loose unicast reverse-path-forwarding (uRPF)
 check, at half the lookup rate. A route may name a weighted ECMP group, and the block then returns one member's result
-index, chosen from a flow hash that the key carries.
+index, chosen from a flow hash that the key carries. A key may also be classified against an ordered five-tuple rule
+list (ACL), and the result then carries the number of the first rule that matches.
 
-This is release 1.2: release 1.1 with weighted ECMP member resolution. Every target of the requirements is met by the
-figures under Measured results, each with the make target that measured it, and the known issues list the weaknesses
-that remain.
+This is release 1.2 with five-tuple ACL classification added as work in progress. Classification is built, wired
+into `om_top` and tested at the unit and top level, and its figures stand under Measured results. Targets that the
+tree does not yet meet with classification and an ACL update stream (the node-word rate of four rate rows, the
+two-core CI time and the fit of some rule sets) are given there and in the known issues, each with its figure and
+cause.
 
 ```
  keys --> om_kin --> om_dir ------> om_eng 0..3 (8 levels) --> om_res <--> om_ecmp
-  AXI4-S     |  ^       |   roots      | requests ^ words        ^   |      (groups, members)
-             |  |       +-> om_spt ----|----------|--------------+   +--> results, AXI4-S
-             |  |                      v          |
-             |  | tokens            om_mem (8 levels x tiles, ECC, scrub)
-             |  |                      ^ posted and commit writes
-             |  +------- om_upd -------+--> om_dir, om_spt, om_ecmp
-             |              ^ AXI4 master: command and completion rings
-             +---------- om_csr <-- AXI4-Lite; irq
+  AXI4-S  |  |  ^       |   roots      | requests ^ words        ^ ^ |      (groups, members)
+          |  |  |       +-> om_spt ----|----------|--------------+ | +--> results, AXI4-S
+          |  |  |                      v          |                |
+          |  |  | tokens            om_mem (8 levels x tiles, ECC, scrub)
+          |  |  |                      ^ posted and commit writes  |
+          |  |  +------- om_upd -------+--> om_dir, om_spt, om_ecmp, om_acl
+          |  |              ^ AXI4 master: command and completion rings
+          |  +---------- om_csr <-- AXI4-Lite; irq                 |
+          +--> classify context --> om_acl (root, 8 levels, rules) +
 ```
 
 ## Features
 
 - One lookup per clock, no stall inside the pipeline, and one latency of 56 cycles for every key and table, with or
-  without uRPF or an ECMP group.
+  without uRPF, an ECMP group or classification.
 - IPv4 and IPv6 keys with a 12-bit VRF, and a bin width per family from 8 to 24 bits.
 - A perfect-hash directory with two displacement banks and 16,384 bin records, a 256-entry short-prefix table and
   8,192 VRF defaults.
@@ -45,6 +49,13 @@ that remain.
   its number of slots. Empty groups are reported as such. Group entries are written as commits and member words are
   posted or committed one word at a time, so a group changes make-before-break or one member at a time without a mixed
   state.
+- Five-tuple ACL classification. A key with its CLASSIFY bit set is checked against one of 64 rule lists per family
+  on its source and destination address, protocol and ports, and the result carries an ACL status (match, no match,
+  poison) and the first matching rule's 16-bit number, at the same latency. Each list is a decision tree after
+  HiCuts and HyperCuts in om_acl: a 128-entry root table, eight levels of 1,024 words and sixteen rule banks read in
+  one cycle, so blocks of up to 16 rules are compared in parallel. Root entries, tree words and rule rows are updated
+  through the command ring under the same tokens as the routes, so a route change and an ACL change committed
+  together are seen together.
 - Hitless updates from a command ring. Posted writes land in idle memory cycles, and commits go into force in groups
   that one token carries, so every lookup answers from exactly one version. A node command's commit targets (up to
   four, at distinct levels) go into force together, or not at all if the command is cut. Fence completions are written
@@ -54,12 +65,13 @@ that remain.
   full load and under a steady update stream to its tile or RAM. An error log holds an uncorrectable address per RAM,
   with counters and an interrupt.
 - Geometries selected by parameters of `om_top`: full (16 tiles of 1,024 words per level, 4,096 groups, 16,384 member
-  slots), simulation (16 tiles of 256 words, 1,024 groups, 4,096 slots) and place-and-route (2 tiles of 256 words, 256
-  groups, 1,024 slots).
+  slots, eight ACL levels of 1,024 words, sixteen rule banks of 1,024 rows), simulation (16 tiles of 256 words, 1,024
+  groups, 4,096 slots, ACL levels of 256 words, rule banks of 128 rows) and place-and-route (2 tiles of 256 words, 256
+  groups, 1,024 slots, ACL levels of 64 words, rule banks of 32 rows).
 
 ## Key and result
 
-The key is one 304-bit beat and the result one 96-bit beat. The interface specification, section Key and result
+The key is one 352-bit beat and the result one 112-bit beat. The interface specification, section Key and result
 packing, gives every field and rule.
 
 | Stream | Bits | Field |
@@ -70,6 +82,8 @@ packing, gives every field and rule.
 | key | 157, 158 | uRPF request, allow the VRF default |
 | key | 287:160 | source address |
 | key | 303:288 | flow hash |
+| key | 311:304, 327:312, 343:328 | protocol, source port, destination port |
+| key | 349:344, 350 | ACL number, classify request |
 | result | 19:0 | result index (the member's when resolved) |
 | result | 27:20 | matched length |
 | result | 29:28 | status: miss, hit, poison, empty group |
@@ -77,6 +91,8 @@ packing, gives every field and rule.
 | result | 47:32 | tag |
 | result | 79:48 | source index, length and status, uRPF verdict |
 | result | 91:80 | ECMP group number |
+| result | 93:92 | ACL status: not classified, match, no match, poison |
+| result | 111:96 | rule number |
 
 ## Building and testing
 
