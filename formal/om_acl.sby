@@ -41,6 +41,7 @@ om_fifo.v rtl/common/om_fifo.v
 om_secded_enc72.v rtl/common/om_secded_enc72.v
 om_secded_dec72.v rtl/common/om_secded_dec72.v
 om_dir_scrub.v rtl/dir/om_dir_scrub.v
+om_acl_queue.v rtl/acl/om_acl_queue.v
 om_acl_table.v rtl/acl/om_acl_table.v
 om_acl_level.v rtl/acl/om_acl_level.v
 om_acl_rules.v rtl/acl/om_acl_rules.v
@@ -54,6 +55,7 @@ om_fifo.v
 om_secded_enc72.v
 om_secded_dec72.v
 om_dir_scrub.v
+om_acl_queue.v
 om_acl_table.v
 om_ram_sp_free.sv
 om_acl_table_formal.sv
@@ -64,6 +66,7 @@ om_fifo.v
 om_secded_enc72.v
 om_secded_dec72.v
 om_dir_scrub.v
+om_acl_queue.v
 om_acl_table.v
 om_acl_level.v
 om_acl_rules.v
