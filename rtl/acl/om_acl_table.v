@@ -271,12 +271,26 @@ module om_acl_table #(
   // grant, which made the scan counter's enable miss the clock at the rule table's 16 banks.
   wire table_scrub_bank_commit;
   wire table_scrub_bank_posted;
+  wire table_scrub_bank_read;
+  wire table_scrub_bank_taken;
+
+  // the scrub access's own bank, indexed only where there are banks
+  generate
+    if (BANK_BITS > 0) begin : g_scrub_bank_use
+      assign table_scrub_bank_read = table_read[table_scrub_bank];
+      assign table_scrub_bank_taken = table_posted_bank_land[table_scrub_bank] ||
+                                      table_commit_here[table_scrub_bank];
+    end else begin : g_scrub_word_use
+      assign table_scrub_bank_read  = table_read[0];
+      assign table_scrub_bank_taken = table_posted_bank_land[0] || table_commit_here[0];
+    end
+  endgenerate
 
   assign table_scrub_bank_commit = table_commit_write && (table_commit_bank == table_scrub_bank);
   assign table_scrub_bank_posted = table_posted_valid && !table_scrub_aged &&
                                    (table_posted_bank == table_scrub_bank);
   assign table_scrub_grant = table_scrub_allowed && !table_sweep_en && !table_scrub_bank_commit &&
-                             !table_scrub_bank_posted && !table_read[table_scrub_bank];
+                             !table_scrub_bank_posted && !table_scrub_bank_read;
 
   // scrub age, free cycles of the access's bank that updates took from it
   reg  [OM_SCRUB_AGE_BITS-1:0] table_scrub_age_q;
@@ -285,8 +299,7 @@ module om_acl_table #(
   // An access that is no longer due, because scrubbing was turned off, holds back nothing.
   assign table_scrub_aged = table_scrub_req &&
                             (table_scrub_age_q == OM_SCRUB_AGE[OM_SCRUB_AGE_BITS-1:0]);
-  assign table_scrub_passed = table_scrub_req && !table_scrub_aged &&
-      (table_posted_bank_land[table_scrub_bank] || table_commit_here[table_scrub_bank]);
+  assign table_scrub_passed = table_scrub_req && !table_scrub_aged && table_scrub_bank_taken;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) table_scrub_age_q <= {OM_SCRUB_AGE_BITS{1'b0}};
@@ -415,9 +428,18 @@ module om_acl_table #(
 
   // scrub result, from the bank that the scrubber read
   assign table_scrub_result = table_scrub_read_q2;
-  assign table_scrub_single = |table_single[CODEWORDS*table_scrub_read_bank+:CODEWORDS];
-  assign table_scrub_double = |table_double[CODEWORDS*table_scrub_read_bank+:CODEWORDS];
-  assign table_scrub_data   = table_rd_data[DATA_BITS*table_scrub_read_bank+:DATA_BITS];
+
+  generate
+    if (BANK_BITS > 0) begin : g_scrub_bank
+      assign table_scrub_single = |table_single[CODEWORDS*table_scrub_read_bank+:CODEWORDS];
+      assign table_scrub_double = |table_double[CODEWORDS*table_scrub_read_bank+:CODEWORDS];
+      assign table_scrub_data   = table_rd_data[DATA_BITS*table_scrub_read_bank+:DATA_BITS];
+    end else begin : g_scrub_word
+      assign table_scrub_single = |table_single;
+      assign table_scrub_double = |table_double;
+      assign table_scrub_data   = table_rd_data;
+    end
+  endgenerate
 
   // Error pick: the lowest bank with an error, and in it the lowest uncorrectable codeword, else
   // the lowest corrected one. Each bank and codeword is tested against a mask of those below it
