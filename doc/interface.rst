@@ -1507,6 +1507,11 @@ Requests that meet
        cycle
      - The commit writes. The posted write and the scrub access use a later free cycle. In the rule RAM this holds for
        the committed row's bank; the other banks stay free for posted rows and scrubbing.
+   * - An aged scrub read on an ACL level or rule bank that waits for its error event to go out behind a key's
+       event, and the posted write at the head of that RAM's queue to the same level or bank, in a cycle in which no
+       key reads it and no commit writes it
+     - The posted write lands, because the read cannot be made before its event has gone out. The read is made in
+       the first free cycle after that, and the posted head waits for it.
    * - ACL root, word and row commits against keys in flight
      - Each RAM is written in the token's own slot at its read stage, so a key before the token reads the old root
        entry, words and rows and a key after it the new ones. A key never reads parts of two versions of an ACL.
@@ -2148,7 +2153,9 @@ lookup reads the table and no commit writes it; in the member table the posted-q
 the block takes no further commit into the table's commit queue of 4 entries while the access waits. An aged access
 in an ACL RAM behaves in the same way: it takes the next cycle in which no lookup reads its level, table or bank and
 no commit writes it, the posted-queue head of an ACL level or the rule RAM waits, and the block takes no further
-commit into that RAM's commit queue of 4 entries while the access waits. The displacement scrubber has no count, because no flip entry is
+commit into that RAM's commit queue of 4 entries while the access waits. An aged read whose previous read's event
+still waits behind a lookup's cannot be made, so meanwhile the posted-queue head of its level or bank takes the free
+cycles. These landings are not counted. The displacement scrubber has no count, because no flip entry is
 written and no lookup reads the RAM in the cycle of a flip's toggle token.
 
 With updates waiting the bounds below hold, under the assumptions above and, in a memory level, with no commit to

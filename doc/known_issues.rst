@@ -28,12 +28,6 @@ yet built, targets not yet measured, and weaknesses found:
   Running the coverage of those three alone would bring the two-core run to about 85 minutes by these CPU times, but
   it would drop the second run of 76 top-level tests on Verilator, with their checks and assertions, so it is left
   to a decision on what the coverage check must run.
-- In an ACL RAM a cycle that no lookup reads goes unused when an aged scrub read waits for its error event to go out
-  behind a lookup's and the posted-queue head targets the same RAM or bank. The head waits for the aged access,
-  which may not read yet. Nothing is lost, and the posted write is only delayed. The om_acl proof found the case and
-  leaves it out of its free-cycle property, but the bound checker's assertion that a free bank is used
-  (``a_free_bank_used``) fails there. No test in the suite has reached it. Letting the head land while the aged access
-  is held would close it.
 - The acl-like fit target is missed. ``make fit`` stores the 2,040 rules of the eight acl-like lists that stay out of
   the root entries as 12,428 rules in 811 rows of the rule RAM, against its 512 rows (8,192 rules), a replication of
   6.09, while the trees take only 710 of the 8,192 ACL words. The builder's lookahead and the sharing of rows between

@@ -281,17 +281,16 @@ module om_acl_table_checks #(
   // free cycles that updates took from a waiting scrub access, and the free cycles it waited
   wire [BANK_BITS:0] scrub_bank = bank_of(table_scrub_req_addr);
   wire [BANKS-1:0] scrub_bank_hot = BANKS'(1) << scrub_bank;
-  wire scrub_bank_taken = ((table_posted_bank_land | table_commit_here) & scrub_bank_hot) != '0;
+  wire scrub_read_held = table_scrub_held_q && !table_scrub_write;
+  wire scrub_bank_taken = ((table_posted_bank_land & scrub_bank_hot) != '0 &&
+                           !(table_scrub_aged && scrub_read_held)) ||
+      (table_commit_here & scrub_bank_hot) != '0;
   wire scrub_bank_free = (table_read & scrub_bank_hot) == '0 && !table_sweep_en &&
       !(table_scrub_held_q && !table_scrub_write);
 
-  // banks that the posted head and a scrub access free to go wait for, and that of a held aged read
+  // banks that the posted head and a scrub access free to go wait for
   wire [BANKS-1:0] posted_hot = table_posted_valid ? BANKS'(1) << bank_of(table_posted_addr) : '0;
-  wire [BANKS-1:0] scrub_hot =
-      table_scrub_req && (table_scrub_write || !table_scrub_held_q) ? scrub_bank_hot : '0;
-  wire [BANKS-1:0] held_hot =
-      table_scrub_req && table_scrub_aged && !table_scrub_write && table_scrub_held_q ?
-      scrub_bank_hot : '0;
+  wire [BANKS-1:0] scrub_hot = table_scrub_req && !scrub_read_held ? scrub_bank_hot : '0;
 
   logic [COUNT_BITS-1:0] scrub_passed;
   logic [COUNT_BITS-1:0] scrub_waited;
@@ -340,9 +339,8 @@ module om_acl_table_checks #(
           assert (table_ram_row[ROW_BITS*bank+:ROW_BITS] == row_of(table_scrub_req_addr));
         end
 
-        // A free bank goes to the posted head or to the scrub access that waits for it. It stays
-        // unused while an aged scrub read on it waits for its event to go out.
-        if (!table_read[bank] && !table_sweep_en && !table_commit_here[bank] && !held_hot[bank] &&
+        // a free bank goes to the posted head or to the scrub access that waits for it
+        if (!table_read[bank] && !table_sweep_en && !table_commit_here[bank] &&
             (posted_hot[bank] || scrub_hot[bank])) begin
           assert (table_posted_bank_land[bank] || table_scrub_bank_grant[bank]);
         end
@@ -388,7 +386,7 @@ module om_acl_table_checks #(
         assert (table_scrub_aged);
         if (table_wr_commit) assert (!table_wr_ready);
       end
-      if (table_posted_land && table_scrub_req && table_scrub_aged) begin
+      if (table_posted_land && table_scrub_req && table_scrub_aged && !scrub_read_held) begin
         assert (bank_of(table_posted_addr) != scrub_bank);
       end
       assert (scrub_passed <= COUNT_BITS'(OM_SCRUB_AGE + COMMIT_DEPTH));

@@ -238,7 +238,8 @@ module om_acl_table #(
   assign table_scrub_read_row = table_scrub_read_addr[ADDR_BITS-1:BANK_BITS];
 
   // Write slots per bank: lookups first, then the sweep and the commit, then the posted head and
-  // the scrub access. An aged scrub access takes the posted head's place on its bank.
+  // the scrub access. An aged scrub access takes the posted head's place on its bank, unless it is
+  // a read held behind a lookup's event, which cannot use the cycle, so the head keeps it.
   wire [BANKS-1:0] table_commit_here;
   wire [BANKS-1:0] table_posted_target;
   wire [BANKS-1:0] table_posted_bank_land;
@@ -253,7 +254,7 @@ module om_acl_table #(
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_slot
       wire posted_here = table_posted_valid && (table_posted_bank == bank);
       wire scrub_here = table_scrub_allowed && (table_scrub_bank == bank);
-      wire aged_here = table_scrub_req && table_scrub_aged && (table_scrub_bank == bank);
+      wire aged_here = table_scrub_allowed && table_scrub_aged && (table_scrub_bank == bank);
 
       assign table_commit_here[bank] = table_commit_write && (table_commit_bank == bank);
       assign table_posted_target[bank] = posted_here && !aged_here;

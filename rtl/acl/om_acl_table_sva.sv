@@ -244,7 +244,8 @@ module om_acl_table_sva #(
       ))
       else $error("bank %0d: scrub access at the wrong word", bank);
 
-      // a free bank goes to the posted head, else to the scrubber, unless the access has aged
+      // a free bank goes to the posted head or to a scrub access that can be made, whichever the
+      // age picks, and to the head while an aged read waits for its event to go out
       a_free_bank_used :
       assert property (!read && !table_sweep_en && !commit && ((table_posted_valid && bank_of(
           table_posted_addr
@@ -344,14 +345,26 @@ module om_acl_table_sva #(
         commit_shadow[commit_first]
     );
 
-  // an aged access takes the posted head's place on its bank
+  // An aged access takes the posted head's place on its bank, unless it is a read held behind a
+  // lookup's event.
+  wire scrub_read_held = table_scrub_held_q && !table_scrub_write;
+
   a_posted_not_over_aged :
-  assert property (table_posted_land && table_scrub_req && table_scrub_aged |-> bank_of(
+  assert property (table_posted_land && table_scrub_req && table_scrub_aged && !scrub_read_held |->
+                   bank_of(
       table_posted_addr
   ) != bank_of(
       table_scrub_req_addr
   ))
   else $error("posted word landed on the bank of an aged scrub access");
+
+  c_posted_beside_held_aged :
+  cover property (table_posted_land && table_scrub_req && table_scrub_aged && scrub_read_held &&
+                  bank_of(
+      table_posted_addr
+  ) == bank_of(
+      table_scrub_req_addr
+  ));
 
   a_scrub_not_over_posted :
   assert property (table_scrub_grant && table_posted_valid && !table_scrub_aged |-> bank_of(
@@ -362,11 +375,12 @@ module om_acl_table_sva #(
   else $error("scrub access took the bank of the posted head");
 
   // Updates take a waiting access's free cycles OM_SCRUB_AGE times. The port then holds commits
-  // back, so at most the commits of a full queue pass it after that.
+  // back, so at most the commits of a full queue pass it after that. A posted word that lands
+  // while an aged read waits for its event takes no cycle that the read could use.
   logic [7:0] scrub_passed;
-  wire scrub_bank_taken = table_posted_bank_land[bank_of(
+  wire scrub_bank_taken = (table_posted_bank_land[bank_of(
       table_scrub_req_addr
-  )] || table_commit_here[bank_of(
+  )] && !(table_scrub_aged && scrub_read_held)) || table_commit_here[bank_of(
       table_scrub_req_addr
   )];
 
