@@ -1543,6 +1543,76 @@ async def scrub_aged_under_updates(dut):
 
 
 @cocotb.test()
+async def scrub_held_posted_lands(dut):
+    """Keys in 31 of every 32 slots read bank 0 of a rule row with an uncorrectable codeword, so the rule RAM
+    reports a key's event in almost every cycle. Bank 5 of the rows ahead of the rule scrubber holds
+    uncorrectable words too, so each of its reads there has an event that waits behind the keys' events, which
+    holds back the read of bank 6 after it. Posted rows to bank 6 wait in every cycle: they take four free cycles
+    of bank 6 from the held read, which ages it, and every free cycle after that, because the aged read cannot
+    be made until its event has gone out. No free cycle of bank 6 is left unused."""
+    bench = await start(dut, 79)
+    bench.scrub = True
+    table = dut.u_rules.u_table
+    held_bank = 5
+    posted_bank = held_bank + 1
+    gap = 32
+    writes = [(ROOT_RAM, 0, root_entry(ref_leaf(0, 0), 0)),
+              (1, 0, leaf_word([descriptor(0, 0, 1)])),
+              (RULE_RAM, 0, rule_row(1, 0))]
+    await install(bench, writes)
+    damage(bench, RULE_RAM, 0, [(0, 3), (0, 40)])
+    planted = range(1, min(ROWS, 9))
+    for row in planted:
+        damage(bench, RULE_RAM, row * 16 + held_bank, [(2, 7), (2, 61)])
+
+    def policy(bench):
+        while len(bench.rule_port) < 3:
+            row = bench.rng.randrange(1, ROWS)
+            bench.rule_port.append((row * 16 + posted_bank, bench.rng.getrandbits(384), 0))
+        if bench.cycle % gap == gap - 1:
+            return IDLE_SLOT
+        return (LOOKUP, random_key(bench.rng, 0, 0))
+
+    def probe():
+        """Whether this cycle is a free cycle of the posted head's bank while an aged scrub read on that bank
+        waits for its event, and whether the head lands in it."""
+        if not int(table.table_scrub_req.value) or not int(table.table_posted_valid.value):
+            return None
+        bank = int(table.table_scrub_req_addr.value) % 16
+        held = int(table.table_scrub_held_q.value) and not int(table.table_scrub_write.value)
+        free = not (int(table.table_read.value) >> bank & 1) and not int(table.table_commit_write.value) and \
+            not int(table.table_sweep_en.value)
+        if not (held and int(table.table_scrub_aged.value) and free and
+                int(table.table_posted_addr.value) % 16 == bank):
+            return None
+        return int(table.table_posted_land.value)
+
+    bench.probe = probe
+    bench.slot_policy = policy
+    dut.acl_scrub_interval.value = 1
+    reached = landed = 0
+    for _ in range(gap * 4 * len(planted)):
+        await bench.step()
+        if bench.probed is not None:
+            reached += 1
+            landed += bench.probed
+            bench.check(bench.probed, "free cycle of bank 6 left unused while an aged scrub read waited for its event "
+                                      "and a posted row to the bank waited")
+        if reached >= 24:
+            break
+    bench.probe = None
+    dut.acl_scrub_interval.value = 0
+    bench.slot_policy = lambda bench: IDLE_SLOT
+    await bench.drain()
+    dut._log.info("free cycles beside a held aged scrub read %d, posted rows landed in them %d, stats %s",
+                  reached, landed, dict(bench.stats))
+    assert reached >= 24, f"a held aged scrub read met a posted row to its free bank in {reached} cycles"
+    assert bench.stats["event_ue"] > 150 and bench.stats["scrub_ue"] >= 2, bench.stats
+    bench.compare_images()
+    bench.finish()
+
+
+@cocotb.test()
 async def reset_in_traffic(dut):
     """Reset with commits and posted writes queued and keys in flight. A root commit, a posted word and a posted
     row offered in the first cycle after reset are taken; the sweep clears every RAM, the posted writes land once
