@@ -344,6 +344,13 @@ module om_ecmp_table_formal #(
       if (table_scrub_grant) assert (table_scrub_aged || !table_posted_valid);
       if (scrub_read) assert (!table_scrub_hold);
 
+      // A free cycle goes to the posted head or to a scrub access that can be made. It holds
+      // because only the group table holds scrub reads back, and it has no posted queue.
+      if (!table_read && !table_sweep_en && !table_commit_write &&
+          (table_posted_valid || (table_scrub_req && (table_scrub_write || !table_scrub_hold)))) begin
+        assert (table_posted_land || table_scrub_grant);
+      end
+
       // an aged access holds commits back, so few updates pass it
       if (scrub_passed >= COUNT_BITS'(OM_SCRUB_AGE) && table_scrub_req) begin
         assert (table_scrub_aged);
