@@ -2,8 +2,8 @@ Omegna-LPM verification
 =======================
 
 Omegna-LPM is verified by self-checking cocotb tests against one transaction-level reference model. Unit
-testbenches in ``dv/unit`` cover om_tnode, om_leaf, om_eng, om_dir, om_spt, om_mem, om_upd, om_csr, om_kin, om_res
-and om_ecmp, and the common modules have small tests of their own. The top-level tests in ``dv/top`` drive
+testbenches in ``dv/unit`` cover om_tnode, om_leaf, om_eng, om_dir, om_spt, om_mem, om_upd, om_csr, om_kin, om_res,
+om_ecmp and om_acl, and the common modules have small tests of their own. The top-level tests in ``dv/top`` drive
 ``om_top`` through its ports with the shared testbench in ``dv/tb``, which holds the bus models, host memory with the
 command and completion rings, the scoreboard and the cover model. Test inputs that the project writes itself are
 kept in ``dv/tests/cases``. Bound SystemVerilog checkers run in every simulation, and a failed assertion fails the
@@ -281,8 +281,8 @@ depth, or as not proved. A failed, undecided or timed-out task fails the target.
      - Child index and next address against a plain reference
    * - ``om_ecmp``
      - Wider group table, wider member table
-     - Table scheduling: every accepted word is written once, in order, to its own word, and a result comes five
-       cycles after its lookup
+     - Table scheduling: every accepted word is written once, in order, to its own word, a free cycle goes to the
+       posted head or to a scrub access that can be made, and a result comes five cycles after its lookup
    * - ``om_acl``
      - Pipeline at ``ACL_WORD_BITS`` = 2 and ``ACL_ROW_BITS`` = 1; root table; one level of 4 words; rule RAM of
        16 banks of 2 rows
@@ -291,8 +291,8 @@ depth, or as not proved. A failed, undecided or timed-out task fails the target.
        in its token's cycle, to its own word and in order, every accepted posted write lands once and in order with
        one landing pulse, a corrected scrub read gets one write-back unless a write to the word drops it and never
        one over a newer write, a free RAM or bank goes to the posted head or the scrub access that waits for it
-       (except while an aged scrub read waits behind a lookup's event, see the known issues), and a waiting scrub
-       access is made by the ninth free cycle of its RAM or bank.
+       (to the posted head while an aged scrub read waits behind a lookup's event), and a waiting scrub access is
+       made by the ninth free cycle of its RAM or bank.
        Pipeline: the read slots of every ACL RAM are exactly the slots of the classified keys, the clearing sweep
        ends once and before any key or scrub access, a token never meets a read or the sweep, and the word port
        reaches the addressed level alone
@@ -312,12 +312,17 @@ after reset, before any read, token or scrub access) and the update engine's rul
 handed over.
 
 In every task the RAM is a stand-in with free read data. The proof script also makes free the walk state that the root
-table and the levels pass on and the ready of each table's write port in the pipeline task, and the error flags of
-every codeword in the table tasks, so the proof holds for every table content, walk and error. The scrub interval is
-limited to 0 to 3 cycles. A cycle counts as free for a scrub access when no lookup reads its RAM or bank and no scrub
-event waits behind a lookup's, and the ninth such cycle is the *K* of 9 that the interface specification gives for the
-ACL RAMs (section Scrubbing). The four tasks took 119 s of CPU time in all under ``make formal`` (pipeline 26 s, root
-5 s, level 15 s, rules 73 s).
+table and the levels pass on and the ready of each table's write port in the pipeline task, and the error flags of every
+codeword in the table tasks, so the proof holds for every table content, walk and error. The scrub interval is limited
+to 0 to 3 cycles. A cycle counts as free for a scrub access when no lookup reads its RAM or bank and no scrub event
+waits behind a lookup's, and the ninth such cycle is the *K* of 9 that the interface specification gives for the ACL
+RAMs (section Scrubbing). The four tasks, each run by SymbiYosys as ``make formal`` runs it, took 136 s of process time
+in all (pipeline 27 s, root 8 s, level 21 s, rules 80 s). A copy of om_acl_table that holds the posted head back beside
+an aged read that waits for its event fails the level task's free-cycle property at step 11. The unit rows ``acl_unit``
+and ``acl_unit_pnr`` reach the same case in the rule RAM, where a key reads bank 0 in the cycle of a scrub read of
+another bank, so the read's event can wait behind the keys' events for many cycles. The levels cannot reach it inside
+om_acl, because a scrub read there takes a cycle without a key read and the hold ends four cycles later, before the next
+access can age, and the root table has no posted queue.
 
 Protocol models
 ---------------
