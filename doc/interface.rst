@@ -974,19 +974,19 @@ names a rule block: one row of the rule RAM and a run of consecutive banks in it
      - Type 2
    * - 253:250
      - Descriptor count *n* (1 to 8)
-   * - 249:106
-     - Descriptors 0 to 7, descriptor *k* in bits 249 − 18\ *k* to 232 − 18\ *k*
-   * - 105:0
+   * - 249:98
+     - Descriptors 0 to 7, descriptor *k* in bits 249 − 19\ *k* to 231 − 19\ *k*
+   * - 97:0
      - Reserved, ignored
 
-Leaf descriptor (18 bits):
+Leaf descriptor (19 bits):
 
 .. list-table::
    :header-rows: 1
 
    * - Bits
      - Field
-   * - 17:9
+   * - 18:9
      - Row *R*
    * - 8:5
      - First bank *b*
@@ -1118,7 +1118,7 @@ whose bits at positions 13, 14 and 15 are 1, 1 and 0, so *a* = 6. Source positio
 
 Reference 13 is 0x34A5, a leaf reference to slot 5 of word 0x0A5 at level 3. That leaf word is
 
-  0x9C201008_810228C1_00046002_1890C62A_90000000_00000000_00000000_00000000
+  0x9C100802_20404518_10004300_1062430C_55200000_00000000_00000000_00000000
 
 with seven descriptors (0x02010, 0x02204, 0x0228C, 0x04001, 0x06002, 0x06243, 0x062A9). Descriptor 5 is 0x06243:
 row 0x031, first bank 2, three rules. Banks 2, 3 and 4 of row 0x031 hold, in list order, the rows below (bits 383:0,
@@ -1302,8 +1302,8 @@ first word, bits 31:26 are reserved, bits 41:32 hold the word count *n* minus on
 (beat bit *i* is word bit *i*). The words are written as given. Without the commit flag they are posted writes. With
 it the command writes exactly one word, in place, as a commit.
 
-Write rule rows (0x0B). Bit 8 is the commit flag, bits 11:9 are reserved, bits 15:12 hold the first bank, bits 24:16
-the first row, bits 31:25 are reserved, bits 44:32 hold the row count *n* minus one (1 to 8,192 rows), and bits
+Write rule rows (0x0B). Bit 8 is the commit flag, bits 11:9 are reserved, bits 15:12 hold the first bank, bits 25:16
+the first row, bits 31:26 are reserved, bits 44:32 hold the row count *n* minus one (1 to 8,192 rows), and bits
 255:45 are reserved. A rule row has the rule address row × 16 + bank, and the command writes the rule addresses from
 that of its first row and bank upwards, so it fills the banks of one row before it goes on to bank 0 of the next
 row, and one command can write a whole block or a run of blocks. The payload is a stream of ⌈3\ *n* / 2⌉ beats, two

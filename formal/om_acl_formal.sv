@@ -27,7 +27,7 @@ module om_acl_formal #(
     input logic [ 255:0] word_wr_data,
     input logic          word_wr_commit,
     input logic          rule_wr_valid,
-    input logic [  12:0] rule_wr_addr,
+    input logic [  13:0] rule_wr_addr,
     input logic [ 383:0] rule_wr_data,
     input logic          rule_wr_commit,
     input logic [  15:0] scrub_interval

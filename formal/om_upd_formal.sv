@@ -114,7 +114,7 @@ module om_upd_formal (
   logic [255:0] acl_word_wr_data;
   logic         acl_word_wr_commit;
   logic         acl_rule_wr_valid;
-  logic [ 12:0] acl_rule_wr_addr;
+  logic [ 13:0] acl_rule_wr_addr;
   logic [383:0] acl_rule_wr_data;
   logic         acl_rule_wr_commit;
   logic         upd_write_waiting;

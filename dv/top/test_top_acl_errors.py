@@ -41,7 +41,7 @@ def raw_node(cut_a, cut_b, refs):
 def raw_leaf(count, descriptors):
     word = (fmt.TYPE_LEAF << 254) | (count << 250)
     for index, (row, bank, rules) in enumerate(descriptors):
-        word |= ((row << 9) | (bank << 5) | rules) << (232 - 18 * index)
+        word |= ((row << 9) | (bank << 5) | rules) << (231 - 19 * index)
     return word
 
 
@@ -308,7 +308,7 @@ def acl_commands(geometry, rng):
          None),
         (COUNT, "committed word write of 2 words", word_write(count=2, commit=1), None),
         (RESERVED, "row write bit 9", row_write([good_row], extra=1 << 9), None),
-        (RESERVED, "row write bit 25", row_write([good_row], extra=1 << 25), None),
+        (RESERVED, "row write bit 26", row_write([good_row], extra=1 << 26), None),
         (RESERVED, "row write bit 45", row_write([good_row], extra=1 << 45), None),
         (COUNT, "committed row write of 2 rows", row_write([good_row, good_row], commit=1), None),
         (COUNT, "committed row write of 2 rows with its first row out of range",

@@ -34,7 +34,7 @@ module om_acl #(
     input  wire          acl_word_wr_commit,
     input  wire          acl_rule_wr_valid,
     output wire          acl_rule_wr_ready,
-    input  wire [  12:0] acl_rule_wr_addr,
+    input  wire [  13:0] acl_rule_wr_addr,
     input  wire [ 383:0] acl_rule_wr_data,
     input  wire          acl_rule_wr_commit,
     output wire [   8:0] acl_posted_landed,

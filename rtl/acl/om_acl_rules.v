@@ -20,7 +20,7 @@ module om_acl_rules #(
     input  wire                rules_catch_s47,
     input  wire [        15:0] rules_catch_rule_s47,
     input  wire                rules_block_s47,
-    input  wire [         8:0] rules_row_s47,
+    input  wire [         9:0] rules_row_s47,
     input  wire [        15:0] rules_banks_s47,
     input  wire [       127:0] rules_key_src_s50,
     input  wire [       127:0] rules_key_dst_s50,

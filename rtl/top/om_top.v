@@ -786,7 +786,7 @@ module om_top #(
   wire         acl_word_wr_commit;
   wire         acl_rule_wr_valid;
   wire         acl_rule_wr_ready;
-  wire [ 12:0] acl_rule_wr_addr;
+  wire [ 13:0] acl_rule_wr_addr;
   wire [383:0] acl_rule_wr_data;
   wire         acl_rule_wr_commit;
   wire [  8:0] acl_posted_landed;

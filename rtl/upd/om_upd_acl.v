@@ -31,7 +31,7 @@ module om_upd_acl (
     output wire         acl_word_wr_commit,
     output wire         acl_rule_wr_valid,
     input  wire         acl_rule_wr_ready,
-    output wire [ 12:0] acl_rule_wr_addr,
+    output wire [ 13:0] acl_rule_wr_addr,
     output wire [383:0] acl_rule_wr_data,
     output wire         acl_rule_wr_commit
 );
@@ -140,7 +140,7 @@ module om_upd_acl (
         acl_header[OM_RULEW_ROW_MSB:OM_RULEW_ROW_LSB],
         acl_header[OM_RULEW_BANK_MSB:OM_RULEW_BANK_LSB]
       };
-      rule_left_m1_q <= acl_header[OM_RULEW_CNTM1_MSB:OM_RULEW_CNTM1_LSB];
+      rule_left_m1_q <= {1'b0, acl_header[OM_RULEW_CNTM1_MSB:OM_RULEW_CNTM1_LSB]};
       phase_q <= PHASE_FIRST;
       commit_q <= header_commit;
     end else begin

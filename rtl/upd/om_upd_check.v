@@ -25,7 +25,7 @@ module om_upd_check #(
   localparam [14:0] MEMBER_WORD_LIMIT = 15'd1 << (SLOT_BITS - 1);
   localparam GROUP_ENTRY_BITS = OM_GRPW_DATA_MSB - OM_GRPW_DATA_LSB + 1;
   localparam [10:0] ACL_WORD_LIMIT = 11'd1 << ACL_WORD_BITS;
-  localparam [9:0] ACL_ROW_LIMIT = 10'd1 << ACL_ROW_BITS;
+  localparam [10:0] ACL_ROW_LIMIT = 11'd1 << ACL_ROW_BITS;
   localparam [14:0] RULE_LIMIT = 15'd1 << (ACL_ROW_BITS + OM_ACL_BANK_BITS);
   localparam ROOT_ENTRY_LSB = OM_ROOTW_DATA_LSB + OM_ACLR_RSVD_LSB;
 
@@ -177,10 +177,10 @@ module om_upd_check #(
 
   // rule rows, addressed row by row over the sixteen banks
   wire rule_commit = check_beat[OM_RULEW_COMMIT_BIT];
-  wire [8:0] rule_row = check_beat[OM_RULEW_ROW_MSB:OM_RULEW_ROW_LSB];
+  wire [9:0] rule_row = check_beat[OM_RULEW_ROW_MSB:OM_RULEW_ROW_LSB];
   wire [3:0] rule_bank = check_beat[OM_RULEW_BANK_MSB:OM_RULEW_BANK_LSB];
   wire [12:0] rule_count_m1 = check_beat[OM_RULEW_CNTM1_MSB:OM_RULEW_CNTM1_LSB];
-  wire [14:0] rule_end = {2'b0, rule_row, rule_bank} + {2'b0, rule_count_m1} + 15'd1;
+  wire [14:0] rule_end = {1'b0, rule_row, rule_bank} + {2'b0, rule_count_m1} + 15'd1;
   wire rule_reserved = check_beat[OM_RULEW_RSVD0_MSB:OM_RULEW_RSVD0_LSB] != 0 ||
       check_beat[OM_RULEW_RSVD1_MSB:OM_RULEW_RSVD1_LSB] != 0 ||
       check_beat[BEAT_MSB:OM_RULEW_RSVD2_LSB] != 0;

@@ -68,7 +68,7 @@ module om_upd_dec #(
     output wire         acl_word_wr_commit,
     output wire         acl_rule_wr_valid,
     input  wire         acl_rule_wr_ready,
-    output wire [ 12:0] acl_rule_wr_addr,
+    output wire [ 13:0] acl_rule_wr_addr,
     output wire [383:0] acl_rule_wr_data,
     output wire         acl_rule_wr_commit,
     output wire         dec_posted_valid,

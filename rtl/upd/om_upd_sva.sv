@@ -90,7 +90,7 @@ module om_upd_sva #(
     input logic         acl_word_wr_commit,
     input logic         acl_rule_wr_valid,
     input logic         acl_rule_wr_ready,
-    input logic [ 12:0] acl_rule_wr_addr,
+    input logic [ 13:0] acl_rule_wr_addr,
     input logic [383:0] acl_rule_wr_data,
     input logic         acl_rule_wr_commit,
     input logic [  8:0] acl_posted_landed,
@@ -596,7 +596,7 @@ module om_upd_sva #(
   logic acl_row_new;
   wire [9:0] header_acl_first = header[OM_ACLW_WORD_MSB:OM_ACLW_WORD_LSB];
   wire [13:0] header_acl_count = 14'(header[OM_ACLW_CNTM1_MSB:OM_ACLW_CNTM1_LSB]) + 14'd1;
-  wire [12:0] header_rule_first = {
+  wire [13:0] header_rule_first = {
     header[OM_RULEW_ROW_MSB:OM_RULEW_ROW_LSB], header[OM_RULEW_BANK_MSB:OM_RULEW_BANK_LSB]
   };
   wire [13:0] header_rule_count = 14'(header[OM_RULEW_CNTM1_MSB:OM_RULEW_CNTM1_LSB]) + 14'd1;
@@ -639,7 +639,7 @@ module om_upd_sva #(
   a_acl_row :
   assert property (acl_row_new |-> acl_rule_wr_valid &&
       acl_rule_wr_commit == header[OM_RULEW_COMMIT_BIT] &&
-      14'(acl_rule_wr_addr) == 14'(header_rule_first) + acl_loads - 14'd1);
+      acl_rule_wr_addr == header_rule_first + acl_loads - 14'd1);
   a_acl_word_range :
   assert property (acl_word_wr_valid |-> 11'(acl_word_wr_word) < ACL_WORD_LIMIT);
   a_acl_rule_range :

@@ -47,7 +47,7 @@ NODE_REF0_MSB = 223
 
 # leaf word
 DESCRIPTORS_MAX = 8
-DESCRIPTOR_BITS = 18
+DESCRIPTOR_BITS = 19
 LEAF_DESC0_MSB = 249
 
 # rule row
@@ -192,7 +192,7 @@ def descriptor_bits(descriptor):
 
 
 def decode_descriptor(value):
-    return Descriptor(bits(value, 17, 9), bits(value, 8, 5), bits(value, 4, 0))
+    return Descriptor(bits(value, 18, 9), bits(value, 8, 5), bits(value, 4, 0))
 
 
 def leaf_word(descriptors):
@@ -466,9 +466,9 @@ class AclMemory(AclImageData):
         if opcode == cmd.OP_RULE_ROWS:
             commit = bits(head, 8, 8)
             bank = bits(head, 15, 12)
-            row = bits(head, 24, 16)
+            row = bits(head, 25, 16)
             count = bits(head, 44, 32) + 1
-            if bits(head, 11, 9) or bits(head, 31, 25) or head >> 45:
+            if bits(head, 11, 9) or bits(head, 31, 26) or head >> 45:
                 return ERR_RESERVED
             if commit and count != 1:
                 return ERR_COUNT

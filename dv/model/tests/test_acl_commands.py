@@ -36,15 +36,15 @@ def test_node_word_fits_sixteen_references_of_fourteen_bits():
     assert len(set(refs)) == 16
     assert fmt.node_cuts(word) == (fmt.NodeCut(1, 120, 2), fmt.NodeCut(3, 14, 2))
     assert fmt.bits(word, 227, 224) == 0
-    leaf = fmt.leaf_word([fmt.Descriptor(511, 15, 1)] + [fmt.Descriptor(index, 0, 16) for index in range(7)])
+    leaf = fmt.leaf_word([fmt.Descriptor(1023, 15, 1)] + [fmt.Descriptor(index, 0, 16) for index in range(7)])
     assert [fmt.leaf_descriptor(leaf, slot) for slot in range(8)] == \
-        [fmt.Descriptor(511, 15, 1)] + [fmt.Descriptor(index, 0, 16) for index in range(7)]
-    assert fmt.bits(leaf, 105, 0) == 0
+        [fmt.Descriptor(1023, 15, 1)] + [fmt.Descriptor(index, 0, 16) for index in range(7)]
+    assert fmt.bits(leaf, 97, 0) == 0
 
 
 def test_specification_worked_example():
     node = int("58D60F90_10484121_04841210_4C413104_C4138292_4A4A292C_A400034A_5E2947FF".replace("_", ""), 16)
-    leaf = int("9C201008_810228C1_00046002_1890C62A_90000000_00000000_00000000_00000000".replace("_", ""), 16)
+    leaf = int("9C100802_20404518_10004300_1062430C_55200000_00000000_00000000_00000000".replace("_", ""), 16)
     rows = [int(text.replace("_", ""), 16) for text in (
         "430310000030000F_FFF0000FFFF00000_CB00710000000000_0000000000000000_C000020000000000_0000000000000000",
         "430000600050000F_FFF0016001600000_C633640000000000_0000000000000000_0000000000000000_0000000000000000",
@@ -105,7 +105,7 @@ def test_rule_rows_pack_two_to_three_beats(count):
     rows = rule_rows(count)
     command = cmd.rule_row_write(5, 100, rows)
     head = command.beats[0]
-    assert head & 0xFF == 0x0B and fmt.bits(head, 15, 12) == 5 and fmt.bits(head, 24, 16) == 100
+    assert head & 0xFF == 0x0B and fmt.bits(head, 15, 12) == 5 and fmt.bits(head, 25, 16) == 100
     assert fmt.bits(head, 44, 32) == count - 1 and head >> 45 == 0
     assert len(command.beats) == 1 + -(-3 * count // 2) == fmt.command_beats(head)
     assert fmt.payload_rows(command.beats[1:], count) == rows

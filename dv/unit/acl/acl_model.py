@@ -122,7 +122,7 @@ def descriptor(row, bank, count):
 def leaf_word(descriptors, count=None, leaf_type=2):
     value = leaf_type << 254 | (len(descriptors) if count is None else count) << 250
     for index, desc in enumerate(descriptors):
-        value |= desc << (232 - 18 * index)
+        value |= desc << (231 - 19 * index)
     return value
 
 
@@ -276,7 +276,7 @@ class Walk:
             slot = ref >> 10 & 7
             fault = count == 0 or count > 8 or slot >= count
             if not fault:
-                desc = data >> (232 - 18 * slot) & 0x3FFFF
+                desc = data >> (231 - 19 * slot) & 0x7FFFF
                 row, bank, rules = desc >> 9, desc >> 5 & 0xF, desc & 0x1F
                 fault = rules == 0 or rules > 16 or bank + rules > 16 or row >= self.row_limit
                 result = ("leaf", (row, list(range(bank, bank + rules))))

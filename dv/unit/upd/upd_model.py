@@ -261,12 +261,12 @@ def check_header(header, geometry):
             return ERR_COUNT
         return ERR_NONE
     if opcode == OP_RULES:
-        if field(header, 9, 3) or field(header, 25, 7) or (header >> 45):
+        if field(header, 9, 3) or field(header, 26, 6) or (header >> 45):
             return ERR_RESERVED
         count = field(header, 32, 13) + 1
         if field(header, 8, 1) and count != 1:
             return ERR_COUNT
-        row = field(header, 16, 9)
+        row = field(header, 16, 10)
         if row >= geometry.acl_rows or row * ACL_BANKS + field(header, 12, 4) + count > geometry.rules:
             return ERR_ROW
         return ERR_NONE
@@ -431,7 +431,7 @@ class RingModel:
                 self._emit(Event("aclw", level=level, word=first + word, commit=commit, data=data))
         elif opcode == OP_RULES:
             # each row is checked as its beats arrive; the rows before a failing one stay written
-            address = field(header, 16, 9) * ACL_BANKS + field(header, 12, 4)
+            address = field(header, 16, 10) * ACL_BANKS + field(header, 12, 4)
             commit = field(header, 8, 1)
             stream_bits = 0
             for number, (data, _) in enumerate(payload):
