@@ -218,7 +218,7 @@ the same latency, and returns the rule number in the same result. The LPM levels
 and have no spare read bandwidth, so classification has RAMs of its own: a root table of 128 one-codeword entries
 (one per ACL number and family), eight ACL levels of 2^ACL_WORD_BITS words of 288 bits, and sixteen rule banks of
 2^ACL_ROW_BITS rows of 432 bits (384 data bits in six codewords). At the full size that is 256 KiB of tree and
-384 KiB of rules, 8,192 stored rules. Every ACL RAM is a single-port RAM behind the RAM wrapper.
+768 KiB of rules, 16,384 stored rules. Every ACL RAM is a single-port RAM behind the RAM wrapper.
 
 Each ACL is a decision tree after HiCuts and HyperCuts, the packet-classification trees from which the reference
 document's D-tree leaves come. A node cuts on a slice of one or two fields (1 to 4 bits in all), so it has up to 16
@@ -322,10 +322,14 @@ its codeword field to three bits for the six codewords of a row; the old four-bi
 15 for an ACL RAM. om_csr holds ``ACL_CTRL``, ``ACL_GEOMETRY`` and counters 19 to 22, and its 23 counters fit the
 counter page (13 to 32).
 
-Geometry. om_top's parameters ``ACL_WORD_BITS`` and ``ACL_ROW_BITS`` set the sizes: 10 and 9 at the full size,
-8 and 7 for simulation (256 words per level, 128 rows per bank) and 6 and 5 for place and route (64 words, 32 rows).
-The formats do not change with the geometry; a smaller size only narrows the legal word and row range, and a
-reference or row past it is a format error. make pnr lays out om_acl as a unit of its own.
+Geometry. om_top's parameters ``ACL_WORD_BITS`` and ``ACL_ROW_BITS`` set the sizes: 10 and 10 at the full size
+(1,024 words per level, 1,024 rows per bank), 8 and 7 for simulation (256 words, 128 rows) and 6 and 5 for place
+and route (64 words, 32 rows). The rule RAM was first planned at 512 rows per bank. The builder's best trees for the
+acl-like sets store about 12,400 rules in 811 rows, about six copies of each rule, because a rule that names a
+source and leaves the destination open lands in every block beneath the destination cuts. The rows were therefore
+doubled rather than the target lowered, and the row fields of the leaf descriptor and of the rule row write are
+10 bits wide. The formats do not change with the geometry; a smaller size only narrows the legal word and row range,
+and a reference or row past it is a format error. make pnr lays out om_acl as a unit of its own.
 
 Verification
 ------------

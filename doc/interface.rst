@@ -72,7 +72,7 @@ The design has eight memory levels and four group engines at every size. The oth
      - 8
      - 6
    * - ``ACL_ROW_BITS`` (rows per rule bank)
-     - 9
+     - 10
      - 7
      - 5
 
@@ -81,7 +81,7 @@ tile in bits 13:10 and word in bits 9:0. A pointer whose tile is not below 2^TIL
 2^WORD_BITS is out of range.
 
 The ACL root table (128 entries), the eight ACL levels and the sixteen rule banks are present at every size. At the
-full size the ACL levels hold 8,192 words (256 KiB of data) and the rule banks 8,192 rules (384 KiB of data).
+full size the ACL levels hold 8,192 words (256 KiB of data) and the rule banks 16,384 rules (768 KiB of data).
 
 Ports
 -----

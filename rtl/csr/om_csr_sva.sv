@@ -2,7 +2,7 @@ module om_csr_sva #(
     parameter GROUP_BITS    = 12,
     parameter SLOT_BITS     = 14,
     parameter ACL_WORD_BITS = 10,
-    parameter ACL_ROW_BITS  = 9
+    parameter ACL_ROW_BITS  = 10
 ) (
     input logic         clk,
     input logic         rst_n,

@@ -6,7 +6,7 @@ localparam OM_FULL_BUCKET_BITS = 12;
 localparam OM_FULL_GROUP_BITS = 12;
 localparam OM_FULL_SLOT_BITS = 14;
 localparam OM_FULL_ACL_WORD_BITS = 10;
-localparam OM_FULL_ACL_ROW_BITS = 9;
+localparam OM_FULL_ACL_ROW_BITS = 10;
 
 // simulation geometry
 localparam OM_SIM_TILE_BITS = 4;

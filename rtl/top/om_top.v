@@ -6,7 +6,7 @@ module om_top #(
     parameter GROUP_BITS = 12,
     parameter SLOT_BITS = 14,
     parameter ACL_WORD_BITS = 10,
-    parameter ACL_ROW_BITS = 9
+    parameter ACL_ROW_BITS = 10
 ) (
     input  wire         clk,
     input  wire         rst_n,

@@ -78,7 +78,7 @@ class AclRamGeometry:
         return BANKS << self.row_bits
 
 
-GEOMETRIES = {"full": AclRamGeometry(10, 9), "sim": AclRamGeometry(8, 7), "pnr": AclRamGeometry(6, 5)}
+GEOMETRIES = {"full": AclRamGeometry(10, 10), "sim": AclRamGeometry(8, 7), "pnr": AclRamGeometry(6, 5)}
 
 
 # root entries and references

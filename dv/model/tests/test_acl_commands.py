@@ -181,6 +181,19 @@ def test_accepted_edges():
     assert memory.roots[127] == fmt.root_entry(fmt.node_ref(3), 7, 9)
 
 
+def test_full_geometry_row_edges():
+    full = fmt.GEOMETRIES["full"]
+    memory = fmt.AclMemory(full)
+    assert memory.execute(cmd.rule_row_write(15, 1023, rule_rows(1)).beats) == 0
+    assert memory.rows[(1023, 15)] == rule_rows(1)[0]
+    assert memory.execute(cmd.rule_row_write(15, 1023, rule_rows(2)).beats) == fmt.ERR_ROW
+    assert memory.execute(cmd.rule_row_write(0, 512, rule_rows(1)).beats) == 0
+    beats = cmd.rule_row_write(0, 0, rule_rows(1)).beats
+    assert memory.execute([beats[0] | 1 << 26] + beats[1:]) == fmt.ERR_RESERVED
+    leaf = fmt.leaf_word([fmt.Descriptor(full.rows - 1, 0, 16)])
+    assert fmt.leaf_descriptor(leaf, 0) == fmt.Descriptor(1023, 0, 16)
+
+
 def test_rows_before_a_failing_row_stay_written():
     rows = rule_rows(4)
     rows[2] |= 1 << 260

@@ -21,7 +21,7 @@ TIMEOUT = 64
 GEOMETRY = tuple(int(os.environ.get(f"CSR_{name}", default))
                  for name, default in (("TILE_BITS", "4"), ("WORD_BITS", "10"), ("RECORD_BITS", "14"),
                                        ("BUCKET_BITS", "12"), ("GROUP_BITS", "12"), ("SLOT_BITS", "14"),
-                                       ("ACL_WORD_BITS", "10"), ("ACL_ROW_BITS", "9")))
+                                       ("ACL_WORD_BITS", "10"), ("ACL_ROW_BITS", "10")))
 GROUP_BITS, SLOT_BITS, ACL_WORD_BITS, ACL_ROW_BITS = GEOMETRY[4:]
 INFO_BITS = OM["OM_ERR_INFO_BITS"]
 SIDE_PORTS = ("init_done", "pipe_empty", "halted", "halt_code", "halt_opcode", "reset_done", "ring_idle",
