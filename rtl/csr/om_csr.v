@@ -622,6 +622,17 @@ module om_csr #(
     end
   endgenerate
 
+  // held uncorrectable addresses, one slot per RAM code; a slot past the last RAM repeats it
+  localparam UE_SLOTS = 1 << OM_RAM_BITS;
+  wire [19:0] ue_addr_slot[0:UE_SLOTS-1];
+
+  generate
+    for (c = 0; c < UE_SLOTS; c = c + 1) begin : g_ue_slot
+      localparam SOURCE = (c < OM_RAMS) ? c : OM_RAMS - 1;
+      assign ue_addr_slot[c] = ue_addr_q[SOURCE];
+    end
+  endgenerate
+
   wire [31:0] cnt_high_read = cnt_offset[7] ? cnt_high_slot[{1'b1, cnt_row}] : cnt_high_slot[{1'b0, cnt_row}];
   wire cnt_carry_read = cnt_offset[7] ? cnt_carry_slot[{1'b1, cnt_row}] : cnt_carry_slot[{1'b0, cnt_row}];
 
@@ -692,7 +703,7 @@ module om_csr #(
         if (csr_rd_addr >= OM_REG_COUNTER_BASE && csr_rd_addr < CNT_SECOND) begin
           rd_data_c = cnt_offset[2] ? cnt_hi_value : cnt_low_slot[{1'b0, cnt_row}];
         end else if (csr_rd_addr >= OM_REG_UELOG_BASE && csr_rd_addr < OM_REG_UELOG_BASE + 4 * OM_RAMS) begin
-          rd_data_c = {12'd0, ue_addr_q[ue_offset[6:2]]};
+          rd_data_c = {12'd0, ue_addr_slot[ue_offset[OM_RAM_BITS+1:2]]};
         end else begin
           rd_err_c = 1'b1;
         end
