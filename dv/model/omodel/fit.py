@@ -24,6 +24,8 @@ from .shape import ENGINES, GEOMETRIES, LEVELS
 from .tablegen import generate_table
 
 BYTES_TARGET = 14.0
+# the acl-like target: these rule counts over this many ACLs fit the full geometry
+ACL_TARGET = {"acls": 8, IPV4: 1536, IPV6: 512}
 WORD_BYTES = 32
 RECORD_BYTES = 24
 CODEWORD_BYTES = 8
@@ -139,11 +141,20 @@ def acl_report(kind, seed, geometry, shared_blocks=False):
     lines.append(f"  largest unshadowable overlap: {len(overlaps[widest])} rules, ACL {widest[0]} (rules {numbers})")
     lines.append(f"  build time: {time.time() - start:.1f} s")
     fits = build.image is not None
-    if fits:
-        lines.append(f"  {kind}-like: fits")
+    figure = (f"{figures['rows']} of {geometry.rows} rows, {figures['stored rules']} of {BANKS * geometry.rows} "
+              f"rules stored, fullest level {max(used)} of {geometry.words} words") if fits else \
+        "; ".join(str(problem) for problem in build.problems)
+    if kind == "acl":
+        sized = len(acls) == ACL_TARGET["acls"] and all(families[family] == ACL_TARGET[family]
+                                                         for family in (IPV4, IPV6))
+        fits = fits and sized
+        verdict = "met" if fits else "missed"
+        if not sized:
+            figure = f"the sets are not the target's sizes; {figure}"
+        lines.append(f"  acl-like target ({ACL_TARGET[IPV4]:,} IPv4 and {ACL_TARGET[IPV6]:,} IPv6 rules over "
+                     f"{ACL_TARGET['acls']} ACLs fit the full geometry): {verdict}, {figure}")
     else:
-        for problem in build.problems:
-            lines.append(f"  {kind}-like: does not fit: {problem}")
+        lines.append(f"  {kind}-like, reported only: {'fits' if fits else 'does not fit'}, {figure}")
     return "\n".join(lines), fits
 
 
