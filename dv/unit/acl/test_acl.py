@@ -1104,8 +1104,8 @@ async def format_checks(dut):
         faults.append(root_entry(ref_leaf(40 + index, slot), 3))
     # descriptors
     for index, desc in enumerate((descriptor(1, 0, 0), descriptor(1, 0, 17), descriptor(1, 0, 31),
-                                  descriptor(1, 15, 2), descriptor(1, 9, 8), descriptor(ROWS % 512, 0, 1))):
-        if index == 5 and ROWS >= 512:
+                                  descriptor(1, 15, 2), descriptor(1, 9, 8), descriptor(ROWS % 1024, 0, 1))):
+        if index == 5 and ROWS >= 1024:
             continue
         writes.append((4, 50 + index, leaf_word([desc])))
         faults.append(root_entry(ref_leaf(50 + index, 0), 3))

@@ -1408,7 +1408,7 @@ def acl_malformed_cases(geometry):
         ("committed row with a bad length", rules(4, 2, [row(src_len=40)], 1), model.ERR_RULE, 11),
         ("committed row of type 2", rules(4, 2, [row(kind=2)], 1), model.ERR_RESERVED, 11),
     ]
-    if geometry.acl_rows < 512:
+    if geometry.acl_rows < 1024:
         cases.append(("rules first row out of range", rules(0, geometry.acl_rows, [row()]), model.ERR_ROW, 11))
     if geometry.acl_words < 1024:
         cases.append(("words first word out of range", words(0, geometry.acl_words, [1]), model.ERR_WORD, 10))
