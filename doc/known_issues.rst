@@ -34,10 +34,11 @@ yet built, targets not yet measured, and weaknesses found:
   leaves it out of its free-cycle property, but the bound checker's assertion that a free bank is used
   (``a_free_bank_used``) fails there. No test in the suite has reached it. Letting the head land while the aged access
   is held would close it.
-- The acl-like fit target is missed. ``make fit`` stores the 2,040 rules of the eight acl-like lists that stay out of
-  the root entries as 12,428 rules in 811 rows of the rule RAM, against its 512 rows (8,192 rules), a replication of
-  6.09, while the trees take only 710 of the 8,192 ACL words. The builder's lookahead and the sharing of rows between
-  blocks took the figure down from 13,596 rules in 871 rows. Trial builds outside the suite saved at most 2% more in
+- The acl-like fit target is met only because the rule RAM was doubled to 1,024 rows per bank. ``make fit`` stores
+  the 2,040 rules of the eight acl-like lists that stay out of the root entries as 12,428 rules in 811 of the 1,024
+  rows (16,384 rules), a replication of 6.09, while the trees take only 710 of the 8,192 ACL words. At the earlier
+  512 rows the target was missed. The builder's lookahead and the sharing of rows between blocks took the figure
+  down from 13,596 rules in 871 rows. Trial builds outside the suite saved at most 2% more in
   the leaf blocks, with cuts built out from more bit positions (12,775 rules against 12,830) or with a second level of
   lookahead near the root (12,689). Most copies come from rules that name a source and leave the destination open,
   which land in every block of the destination cuts beneath them, and from the reverse kind. In a trial, the plain
@@ -46,7 +47,8 @@ yet built, targets not yet measured, and weaknesses found:
   that may also hold rules that no key of their region matches, which the ACL images rules of the interface
   specification do not allow, would still take 9,349 rules in 605 rows with the same trees (``python3 -m omodel.fit
   --acl-only --shared-blocks`` in ``dv/model``). The fw-like lists are refused, a region of each keeping 17 to 21
-  rules at node depth 7, and the ipc-like lists need 1,007 rows. Both are reported only.
+  rules at node depth 7, and the ipc-like lists fit with little room, in 1,007 of the 1,024 rows. Both are reported
+  only.
 - A bound checker that ends a run without having seen its reset low fails the test, but the check is made once per
   simulation run, so in a run of several test functions the first reset arms the checkers for all of them.
 - A poisoned source answer is tested from a memory-level word, a bin record, a displacement entry and a VRF default

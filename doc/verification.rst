@@ -336,13 +336,14 @@ Fit check
 reference model and reports the bytes per prefix. Bytes count data bits only: 32 per tile word in use, 24 per bin
 record, 8 per displacement codeword of a bucket in use in each bank, and 8 per valid VRF default or short-prefix
 entry. It also builds the acl-like target of the requirements' later work, 1,536 IPv4 and 512 IPv6 rules over eight
-ACLs, at the full geometry and reports words per level, stored rules, the replication and the largest overlap that
-cannot be shadowed, with the fw- and ipc-like sets of the same sizes. The target fails unless the table fits the
-memory within the target of 14 bytes per prefix and the acl-like sets fit.
+ACLs, at the full geometry and reports words per level, rows used, stored rules, the replication and the largest
+overlap that cannot be shadowed, with the fw- and ipc-like sets of the same sizes, and states the acl-like target as
+met or missed with its figure. The target fails unless the table fits the memory within the target of 14 bytes per
+prefix and the acl-like sets fit.
 
 The route table takes 11.90 bytes per prefix and fits. The ACL sets, measured by ``make fit``, give the figures
-below against 512 rows of 16 rules and eight levels of 1,024 words. The acl-like sets miss their target (see the
-known issues), so ``make fit`` fails.
+below against sixteen banks of 1,024 rows and eight levels of 1,024 words. The acl-like sets meet their target, so
+``make fit`` passes.
 
 .. list-table::
    :header-rows: 1
@@ -352,25 +353,29 @@ known issues), so ``make fit`` fails.
      - Rows
      - Replication
      - ACL words (fullest level)
+     - Largest unshadowable overlap
      - Result
    * - acl-like, the target
      - 12,428 (12,830)
-     - 811
+     - 811 of 1,024
      - 6.09
      - 710 (181)
-     - Does not fit
+     - 9 rules
+     - Fits
    * - fw-like
      - None
      - None
      - None
      - None
+     - 21 rules
      - Refused, a region of each list keeps 17 to 21 rules at node depth 7
    * - ipc-like
      - 13,996 (14,257)
-     - 1,007
+     - 1,007 of 1,024
      - 6.85
      - 774 (203)
-     - Does not fit
+     - 13 rules
+     - Fits
 
 CI schedule
 -----------
