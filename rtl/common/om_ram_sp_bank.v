@@ -29,6 +29,7 @@ module om_ram_sp_bank #(
   wire [ROWS*ROW_DATA_BITS-1:0] macro_rdata;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [              ROWS-1:0] row_en;
+  wire [              ROWS-1:0] row_we;
 
   genvar row;
   genvar column;
@@ -49,17 +50,23 @@ module om_ram_sp_bank #(
     // row select
     if (ROW_BITS == 0) begin : one_row
       assign row_en = bank_en;
+      assign row_we = bank_we;
       assign bank_rdata = macro_rdata[DATA_BITS-1:0];
     end else begin : rows
       wire [ROW_BITS-1:0] row_addr = bank_addr[ADDR_BITS-1:MACRO_ADDR_BITS];
       reg  [ROW_BITS-1:0] read_row_q;
 
+      // Taken in every cycle, because the data is used only in the cycle after a read. An enable
+      // from bank_we would put the write decision's fan-out to every macro of the bank on this path.
       always @(posedge clk) begin
-        if (bank_en & ~bank_we) read_row_q <= row_addr;
+        read_row_q <= row_addr;
       end
 
+      // The write enable is decoded per row like the chip enable, which it only qualifies, so the
+      // late write decision drives one gate per row instead of every macro of the bank.
       for (row = 0; row < ROWS; row = row + 1) begin : decode
         assign row_en[row] = bank_en & (row_addr == row);
+        assign row_we[row] = bank_we & (row_addr == row);
       end
 
       assign bank_rdata = macro_rdata[read_row_q*ROW_DATA_BITS+:DATA_BITS];
@@ -75,7 +82,7 @@ module om_ram_sp_bank #(
           fakeram7_256x256 u_macro (
               .clk   (clk),
               .ce_in (row_en[row]),
-              .we_in (bank_we),
+              .we_in (row_we[row]),
               .addr_in(macro_addr),
               .wd_in (macro_wdata[LOW+:MACRO_DATA_BITS]),
               .rd_out(macro_rdata[READ_LOW+:MACRO_DATA_BITS])
@@ -84,7 +91,7 @@ module om_ram_sp_bank #(
           fakeram7_256x32 u_macro (
               .clk   (clk),
               .ce_in (row_en[row]),
-              .we_in (bank_we),
+              .we_in (row_we[row]),
               .addr_in(macro_addr),
               .wd_in (macro_wdata[LOW+:MACRO_DATA_BITS]),
               .rd_out(macro_rdata[READ_LOW+:MACRO_DATA_BITS])
@@ -93,7 +100,7 @@ module om_ram_sp_bank #(
           fakeram7_2048x39 u_macro (
               .clk   (clk),
               .ce_in (row_en[row]),
-              .we_in (bank_we),
+              .we_in (row_we[row]),
               .addr_in(macro_addr),
               .wd_in (macro_wdata[LOW+:MACRO_DATA_BITS]),
               .rd_out(macro_rdata[READ_LOW+:MACRO_DATA_BITS])
@@ -102,7 +109,7 @@ module om_ram_sp_bank #(
           fakeram7_64x256 u_macro (
               .clk   (clk),
               .ce_in (row_en[row]),
-              .we_in (bank_we),
+              .we_in (row_we[row]),
               .addr_in(macro_addr),
               .wd_in (macro_wdata[LOW+:MACRO_DATA_BITS]),
               .rd_out(macro_rdata[READ_LOW+:MACRO_DATA_BITS])
@@ -111,7 +118,7 @@ module om_ram_sp_bank #(
           fakeram7_128x64 u_macro (
               .clk   (clk),
               .ce_in (row_en[row]),
-              .we_in (bank_we),
+              .we_in (row_we[row]),
               .addr_in(macro_addr),
               .wd_in (macro_wdata[LOW+:MACRO_DATA_BITS]),
               .rd_out(macro_rdata[READ_LOW+:MACRO_DATA_BITS])
