@@ -45,16 +45,17 @@ of the two. The target fails when the slack by the estimate is negative or nothi
      - Measured
    * - Worst setup slack by ideal clocks, before buffering
      - not negative
-     - +141 ps
+     - −44 ps, missed
    * - Worst setup slack by the layout estimate
      - not negative
-     - +129 ps
+     - +21 ps
    * - Cells
      - no target
-     - 1,069,927
+     - 1,392,148
 
-The worst paths, and how they moved between syntheses, are listed among the known issues. The full geometry has not
-been through place and route.
+The figures are those of the full geometry with om_acl, whose rule banks of 1,024 rows take four fakeram7_256x256
+and 24 fakeram7_128x64 macros each. The worst paths, and how they moved between syntheses, are listed among the
+known issues. The full geometry has not been through place and route.
 
 Place and route
 ---------------

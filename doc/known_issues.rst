@@ -56,18 +56,23 @@ yet built, targets not yet measured, and weaknesses found:
   scrubber off, so such an error meeting a scrub of the same RAM is not covered.
 - ``top_urpf_zero_length`` gives a bin a default of length 0, which the builder never makes, by changing the builder's
   record before the load, and its expected answers are fixed values, not the reference model's.
-- ``make synth`` meets the clock with little room. By the layout estimate the worst path (+129 ps), added with the scrub
-  age in release 1.1, runs from the SCRUB register through a memory level's scrubber and choice of posted-queue head
-  to the posted FIFO. Registering the aged access's tile decode per tile would cut it, which was not tried. By ideal
-  clocks the 20 worst endpoints (+141 to +155 ps) are in om_csr's error log, through the choice of the lowest of now
-  13 RAMs. The worst paths move between syntheses. Before a change in om_upd's error-completion condition this release
-  gave +162 ps by ideal clocks in om_ecmp's stage-51 multiply and base add into the member request, whose final adder
-  came out as a ripple chain, and +65 ps by the estimate from om_upd's command data to a commit queue. Release 1.1
-  gave +68 and +106 ps, and earlier syntheses +47 to +236 ps in om_mem and om_leaf. After two rounds of cuts in
-  release 1.0 (om_csr's counters, error log pop and overflow count, then its LOG_OVERFLOW cause and om_res's choice of
-  the best engine) paths within a tenth of the period are listed rather than cut again. om_res's stage-49 request to
-  the group RAM, which has no request register, is not among the 20 worst endpoints by ideal clocks. The full geometry
-  has not been placed and routed.
+- ``make synth`` misses the clock by ideal clocks and meets it with little room by the layout estimate. With om_acl
+  at the full geometry (rule banks of 1,024 rows, each four fakeram7_256x256 and 24 fakeram7_128x64 macros) the
+  worst setup slack is −44 ps by ideal clocks before buffering and +21 ps by the synthesis tool's estimate of the
+  layout. The 20 worst endpoints by ideal clocks (all −44 ps) are address pins of the 28 macros of rule bank 15.
+  Their path runs from the SCRUB register through om_acl_table's choice of the rule RAM's scrub access (about
+  1,480 ps) into one net that drives all 28 macros, which takes about 1,010 ps while it is counted unbuffered. The
+  estimate buffers that net, and its worst path (+21 ps) runs in memory level 7 from the tile select to the flip
+  response. The first synthesis at this size gave −218 ps by ideal clocks at the row-select registers of the rule
+  banks' read muxes, which the same write decision enabled, and +14 ps by the estimate in om_csr's error-log
+  overflow count. The RAM wrapper now loads those registers in every cycle (−108 ps, then at the macros' write
+  enables) and decodes the write enable per macro row (−44 ps). Choosing the rule RAM's scrub access a cycle ahead
+  in om_acl_table would shorten the rest of the path, which was not tried. The worst paths move between syntheses.
+  Release 1.2, before om_acl, gave +141 ps by ideal clocks in om_csr's error log and +129 ps by the estimate from the
+  SCRUB register through a memory level's scrubber to the posted FIFO. Release 1.1 gave +68 and +106 ps, and earlier
+  syntheses +47 to +236 ps in om_mem and om_leaf. After two rounds of cuts in release 1.0 (om_csr's counters, error
+  log pop and overflow count, then its LOG_OVERFLOW cause and om_res's choice of the best engine) paths within a
+  tenth of the period are listed rather than cut again. The full geometry has not been placed and routed.
 - The node-word rate has little room beside a member stream, and the block's command handling, not its free
   write slots, sets it. The rate rows now keep the ring fed (up to nine batches in flight, no cycle of the measured
   window without an unread command), and their node-word figures barely moved (before classification and the ACL
