@@ -28,10 +28,11 @@ yet built, targets not yet measured, and weaknesses found:
   Running the coverage of those three alone would bring the two-core run to about 85 minutes by these CPU times, but
   it would drop the second run of 76 top-level tests on Verilator, with their checks and assertions, so it is left
   to a decision on what the coverage check must run.
-- The acl-like fit target is missed. ``make fit`` stores the 2,040 rules of the eight acl-like lists that stay out of
-  the root entries as 12,428 rules in 811 rows of the rule RAM, against its 512 rows (8,192 rules), a replication of
-  6.09, while the trees take only 710 of the 8,192 ACL words. The builder's lookahead and the sharing of rows between
-  blocks took the figure down from 13,596 rules in 871 rows. Trial builds outside the suite saved at most 2% more in
+- The acl-like fit target is met only because the rule RAM was doubled to 1,024 rows per bank. ``make fit`` stores
+  the 2,040 rules of the eight acl-like lists that stay out of the root entries as 12,428 rules in 811 of the 1,024
+  rows (16,384 rules), a replication of 6.09, while the trees take only 710 of the 8,192 ACL words. At the earlier
+  512 rows the target was missed. The builder's lookahead and the sharing of rows between blocks took the figure
+  down from 13,596 rules in 871 rows. Trial builds outside the suite saved at most 2% more in
   the leaf blocks, with cuts built out from more bit positions (12,775 rules against 12,830) or with a second level of
   lookahead near the root (12,689). Most copies come from rules that name a source and leave the destination open,
   which land in every block of the destination cuts beneath them, and from the reverse kind. In a trial, the plain
@@ -40,7 +41,8 @@ yet built, targets not yet measured, and weaknesses found:
   that may also hold rules that no key of their region matches, which the ACL images rules of the interface
   specification do not allow, would still take 9,349 rules in 605 rows with the same trees (``python3 -m omodel.fit
   --acl-only --shared-blocks`` in ``dv/model``). The fw-like lists are refused, a region of each keeping 17 to 21
-  rules at node depth 7, and the ipc-like lists need 1,007 rows. Both are reported only.
+  rules at node depth 7, and the ipc-like lists fit with little room, in 1,007 of the 1,024 rows. Both are reported
+  only.
 - A bound checker that ends a run without having seen its reset low fails the test, but the check is made once per
   simulation run, so in a run of several test functions the first reset arms the checkers for all of them.
 - A poisoned source answer is tested from a memory-level word, a bin record, a displacement entry and a VRF default
@@ -48,18 +50,21 @@ yet built, targets not yet measured, and weaknesses found:
   scrubber off, so such an error meeting a scrub of the same RAM is not covered.
 - ``top_urpf_zero_length`` gives a bin a default of length 0, which the builder never makes, by changing the builder's
   record before the load, and its expected answers are fixed values, not the reference model's.
-- ``make synth`` meets the clock with little room. By the layout estimate the worst path (+129 ps), added with the scrub
-  age in release 1.1, runs from the SCRUB register through a memory level's scrubber and choice of posted-queue head
-  to the posted FIFO. Registering the aged access's tile decode per tile would cut it, which was not tried. By ideal
-  clocks the 20 worst endpoints (+141 to +155 ps) are in om_csr's error log, through the choice of the lowest of now
-  13 RAMs. The worst paths move between syntheses. Before a change in om_upd's error-completion condition this release
-  gave +162 ps by ideal clocks in om_ecmp's stage-51 multiply and base add into the member request, whose final adder
-  came out as a ripple chain, and +65 ps by the estimate from om_upd's command data to a commit queue. Release 1.1
-  gave +68 and +106 ps, and earlier syntheses +47 to +236 ps in om_mem and om_leaf. After two rounds of cuts in
-  release 1.0 (om_csr's counters, error log pop and overflow count, then its LOG_OVERFLOW cause and om_res's choice of
-  the best engine) paths within a tenth of the period are listed rather than cut again. om_res's stage-49 request to
-  the group RAM, which has no request register, is not among the 20 worst endpoints by ideal clocks. The full geometry
-  has not been placed and routed.
+- ``make synth`` misses the clock by ideal clocks and meets it with little room by the layout estimate. With om_acl
+  at the full geometry (rule banks of 1,024 rows, each four fakeram7_256x256 and 24 fakeram7_128x64 macros) the
+  worst setup slack is −218 ps by ideal clocks before buffering, at the row-select registers of the rule banks' read
+  muxes, and +14 ps by the synthesis tool's estimate of the layout, in om_csr's error-log overflow count; 1,392,868
+  cells. The path runs from the SCRUB register through om_acl_table's choice of the rule RAM's scrub access into the
+  write decision, which enables the row-select register of every macro row of a bank and drives the write enable of
+  all 28 macros. A trial that loaded the row-select registers in every cycle and decoded the write enable per macro
+  row gave −44 ps and +21 ps, but it changes when the RAM wrapper's read data stays valid for every RAM built from
+  macros, which no simulated geometry checks at more than one macro row, so it was not kept. Choosing the rule RAM's
+  scrub access a cycle ahead in om_acl_table would take the write decision off the path, which was not tried.
+  The worst paths move between syntheses. Release 1.2, before om_acl, gave +141 ps by ideal clocks in om_csr's error log and +129 ps by the estimate from the
+  SCRUB register through a memory level's scrubber to the posted FIFO. Release 1.1 gave +68 and +106 ps, and earlier
+  syntheses +47 to +236 ps in om_mem and om_leaf. After two rounds of cuts in release 1.0 (om_csr's counters, error
+  log pop and overflow count, then its LOG_OVERFLOW cause and om_res's choice of the best engine) paths within a
+  tenth of the period are listed rather than cut again. The full geometry has not been placed and routed.
 - The node-word rate has little room beside a member stream, and the block's command handling, not its free
   write slots, sets it. The rate rows now keep the ring fed (up to nine batches in flight, no cycle of the measured
   window without an unread command), and their node-word figures barely moved (before classification and the ACL

@@ -6,7 +6,7 @@ module om_top #(
     parameter GROUP_BITS = 12,
     parameter SLOT_BITS = 14,
     parameter ACL_WORD_BITS = 10,
-    parameter ACL_ROW_BITS = 9
+    parameter ACL_ROW_BITS = 10
 ) (
     input  wire         clk,
     input  wire         rst_n,
@@ -786,7 +786,7 @@ module om_top #(
   wire         acl_word_wr_commit;
   wire         acl_rule_wr_valid;
   wire         acl_rule_wr_ready;
-  wire [ 12:0] acl_rule_wr_addr;
+  wire [ 13:0] acl_rule_wr_addr;
   wire [383:0] acl_rule_wr_data;
   wire         acl_rule_wr_commit;
   wire [  8:0] acl_posted_landed;

@@ -36,15 +36,15 @@ def test_node_word_fits_sixteen_references_of_fourteen_bits():
     assert len(set(refs)) == 16
     assert fmt.node_cuts(word) == (fmt.NodeCut(1, 120, 2), fmt.NodeCut(3, 14, 2))
     assert fmt.bits(word, 227, 224) == 0
-    leaf = fmt.leaf_word([fmt.Descriptor(511, 15, 1)] + [fmt.Descriptor(index, 0, 16) for index in range(7)])
+    leaf = fmt.leaf_word([fmt.Descriptor(1023, 15, 1)] + [fmt.Descriptor(index, 0, 16) for index in range(7)])
     assert [fmt.leaf_descriptor(leaf, slot) for slot in range(8)] == \
-        [fmt.Descriptor(511, 15, 1)] + [fmt.Descriptor(index, 0, 16) for index in range(7)]
-    assert fmt.bits(leaf, 105, 0) == 0
+        [fmt.Descriptor(1023, 15, 1)] + [fmt.Descriptor(index, 0, 16) for index in range(7)]
+    assert fmt.bits(leaf, 97, 0) == 0
 
 
 def test_specification_worked_example():
     node = int("58D60F90_10484121_04841210_4C413104_C4138292_4A4A292C_A400034A_5E2947FF".replace("_", ""), 16)
-    leaf = int("9C201008_810228C1_00046002_1890C62A_90000000_00000000_00000000_00000000".replace("_", ""), 16)
+    leaf = int("9C100802_20404518_10004300_1062430C_55200000_00000000_00000000_00000000".replace("_", ""), 16)
     rows = [int(text.replace("_", ""), 16) for text in (
         "430310000030000F_FFF0000FFFF00000_CB00710000000000_0000000000000000_C000020000000000_0000000000000000",
         "430000600050000F_FFF0016001600000_C633640000000000_0000000000000000_0000000000000000_0000000000000000",
@@ -105,7 +105,7 @@ def test_rule_rows_pack_two_to_three_beats(count):
     rows = rule_rows(count)
     command = cmd.rule_row_write(5, 100, rows)
     head = command.beats[0]
-    assert head & 0xFF == 0x0B and fmt.bits(head, 15, 12) == 5 and fmt.bits(head, 24, 16) == 100
+    assert head & 0xFF == 0x0B and fmt.bits(head, 15, 12) == 5 and fmt.bits(head, 25, 16) == 100
     assert fmt.bits(head, 44, 32) == count - 1 and head >> 45 == 0
     assert len(command.beats) == 1 + -(-3 * count // 2) == fmt.command_beats(head)
     assert fmt.payload_rows(command.beats[1:], count) == rows
@@ -179,6 +179,19 @@ def test_accepted_edges():
     assert memory.execute(cmd.acl_root_write(63, 1, fmt.root_entry(fmt.node_ref(3), 7, 9)).beats) == 0
     assert memory.words[(7, 255)] == 5 and memory.rows[(0, 0)] >> 382 == 1
     assert memory.roots[127] == fmt.root_entry(fmt.node_ref(3), 7, 9)
+
+
+def test_full_geometry_row_edges():
+    full = fmt.GEOMETRIES["full"]
+    memory = fmt.AclMemory(full)
+    assert memory.execute(cmd.rule_row_write(15, 1023, rule_rows(1)).beats) == 0
+    assert memory.rows[(1023, 15)] == rule_rows(1)[0]
+    assert memory.execute(cmd.rule_row_write(15, 1023, rule_rows(2)).beats) == fmt.ERR_ROW
+    assert memory.execute(cmd.rule_row_write(0, 512, rule_rows(1)).beats) == 0
+    beats = cmd.rule_row_write(0, 0, rule_rows(1)).beats
+    assert memory.execute([beats[0] | 1 << 26] + beats[1:]) == fmt.ERR_RESERVED
+    leaf = fmt.leaf_word([fmt.Descriptor(full.rows - 1, 0, 16)])
+    assert fmt.leaf_descriptor(leaf, 0) == fmt.Descriptor(1023, 0, 16)
 
 
 def test_rows_before_a_failing_row_stay_written():

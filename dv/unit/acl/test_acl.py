@@ -734,7 +734,7 @@ async def worked_example(dut):
     assert WORDS > 0x0A5 and ROWS > 0x031, "the worked example needs 166 words and 50 rows"
     bench = await start(dut, 13)
     node = 0x58D60F90_10484121_04841210_4C413104_C4138292_4A4A292C_A400034A_5E2947FF
-    leaf = 0x9C201008_810228C1_00046002_1890C62A_90000000_00000000_00000000_00000000
+    leaf = 0x9C100802_20404518_10004300_1062430C_55200000_00000000_00000000_00000000
     rows = [0x430310000030000F_FFF0000FFFF00000_CB00710000000000_0000000000000000_C000020000000000_0000000000000000,
             0x430000600050000F_FFF0016001600000_C633640000000000_0000000000000000_0000000000000000_0000000000000000,
             0x400000600090000F_FFF0016001600000_0000000000000000_0000000000000000_0000000000000000_0000000000000000]
@@ -1104,8 +1104,8 @@ async def format_checks(dut):
         faults.append(root_entry(ref_leaf(40 + index, slot), 3))
     # descriptors
     for index, desc in enumerate((descriptor(1, 0, 0), descriptor(1, 0, 17), descriptor(1, 0, 31),
-                                  descriptor(1, 15, 2), descriptor(1, 9, 8), descriptor(ROWS % 512, 0, 1))):
-        if index == 5 and ROWS >= 512:
+                                  descriptor(1, 15, 2), descriptor(1, 9, 8), descriptor(ROWS % 1024, 0, 1))):
+        if index == 5 and ROWS >= 1024:
             continue
         writes.append((4, 50 + index, leaf_word([desc])))
         faults.append(root_entry(ref_leaf(50 + index, 0), 3))

@@ -1381,14 +1381,14 @@ def acl_malformed_cases(geometry):
         ("words commit of 40, header and a beat", words(2, 0, list(range(40)), 1)[:2], model.ERR_COUNT, 10),
         ("rules header reserved 9", with_bits(rules(0, 0, [row()]), 9), model.ERR_RESERVED, 11),
         ("rules header reserved 11", with_bits(rules(0, 0, [row()]), 11), model.ERR_RESERVED, 11),
-        ("rules header reserved 25", with_bits(rules(0, 0, [row()]), 25), model.ERR_RESERVED, 11),
+        ("rules header reserved 26", with_bits(rules(0, 0, [row()]), 26), model.ERR_RESERVED, 11),
         ("rules header reserved 31", with_bits(rules(0, 0, [row()]), 31), model.ERR_RESERVED, 11),
         ("rules header reserved 45", with_bits(rules(0, 0, [row()]), 45), model.ERR_RESERVED, 11),
         ("rules header reserved 255", with_bits(rules(0, 0, [row()]), 255), model.ERR_RESERVED, 11),
         ("rules reserved and a commit of two", with_bits(rules(0, 0, good_rows[:2], 1), 28), model.ERR_RESERVED, 11),
         ("rules commit of two", rules(0, 0, good_rows[:2], 1), model.ERR_COUNT, 11),
         ("rules commit of two past the end", rules(15, last_row, good_rows[:2], 1), model.ERR_COUNT, 11),
-        ("rules first row 511", rules(0, 511, [row()]), model.ERR_ROW, 11),
+        ("rules first row 1023", rules(0, 1023, [row()]), model.ERR_ROW, 11),
         ("rules run past the last bank", rules(15, last_row, good_rows[:2]), model.ERR_ROW, 11),
         ("rules of 8192, header only", [model.OP_RULES | (8191 << 32)], model.ERR_ROW, 11),
         ("row type 2", rules(0, 0, [row(kind=2)]), model.ERR_RESERVED, 11),
@@ -1408,7 +1408,7 @@ def acl_malformed_cases(geometry):
         ("committed row with a bad length", rules(4, 2, [row(src_len=40)], 1), model.ERR_RULE, 11),
         ("committed row of type 2", rules(4, 2, [row(kind=2)], 1), model.ERR_RESERVED, 11),
     ]
-    if geometry.acl_rows < 512:
+    if geometry.acl_rows < 1024:
         cases.append(("rules first row out of range", rules(0, geometry.acl_rows, [row()]), model.ERR_ROW, 11))
     if geometry.acl_words < 1024:
         cases.append(("words first word out of range", words(0, geometry.acl_words, [1]), model.ERR_WORD, 10))
