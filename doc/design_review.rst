@@ -10,8 +10,10 @@ and ring reset) by a reader who had no part in them and did not read the RTL add
 source-address uRPF lookup was reviewed in the same way before its RTL was written, by a reader given the
 requirements, the plan and the specification of release 1.0, which added R-34 to R-37. The plan of weighted ECMP
 member resolution was reviewed the same way, by a reader given the requirements, the plan and the specification of
-release 1.1, which added R-38 to R-42. The last column names the test
-or run that covers each finding, or says that none does yet.
+release 1.1, which added R-38 to R-42. The plan of five-tuple ACL classification was reviewed the same way, by a
+reader given the requirements, the plan and the specification of release 1.2, which added R-43 to R-47. That reader
+also recomputed the stage budget, the ACL memory and the fence drain point and found them sound. The last column
+names the test or run that covers each finding, or says that none does yet.
 
 .. list-table::
    :header-rows: 1
