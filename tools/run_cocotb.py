@@ -209,6 +209,7 @@ READABLE = {
         "om_dir": ["dir_scrub_pass"],
         "om_spt": ["spt_scrub_pass"],
         "om_ecmp": ["ecmp_scrub_pass"],
+        "om_acl": ["acl_scrub_pass"],
         "om_mem_level": ["tile_read", "scrub_grant", "scrub_req_tile", "posted_head_valid", "posted_tile"],
     },
 }
