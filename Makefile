@@ -49,7 +49,7 @@ check_build = @$(if $($(1)_TOP),,echo "$(1) is not a build"; exit 1;) \
 TEST_OPTIONS = --manifest $(TEST_MANIFEST) --known-issues $(KNOWN_ISSUES) --out $(BUILD)/test
 TESTS = $(shell $(SIM_TEST) $(TEST_OPTIONS) --list)
 
-.PHONY: lint-format lint elab test cover coverage coverage-runs coverage-models coverage-model-builds formal model model-test fit synth pnr pnr-gate mutants versions clean print-lint-builds
+.PHONY: lint-format lint elab test cover coverage coverage-all coverage-runs coverage-all-runs coverage-models coverage-model-builds formal model model-test fit synth pnr pnr-gate mutants versions clean print-lint-builds
 
 RTL_SOURCES = $(sort $(wildcard rtl/*/*.v rtl/*/*.sv rtl/*/*.vh rtl/*/sim/*.v))
 
@@ -85,16 +85,32 @@ test-%:
 	@rm -f $(BUILD)/test/$*/verdict
 	@$(SIM_TEST) $(TEST_OPTIONS) --run $* || true
 
-# Every test runs on Verilator with coverage, the top-level tests first because
-# they run longest. Each run waits for its model, which is built once for all
-# the tests that share it. The report fails on a failed test, a missing
-# coverage file or a unit under target.
+# Top-level rows of make coverage. With every unit row they cover each line, branch and checker cover point
+# that all rows of dv/tests.txt cover (verification document, section Line and branch coverage), which make
+# coverage-all checks at each release.
+COVERAGE_TOP_ROWS := top_ecc top_ecmp_window_edges
+
+# rows of make coverage and of make coverage-all, the top-level rows first because they run longest
+COVERAGE_ROWS = $(COVERAGE_TOP_ROWS) $(filter-out top_%,$(TESTS))
+COVERAGE_ALL_ROWS = $(filter top_%,$(TESTS)) $(filter-out top_%,$(TESTS))
+COVERAGE_REPORT = $(PYTHON) dv/coverage.py --manifest $(TEST_MANIFEST) --known-issues $(KNOWN_ISSUES) \
+	--waivers $(COVERAGE_WAIVERS) --runs $(BUILD)/coverage
+
+# Each row runs on Verilator with coverage and waits for its model, which is built once for all the rows that
+# share it. The report fails on a failed row of the run, a missing coverage file or a unit under target.
 coverage:
 	@$(MAKE) --no-print-directory $(SUBMAKE_JOBS) coverage-runs
-	$(PYTHON) dv/coverage.py --manifest $(TEST_MANIFEST) --known-issues $(KNOWN_ISSUES) \
-	  --waivers $(COVERAGE_WAIVERS) --runs $(BUILD)/coverage
+	$(COVERAGE_REPORT) --report $(BUILD)/coverage/report --rows $(COVERAGE_ROWS)
 
-coverage-runs: $$(addprefix coverage-,$$(filter top_%,$$(TESTS)) $$(filter-out top_%,$$(TESTS)))
+# every row, outside CI, with the figures of the rows of make coverage beside and any point that they miss
+coverage-all:
+	@$(MAKE) --no-print-directory $(SUBMAKE_JOBS) coverage-all-runs
+	$(COVERAGE_REPORT) --report $(BUILD)/coverage/report_all --rows $(COVERAGE_ALL_ROWS) --set $(COVERAGE_ROWS)
+
+coverage-runs: $$(addprefix coverage-,$$(COVERAGE_ROWS))
+	@true
+
+coverage-all-runs: $$(addprefix coverage-,$$(COVERAGE_ALL_ROWS))
 	@true
 
 # Every Verilator model of the coverage runs, the largest first. Under make -j
@@ -104,6 +120,8 @@ COVERAGE_MODELS = $(shell $(COVERAGE_TEST) $(TEST_OPTIONS) --list-models)
 COVERAGE_MODEL_OF = $(eval COVERAGE_MODEL_OF := $$(shell $(COVERAGE_TEST) $(TEST_OPTIONS) --list-model-of))$(COVERAGE_MODEL_OF)
 # the test whose model build stands for the model of test $(1)
 model_of = $(patsubst $(1)=%,%,$(filter $(1)=%,$(COVERAGE_MODEL_OF)))
+# the models of make coverage alone, the largest first
+COVERAGE_SET_MODELS = $(filter $(foreach row,$(COVERAGE_ROWS),$(call model_of,$(row))),$(COVERAGE_MODELS))
 
 coverage-models:
 	@$(MAKE) --no-print-directory $(SUBMAKE_JOBS) coverage-model-builds

@@ -6,12 +6,14 @@ include Makefile
 SHELL := /bin/bash
 CI := $(BUILD)/ci
 CI_CHECKS := formal test lint-format $(addprefix lint-,$(LINT_BUILDS)) elab model-test coverage cover mutants
-TOP_MODELS = $(filter top_%,$(COVERAGE_MODELS))
+# the models of om_top that the rows of make coverage run; the model at the place-and-route geometry is built
+# only when one of those rows needs it
+TOP_MODELS = $(filter top_%,$(COVERAGE_SET_MODELS))
 
 .PHONY: ci print-ci-checks
 
-# The proofs start first, the longest first, then the models of om_top, because they and the coverage runs of the
-# top-level tests are the longest chain; the tests follow, the longest first.
+# The proofs start first, the longest first, then the models of om_top that make coverage needs, because they and the
+# coverage runs of its top-level rows are the longest chain; the tests follow, the longest first.
 ci: ci-formal $$(addprefix coverage-model-,$$(TOP_MODELS)) $(addprefix ci-,$(filter-out formal,$(CI_CHECKS)))
 	@true
 
