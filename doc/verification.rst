@@ -154,13 +154,37 @@ model's walk disagrees with the scoreboard's accepted answer counts no point.
 Line and branch coverage
 ------------------------
 
-``make coverage`` runs every test of ``dv/tests.txt`` again on Verilator with line and branch coverage, in
-parallel and the top-level tests first, and ``make coverage-NAME`` runs one. Each row is built with the bound
-checkers that it names and with assertions on. The report gives the lines and branches covered in each unit, with
-the simulation models of the RAM macros and the bound checkers left out. It fails when a test fails, a coverage file
-is missing, or a unit is under 90% of its lines or of its branches after the waivers. The report also gives each
-unit's figures without the waivers, and ``build/coverage`` holds the list of uncovered places and the annotated
-sources.
+Line and branch coverage is measured on Verilator, with each row built with the bound checkers that it names and
+with assertions on. ``make coverage-all`` runs every row of ``dv/tests.txt``, in parallel and the top-level rows
+first. It runs outside CI, at each release, and the README's coverage figures are its figures. ``make coverage``,
+the check of every landing, runs every unit row and the top-level rows named in the Makefile's
+``COVERAGE_TOP_ROWS``. ``make coverage-NAME`` runs one row.
+
+The report gives the lines and branches covered in each unit, with the simulation models of the RAM macros and the
+bound checkers left out, and the number of the bound checkers' cover points that were hit. It fails when a row of
+the run fails (other than a listed known issue), a row of the run leaves no coverage file, or a unit is under 90%
+of its lines or of its branches after the waivers. Rows outside the run are neither read nor required. The report
+also gives each unit's figures without the waivers, and ``build/coverage/report`` (``make coverage``) or
+``build/coverage/report_all`` (``make coverage-all``) holds the list of uncovered places and the annotated sources.
+
+The top-level rows take most of the time of a coverage run, and nearly every point that one of them covers is also
+covered by the unit rows or by another top-level row. The set of ``make coverage`` is the smallest set of top-level
+rows whose points, merged with those of every unit row, include every line point, branch point and bound-checker
+cover point that all rows cover, compared point by point and not by percentage. It was chosen from the coverage
+files of one run of every row, described below. ``make coverage-all`` merges the rows of ``make coverage`` again
+from its own runs, gives their figures beside its own and lists every point that they miss
+(``set_missed.txt``), so the choice is checked at each release. Every top-level row still runs in ``make test`` on
+the simulator with every assertion, and no row has left ``dv/tests.txt``.
+
+The set is ``top_ecc`` and ``top_ecmp_window_edges``. In the run of every row described below, the unit rows covered
+1,582 of the 1,620 line, branch and checker cover points that all rows covered. The other 38 points need a
+top-level row: 36 lie in om_top itself, which has no unit test, and every top-level row covers them or nearly so;
+a line of om_upd_dec is covered by ``top_ecc`` alone; and a line of om_dir_disp by ``top_update_stream``,
+``top_rate75_leaf_commits`` and ``top_ecmp_window_edges`` alone. No single row covers all 38, and the two named
+rows do, at about 70 s of run time on Verilator against about 11,400 s for all top-level rows. The set of release
+1.2 (``top_update_stream``, ``top_ecc`` and ``top_ring_reset_cpl_queued``) also covers them, but it is one row
+larger. With this set every unit's line and branch figures and every checker cover point equal those of all rows,
+so no difference is listed.
 
 Waivers are listed in ``dv/coverage_waivers.txt``, each as a file, a line or line range, and the reason the lines
 and their branches cannot be covered. The list is empty at present.
@@ -169,52 +193,87 @@ Verilator counts the statements and branches of procedural blocks only, so conti
 The constant functions of the common headers, which the RTL evaluates only at elaboration, are run on driven inputs
 by their own unit test (``common_functions``).
 
-The last run of ``make coverage``, inside ``.ci/run`` on a clean clone, gave the figures below. With no waiver the
-figures with and without waivers are the same. Two places are left uncovered: the default arm of om_upd_dec's state
-machine, which no state reaches, and the saturation of om_csr's interrupt-coalescing age counter at 65,535 cycles.
+The figures below come from one run of every row on Verilator (``make -j4 coverage-runs`` of the tree just before
+``make coverage-all`` and ``make coverage`` were split, which ran every row, the same as ``make coverage-all``), and
+the report of ``make coverage-all`` over those runs. The rows of ``make coverage`` were not run again: their figures
+are those of the same runs, merged alone by that report, and the report step of ``make coverage`` over them gave
+the same figures and passed. The four rate rows failed their node-word target, as the known issues list, and
+their coverage files count. ``top_scrub_posted_stream`` failed in that run because the model of om_top did not make om_acl's scrub pass visible to the testbench, and it passed when run again on a model that does. With no waiver the figures with and without waivers are the same, and the bound
+checkers' 12 cover points were all hit, by every row and by the set alike. Two places are left uncovered: the
+default arm of om_upd_dec's state machine, which no state reaches, and the saturation of om_csr's
+interrupt-coalescing age counter at 65,535 cycles.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Lines covered
-     - Branches covered
+     - Lines, every row
+     - Branches, every row
+     - Lines, ``make coverage``
+     - Branches, ``make coverage``
    * - om_kin
-     - 61 of 61 (100%)
-     - 22 of 22 (100%)
+     - 79 of 79 (100%)
+     - 30 of 30 (100%)
+     - 79 of 79 (100%)
+     - 30 of 30 (100%)
    * - om_dir
+     - 221 of 221 (100%)
+     - 94 of 94 (100%)
      - 221 of 221 (100%)
      - 94 of 94 (100%)
    * - om_spt
      - 93 of 93 (100%)
      - 38 of 38 (100%)
+     - 93 of 93 (100%)
+     - 38 of 38 (100%)
    * - om_eng (with om_tnode and om_leaf)
      - 196 of 196 (100%)
      - 68 of 68 (100%)
+     - 196 of 196 (100%)
+     - 68 of 68 (100%)
    * - om_res
-     - 101 of 101 (100%)
-     - 60 of 60 (100%)
+     - 104 of 104 (100%)
+     - 64 of 64 (100%)
+     - 104 of 104 (100%)
+     - 64 of 64 (100%)
    * - om_mem
      - 223 of 223 (100%)
      - 100 of 100 (100%)
+     - 223 of 223 (100%)
+     - 100 of 100 (100%)
    * - om_upd
-     - 667 of 668 (99.9%)
-     - 254 of 254 (100%)
+     - 787 of 788 (99.9%)
+     - 298 of 298 (100%)
+     - 787 of 788 (99.9%)
+     - 298 of 298 (100%)
    * - om_csr
-     - 293 of 294 (99.7%)
+     - 299 of 300 (99.7%)
+     - 67 of 68 (98.5%)
+     - 299 of 300 (99.7%)
      - 67 of 68 (98.5%)
    * - om_ecmp
      - 117 of 117 (100%)
      - 52 of 52 (100%)
+     - 117 of 117 (100%)
+     - 52 of 52 (100%)
+   * - om_acl
+     - 389 of 389 (100%)
+     - 118 of 118 (100%)
+     - 389 of 389 (100%)
+     - 118 of 118 (100%)
    * - om_top
-     - 55 of 55 (100%)
-     - 8 of 8 (100%)
+     - 76 of 76 (100%)
+     - 14 of 14 (100%)
+     - 76 of 76 (100%)
+     - 14 of 14 (100%)
    * - common
      - 151 of 151 (100%)
      - 60 of 60 (100%)
+     - 151 of 151 (100%)
+     - 60 of 60 (100%)
 
-``make coverage-models`` builds every Verilator model of the coverage runs without running a test, the largest
-first and ``COVERAGE_BUILDS`` at a time (2 unless set), so that ``make coverage`` finds them up to date. A model is
+``make coverage-models`` builds every Verilator model of the coverage runs of every row without running a test, the
+largest first and under make's job slots, so that ``make coverage-all`` finds them up to date. A model is
 built once for each distinct set of top level, file lists, parameters and defines, and every test that shares the
 set runs the same model.
 
@@ -241,10 +300,20 @@ waived, each with its reason in the status column. A waiver that rests on an equ
 A row whose status begins with ``equivalent`` is proved equivalent by its own eqy proof and is not a waiver. It
 must survive, and its proof must be present and pass on every run, or the target fails.
 
-In the current table 48 rows are drawn: 10 of them over om_ecmp and the lines that ECMP changed in om_res, om_upd and
-om_csr, and 12 over the lines that uRPF, the scrub age and om_csr's counter read map changed. Four rows are
-hand-placed for the posted-write and fence-drain tests. M07 and M36 are waived with an equivalence proof, and M68
-is proved equivalent. M20 and M28 left the table because ECMP rewrote their lines.
+In the current table 67 rows are drawn and four are hand-placed for the posted-write and fence-drain tests. Of the
+drawn rows, 10 lie over om_ecmp and the lines that ECMP changed in om_res, om_upd and om_csr, 12 over the lines that
+uRPF, the scrub age and om_csr's counter read map changed, and 18 over om_acl and the lines that the ACL work changed
+in om_upd, om_csr, om_res, om_kin and om_top. Fifteen rows have left the table because their lines were rewritten.
+No row is waived. M07, M36 and M68 are proved equivalent, and ``make mutants`` runs their proofs on every run.
+
+Two rows of the first draw over the ACL work, M68 and M70, are not the rows that ``dv/mutants/draw.py`` gives for
+that draw, so the draw was made again over om_acl and every line that the ACL work changed, and its rows M74 to M82
+were added to the table before any of them ran. The changed lines of om_mem are two data lines, which a draw of half
+control rows cannot take, and those of om_dir, om_spt and om_ecmp are port declarations, so these units drew no row.
+
+The last run of the ACL rows, M62 to M64 and the three proofs (``dv/mutants/run.py`` with these rows, as ``make
+mutants`` runs them) killed all 20 and proved M07, M36 and M68 equivalent, each of which survived its test. A full
+``make mutants`` over every row was not run with it.
 
 Proofs
 ------
@@ -386,16 +455,21 @@ fails when any check fails. A test listed as a known issue counts as failed with
    keeps: when the proofs ran beside the tests and mutants with no such limit, their solvers got too little of the
    machine and timed out.
 #. The proofs start first, one at a time in one slot, the bounded proof of the update engine, the longest, ahead
-   of the rest. The two
-   Verilator models of ``om_top`` follow, because their coverage runs are the longest chain, then the tests, the
-   longest first, then lint, ``elab`` and ``model-test``. Each coverage run starts as soon as its model is built
-   and a slot is free, the top-level tests first.
+   of the rest. The Verilator models of ``om_top`` that the rows of ``make coverage`` need follow, because they and
+   the coverage runs of those rows are the longest chain. The present set needs only the model at the simulation
+   geometry, so the model at the place-and-route geometry is not built in CI. The tests follow, the longest first,
+   then lint, ``elab`` and ``model-test``. Each coverage run starts as soon as its model is built and a slot is
+   free, the top-level rows first.
 #. ``make cover`` and ``make mutants`` start when the tests are done. A mutant's test has then just passed on the
    same tree, so its time sets the mutant's limit without a clean run of its own (``MUTANT_CLEAN_FROM``).
 #. ``.ci/run`` prints, for every check, when it started and ended and the CPU time it took.
 
 What keeps the run short:
 
+- ``make coverage`` runs every unit row and only the named set of top-level rows on Verilator (section Line and
+  branch coverage), which together cover every point that all rows cover. Every top-level row still runs in
+  ``make test`` on the simulator, with every assertion, and ``make coverage-all`` runs every row on Verilator at
+  each release.
 - A coverage model is built once for every set of top level, file lists, parameters and defines, and every test
   that shares the set runs the same binary. Under ``make -j`` a build's compile jobs take slots of the job server
   instead of a count of their own.
@@ -409,4 +483,4 @@ What keeps the run short:
   calls the Python interpreter itself rather than a version manager's wrapper.
 - A mutant run stops at its first failing test function (``COCOTB_MAX_FAILURES=1``).
 
-``make model``, ``make fit``, ``make synth``, ``make pnr`` and ``make pnr-gate`` run outside CI.
+``make coverage-all``, ``make model``, ``make fit``, ``make synth``, ``make pnr`` and ``make pnr-gate`` run outside CI.
