@@ -63,11 +63,11 @@ Place and route
 ``make pnr`` takes the place-and-route geometry of ``om_top`` (two 256-word tiles per level, RAM wrappers on the
 ASAP7 fakeram and fakeregfile macros) through synthesis and the stock OpenROAD flow at 400 MHz. It is timed at the
 slow (WC) and fast (BC) corners with separate minimum and maximum delays on every port. After synthesis this build
-has 1,118,312 cells, so it is laid out unit by unit from one configuration (``syn/pnr/config.mk``) and the constraints
+has 1,129,105 cells, so it is laid out unit by unit from one configuration (``syn/pnr/config.mk``) and the constraints
 of ``syn/om_top.sdc``. The units are om_kin, om_dir, om_spt, om_eng (one of four engines), om_mem_level (one of
-eight levels), om_res, om_ecmp, om_upd and om_csr. The glue of ``om_top``, and of ``om_mem`` around its levels, is
-not laid out. ``make pnr-UNIT`` runs one unit, and ``make pnr`` runs every unit and then ``make pnr-gate``
-(section Gate-level tests) and prints each verdict.
+eight levels), om_res, om_ecmp, om_acl, om_upd and om_csr. The glue of ``om_top``, and of ``om_mem`` around its
+levels, is not laid out. ``make pnr-UNIT`` runs one unit, and ``make pnr`` runs every unit and then ``make
+pnr-gate`` (section Gate-level tests) and prints each verdict.
 
 A unit passes when every one of these holds:
 
@@ -83,9 +83,9 @@ wiring check counts the opens and other faults in the metal of each net of the f
 router's own log and DRC report give no count of unrouted nets, so neither is used. A check that does not run, or a
 report that is missing, cut short or holds a line that is not read, fails the unit (``syn/pnr/layout_figures.py``).
 
-The figures below come from ``make pnr`` (or ``make pnr-UNIT``), with both routing checks. Cells include the buffers
-of the clock tree and of timing repair, and the macros, but not the tap and filler cells. Every unit in the table was
-proved equal to its RTL by the equivalence check.
+The figures below come from ``make pnr-UNIT``, with both routing checks. Cells include the buffers of the clock tree
+and of timing repair, and the macros, but not the tap and filler cells. Every unit in the table passed and was proved
+equal to its RTL by the equivalence check. om_acl is not in the table, because it does not pass (see below).
 
 .. list-table::
    :header-rows: 1
@@ -99,29 +99,29 @@ proved equal to its RTL by the equivalence check.
      - Router DRC
      - Unrouted nets, wiring faults
    * - om_kin
-     - 2,843 (0)
-     - 369
+     - 3,996 (0)
+     - 515
      - 54%
-     - +1,389 ps
-     - +26.1 ps
+     - +1,387 ps
+     - +23.9 ps
      - 0
-     - 0 of 3,195 nets, 0
+     - 0 of 4,407 nets, 0
    * - om_dir
-     - 33,886 (38)
-     - 18,352
-     - 42%
-     - +604 ps
-     - +19.1 ps
+     - 37,032 (38)
+     - 18,533
+     - 43%
+     - +423 ps
+     - +7.3 ps
      - 0
-     - 0 of 37,286 nets, 0
+     - 0 of 40,431 nets, 0
    * - om_spt
-     - 94,180 (8)
-     - 40,206
-     - 41%
-     - +492 ps
-     - +19.9 ps
+     - 113,361 (8)
+     - 41,760
+     - 43%
+     - +344 ps
+     - +18.6 ps
      - 0
-     - 0 of 94,752 nets, 0
+     - 0 of 113,932 nets, 0
    * - om_eng
      - 94,360 (0)
      - 11,314
@@ -131,51 +131,72 @@ proved equal to its RTL by the equivalence check.
      - 0
      - 0 of 98,221 nets, 0
    * - om_mem_level
-     - 54,083 (4)
-     - 13,798
+     - 53,709 (4)
+     - 13,812
      - 44%
-     - +815 ps
-     - +20.0 ps
+     - +752 ps
+     - +25.0 ps
      - 0
-     - 0 of 56,492 nets, 0
+     - 0 of 56,123 nets, 0
    * - om_res
-     - 25,492 (0)
-     - 3,678
+     - 30,133 (0)
+     - 4,356
      - 44%
-     - +869 ps
-     - +18.9 ps
+     - +814 ps
+     - +19.4 ps
      - 0
-     - 0 of 25,789 nets, 0
+     - 0 of 30,450 nets, 0
    * - om_ecmp
-     - 10,243 (9)
-     - 4,669
+     - 10,091 (9)
+     - 4,673
      - 42%
-     - +828 ps
-     - +27.6 ps
+     - +849 ps
+     - +25.7 ps
      - 0
-     - 0 of 11,343 nets, 0
+     - 0 of 11,189 nets, 0
    * - om_csr
-     - 18,578 (0)
-     - 2,743
-     - 47%
-     - +974 ps
-     - +20.3 ps
+     - 24,947 (0)
+     - 3,561
+     - 49%
+     - +886 ps
+     - +19.6 ps
      - 0
-     - 0 of 19,242 nets, 0
+     - 0 of 26,029 nets, 0
    * - om_upd
-     - 40,896 (10)
-     - 8,291
+     - 53,032 (10)
+     - 9,902
      - 48%
-     - +652 ps
-     - +27.4 ps
+     - +471 ps
+     - +20.8 ps
      - 0
-     - 0 of 42,143 nets, 0
+     - 0 of 54,309 nets, 0
 
-om_kin, om_res, om_ecmp, om_csr and om_upd were laid out again on the RTL of release 1.2. The figures of om_dir,
-om_spt, om_eng and om_mem_level are from release 1.1, whose RTL of those units release 1.2 does not change. In the
-runs of release 1.2, place and route took 1 to 2.6 minutes a unit on 4 threads, on a machine shared with other work,
-the two routing checks 3 to 8 s and an equivalence proof 1 to 16 s. In earlier runs of om_dir, om_spt, om_eng and
-om_mem_level, place and route took up to 22 minutes and an equivalence proof up to 2.2 minutes.
+The layouts are of the RTL of commit 32d9f79, or of an earlier commit where that unit's RTL is the same. Between
+those commits only constants of the include files that the unit does not read changed. om_kin, om_dir, om_res and
+om_ecmp were laid out on commit 7d6bc70. om_mem_level was synthesized and laid out on 7d6bc70 and proved equal on
+64cd742, and om_spt was laid out on 64cd742. om_csr and om_upd were laid out on 32d9f79. The figures of om_eng are
+from release 1.1, because its RTL has not changed since. In these runs, on a machine shared with other work, place
+and route took 1.5 to 15 minutes a unit (92 to 883 s) on 4 threads, the two routing checks 3 to 24 s and an
+equivalence proof 8 to 109 s.
+
+om_acl does not pass. Its layout, ``make pnr-om_acl`` on commit 7d6bc70, was stopped after 42 minutes, in global
+routing, and gives no routing, DRC or equivalence figures. Its RTL has changed since (the free-cycle fix of its tables
+and the wider rule row), and it was not laid out again, because neither change touches the loads of its ports or its
+clock tree. After synthesis the unit has 274,546 cells, 65,173 of them registers, and 82 macros (58 fakeram7_128x64
+and 24 fakeram7_64x256), on a die of 502 by 502 um at 40% utilization. Its clock tree reaches 65,255 sinks through 17
+levels, with an insertion delay of 441 to 709 ps at WC and about 417 ps at BC. Every input port has a minimum delay of
+50 ps, so a register loaded from a port misses hold by nearly the insertion delay. On the layout after the clock tree,
+with wires estimated from the placement, 26,029 endpoints missed hold at BC (worst −367 ps), and the worst hold path
+of every one of them started at an input port. Setup was met. The write ports load the commit and posted queues of all
+eight levels directly, so each data bit of a word write drives about 96 registers, and ``acl_word_wr_level[1]`` alone
+1,779. The reset input also misses removal there (−127 ps). Hold repair, which also works on the WC corner, where it
+found a worst hold slack of −653 ps, stopped at its buffer limit after 67,729 buffers with that worst slack unchanged.
+A repair of the saved clock-tree layout with a limit three times higher, tried outside the make target, gave the same
+worst slack after eight passes and was stopped. Timed again with the minimum delay of every input raised by the BC
+insertion delay (to 467 ps), as if the registers that drive the ports sat on the same clock tree, the same layout,
+with the hold buffers already in it, met hold at BC at every endpoint (worst +7 ps) and setup at WC (+2 ps). The
+misses therefore come from the minimum input delay against this unit's deep clock tree, not from its own paths. No
+layout setting was found that closes them, and the constraints were not changed.
 
 om_upd's register file macros have their M4 pins one spacing away from their own supply straps. Its layout
 therefore moves each macro off the M5 tracks and blocks M5 behind the pins (``syn/pnr/om_upd.mk``). Without that
@@ -206,6 +227,8 @@ took over half a second per cycle with the cocotb testbench on this netlist (see
 Only the reset test therefore starts the netlist from x. A shorter run of the same test (1,800 lookups and four
 rounds) is part of ``make test``, on the RTL at the same geometry (``top_netlist_table_pnr``).
 
+The figures below are from ``make pnr-gate`` on commit 32d9f79.
+
 .. list-table::
    :header-rows: 1
 
@@ -214,7 +237,7 @@ rounds) is part of ``make test``, on the RTL at the same geometry (``top_netlist
      - Figures
    * - Synthesis of ``om_top``
      - done
-     - 1,118,312 cells, 277 s
+     - 1,129,105 cells, 882 s
    * - Reset test
      - pass
      - every control output known in reset and after it
@@ -222,4 +245,4 @@ rounds) is part of ``make test``, on the RTL at the same geometry (``top_netlist
      - pass
      - 18,737 answers checked (12,486 keys, about half of them with uRPF, 3,542 results resolved through ECMP
        groups and 302 empty-group results) and 9,985 ACL answers (5,219 matches, 4,766 no match, 2,501 keys not
-       classified) over 25,117 cycles, 212 s with its model build
+       classified) over 25,117 cycles, 329 s with its model build
