@@ -50,6 +50,17 @@ yet built, targets not yet measured, and weaknesses found:
   scrubber off, so such an error meeting a scrub of the same RAM is not covered.
 - ``top_urpf_zero_length`` gives a bin a default of length 0, which the builder never makes, by changing the builder's
   record before the load, and its expected answers are fixed values, not the reference model's.
+- om_acl does not pass ``make pnr-om_acl``. After synthesis at the place-and-route geometry it has 274,546 cells,
+  65,173 of them registers, and 82 macros, and its clock tree of 17 levels reaches the registers 441 to 709 ps after
+  the clock port at WC and about 417 ps after it at BC. Against the input ports' minimum delay of 50 ps, 26,029
+  endpoints miss hold at BC (worst −367 ps), every one on a path from an input port, chiefly the word-write and token
+  ports, which feed the commit and posted queues of all eight levels directly (about 96 registers per data bit).
+  The flow's hold repair stopped at its buffer limit with the worst slack unchanged, also with a limit three times
+  higher, and the run was stopped in global routing, so no routed figure exists. Setup was met. With the input
+  minimum delay raised by the BC clock-tree delay, as if the driving registers sat on the same clock tree, a timing
+  run of the same layout met hold (+7 ps) and setup (+2 ps), but the constraints were not changed. Registering the
+  write and token inputs at the unit's boundary would also remove these paths, at a cycle on every ACL write, and was
+  not tried. The other nine units pass (implementation document, section Place and route).
 - ``make synth`` misses the clock by ideal clocks and meets it with little room by the layout estimate. With om_acl
   at the full geometry (rule banks of 1,024 rows, each four fakeram7_256x256 and 24 fakeram7_128x64 macros) the
   worst setup slack is −218 ps by ideal clocks before buffering, at the row-select registers of the rule banks' read
@@ -90,8 +101,7 @@ yet built, targets not yet measured, and weaknesses found:
   The four rows are listed in ``dv/known_issues.txt``.
 - The scrubbers of om_dir, om_spt and om_ecmp no longer close their unit's commit port for good when scrubbing is
   turned off while an aged access waits (``record_port_after_scrub_turned_off``,
-  ``entry_port_after_scrub_turned_off``, ``commit_ports_after_scrub_turned_off`` failed on the earlier RTL), but
-  the layout figures of the implementation document for those three units are from the RTL before that fix. Once
+  ``entry_port_after_scrub_turned_off``, ``commit_ports_after_scrub_turned_off`` failed on the earlier RTL). Once
   scrubbing is turned back on, an age kept from before takes the next free cycle at once.
 - Release 1.1 queued an error completion while ring read bursts could be outstanding, against the interface
   specification, section Errors on the ring. A command refused from its first beat and spanning several bursts showed
