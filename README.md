@@ -113,8 +113,9 @@ tests, and `tools/README.rst` names the tool and version behind each step.
 
 | Figure | Target | Measured | Target of make |
 | --- | --- | --- | --- |
-| Key-to-result latency | at most 56 cycles, one value | 56 cycles for every result checked, with and without uRPF, resolved through an ECMP group or not, the value that GEOMETRY gives | `make test` (every top-level test) |
+| Key-to-result latency | at most 56 cycles, one value | 56 cycles for every result checked, with and without uRPF, resolved through an ECMP group or not, classified or not, the value that GEOMETRY gives | `make test` (every top-level test) |
 | Bytes per prefix, 256k IPv6 + 64k IPv4 at full geometry | at most 14 | 11.90 | `make fit` |
+| Five-tuple rule sets at full geometry: 1,536 IPv4 and 512 IPv6 rules over eight ACLs, acl-like | fit | met: 12,428 stored rules in 811 of 1,024 rows per bank (replication 6.09), 710 of 8,192 ACL words, largest set of rules that share a point and cannot be shadowed 9; reported only: ipc-like sets fit in 1,007 rows (13,996 rules, replication 6.85, overlap 13), fw-like sets are refused, a region keeping 17 to 21 rules at node depth 7 (see the known issues) | `make fit` |
 | No intake stall at 75% offered load with updates, and node-word writes, mostly posted stream. In this row and the four below every route names an ECMP group, every key is classified against one of six ACLs, and member, group and ACL updates run beside the routes (verification document, section Rate tests) | none; at least one every 4 cycles | none; 0.509 node words per cycle landed, 0.473 offered in the window, the command ring never without an unread command; member words 0.038 per cycle executed, 4.00 group commits per 1,000 cycles; rule rows 0.029 and ACL words 0.0026 per cycle executed, 0.29 ACL root commits per 1,000 cycles; 6,609 of 6,609 hits resolved, 8,065 of 8,065 keys classified | `make test-top_rate75` |
 | The same on a 58k table over 20,000 cycles, with the builder's incremental stream | none; at least one every 4 cycles | no stall; not met: 0.200 node words per cycle landed, 0.196 offered, ring never empty, up to 9 batches in flight; member words 0.036 per cycle, 2.80 group commits per 1,000 cycles; rule rows 0.116 and ACL words 0.011 per cycle executed, 1.45 ACL root commits per 1,000 cycles (see the known issues) | `make test-top_rate75_incremental` |
 | The same, in-place leaf commits alone over levels and engines | none; at least one every 4 cycles | no stall; not met: 0.184 node words per cycle landed and offered, ring never empty; member words 0.037 per cycle, 3.05 group commits per 1,000 cycles; rule rows 0.119 and ACL words 0.011 per cycle executed, 1.30 ACL root commits per 1,000 cycles (see the known issues) | `make test-top_rate75_leaf_commits` |
@@ -125,14 +126,14 @@ tests, and `tools/README.rst` names the tool and version behind each step.
 | A memory level's scrub pass beside a steady posted stream to one tile at 75% load, with a planted single-bit error in that tile | within the specification's bound with updates waiting (1,361,528 cycles at BUBBLE 63), error corrected; no stall and a node word every 4 cycles | first pass in 7,051 cycles, error corrected; no stall; 0.387 node words per cycle | `make test` (`top_scrub_posted_stream`) |
 | `.ci/run` on a clean clone with an empty home folder, held to 2 cores (`taskset -c 0,1`) | at most 100 minutes | not met: 127 min (7,604 s), closing line 170 passed, 0 failed, exit 0 (commit 181e36f, before the testbench's Python work was cut); formal 0 to 6 min (355 s CPU); test 15 to 89 min (4,747 s CPU); lint-format 17 to 17 min (1 s CPU); lint-full 20 to 21 min (79 s CPU); lint-sim 22 to 23 min (81 s CPU); lint-pnr 23 to 25 min (75 s CPU); elab 25 to 25 min (3 s CPU); model-test 25 to 27 min (109 s CPU); cover 91 to 91 min; coverage 27 to 127 min (7,143 s CPU, with all model builds but the two of om_top); mutants 91 to 107 min (971 s CPU); 15,047 s of CPU time in all (see the known issues) | `.ci/run` |
 | The same on 8 cores | at most 30 minutes | not measured on 8 cores for this tree; CI's own run of the previous tree (commit e39e57c) took 34 min (2,050 s), which by the CPU times of the 2-core run is about what 8 cores give (see the known issues) | `.ci/run` |
-| Test-plan cover points | none at zero | 145 points (14 of them for uRPF verdicts and source answers, 23 for ECMP), none at zero | `make cover` |
+| Test-plan cover points | none at zero | 200 points (14 of them for uRPF verdicts and source answers, 23 for ECMP, 55 for classification), none at zero | `make cover` |
 | Proofs | proved, or bounded with the depth stated | 16 proved (two of om_ecmp's table scheduling, four of om_acl's RAM scheduling); the update engine, with the two ECMP commands, bounded to depth 24 | `make formal` |
 | Worst setup slack, full geometry, ASAP7 slow corner, 400 MHz | not negative | +141 ps by ideal clocks before buffering; +129 ps by the synthesis tool's layout estimate (see the known issues) | `make synth` |
 | Cells after synthesis, full geometry | — | 1,069,927 | `make synth` |
 | Line and branch coverage per unit | at least 90% of lines and of branches | 99.7% to 100% of lines and 98.5% to 100% of branches in every unit, om_ecmp 100% of both, with no waiver (verification document, section Line and branch coverage) | `make coverage` |
 | Mutants (deliberate test bugs, `dv/mutants`) | every row killed, at most two waived with a proof | 52 killed (48 drawn, 4 hand-placed), 2 waived with an equivalence proof (M07, M36), see the verification document, section Mutants | `make mutants` |
-| Layout at the place-and-route geometry, per unit: setup WNS at WC, hold WNS at BC, router DRC, unrouted nets and wiring faults | no negative slack, no violation, every net routed | met in every unit (setup from +492 ps in om_spt, hold from +17.2 ps in om_eng, 0 violations, 0 unrouted nets, 0 wiring faults; implementation document, section Place and route) | `make pnr` |
-| Synthesized netlist of `om_top` at the place-and-route geometry: reset from x, and one top-level test | every control output known after reset; the test passes | both pass; the table test checked 18,737 answers and 9,985 ACL answers (12,486 keys, about four fifths classified) over 25,117 cycles, 212 s with its model build; synthesis 277 s, 1,118,312 cells | `make pnr-gate` |
+| Layout at the place-and-route geometry, per unit: setup WNS at WC, hold WNS at BC, router DRC, unrouted nets and wiring faults | no negative slack, no violation, every net routed | not met: met in nine units (setup from +344 ps in om_spt, hold from +7.3 ps in om_dir, 0 violations, 0 unrouted nets, 0 wiring faults, each proved equal to its RTL); om_acl misses hold at BC from its input ports (worst −367 ps) and was not routed (implementation document, section Place and route, and the known issues) | `make pnr` |
+| Synthesized netlist of `om_top` at the place-and-route geometry: reset from x, and one top-level test | every control output known after reset; the test passes | both pass; the table test checked 18,737 answers and 9,985 ACL answers (12,486 keys, 5,219 matches, 4,766 no match) over 25,117 cycles, 329 s with its model build; synthesis 882 s, 1,129,105 cells | `make pnr-gate` |
 
 ## Known issues
 
