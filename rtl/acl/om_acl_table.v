@@ -162,19 +162,28 @@ module om_acl_table #(
   wire [  ADDR_BITS-1:0] table_scrub_read_addr;
   wire [  DATA_BITS-1:0] table_scrub_word;
   wire [STORED_BITS-1:0] table_scrub_code;
+  wire                   table_scrub_take;
   wire                   table_scrub_grant;
   wire                   table_scrub_written;
+  wire                   table_scrub_seen;
   wire                   table_scrub_result;
   wire                   table_scrub_single;
   wire                   table_scrub_double;
   wire [  DATA_BITS-1:0] table_scrub_data;
   reg                    table_scrub_held_q;
+  reg                    table_scrub_chosen_q;
+  reg                    table_scrub_chosen_write_q;
+  reg  [      BANKS-1:0] table_scrub_chosen_bank_q;
 
   // A commit to the word after the scrub read, or a posted word to it at the queue head, makes
   // the corrected copy stale. The head counts whether it lands or not.
   assign table_scrub_written =
       (table_commit_write && (table_commit_addr == table_scrub_read_addr)) ||
       (table_posted_valid && (table_posted_addr == table_scrub_read_addr));
+
+  // A write to the word before a chosen read is made is read by it, so it stales nothing.
+  assign table_scrub_seen = table_scrub_written &&
+                            !(table_scrub_chosen_q && !table_scrub_chosen_write_q);
 
   om_dir_scrub #(
       .ADDR_BITS(ADDR_BITS),
@@ -188,13 +197,13 @@ module om_acl_table #(
       .scrub_req_write    (table_scrub_write),
       .scrub_req_addr     (table_scrub_req_addr),
       .scrub_req_word     (table_scrub_word),
-      .scrub_grant        (table_scrub_grant),
+      .scrub_grant        (table_scrub_take),
       .scrub_read_addr    (table_scrub_read_addr),
       .scrub_result_valid (table_scrub_result),
       .scrub_result_single(table_scrub_single),
       .scrub_result_double(table_scrub_double),
       .scrub_result_word  (table_scrub_data),
-      .scrub_write_seen   (table_scrub_written),
+      .scrub_write_seen   (table_scrub_seen),
       .scrub_write_addr   (table_scrub_read_addr),
       .scrub_pass         (table_scrub_pass)
   );
@@ -215,7 +224,6 @@ module om_acl_table #(
   wire [BANK_INDEX_BITS-1:0] table_scrub_read_bank;
   wire [       ROW_BITS-1:0] table_commit_row;
   wire [       ROW_BITS-1:0] table_posted_row;
-  wire [       ROW_BITS-1:0] table_scrub_row;
   wire [       ROW_BITS-1:0] table_scrub_read_row;
 
   generate
@@ -234,27 +242,46 @@ module om_acl_table #(
 
   assign table_commit_row = table_commit_addr[ADDR_BITS-1:BANK_BITS];
   assign table_posted_row = table_posted_addr[ADDR_BITS-1:BANK_BITS];
-  assign table_scrub_row = table_scrub_req_addr[ADDR_BITS-1:BANK_BITS];
   assign table_scrub_read_row = table_scrub_read_addr[ADDR_BITS-1:BANK_BITS];
 
+  // The scrub access is chosen a cycle before it can be made and waits in registers, so that the
+  // bank's enable and write enable start at flops rather than behind the scrubber's due check,
+  // which missed the clock at the rule table's 16 banks. Once chosen, the access's word is the
+  // scrubber's read address and its data the scrubber's held word, neither of which moves until
+  // the access is made.
+  wire table_scrub_allowed;
+  wire table_scrub_posted_hit;
+  wire table_scrub_cancel;
+
+  assign table_scrub_take = table_scrub_req && !table_scrub_chosen_q;
+  assign table_scrub_allowed = table_scrub_chosen_q &&
+                               (table_scrub_chosen_write_q || !table_scrub_held_q);
+
+  // a write-back is dropped by a write to its word, or by the posted head that targets it
+  assign table_scrub_posted_hit = table_scrub_chosen_write_q && table_posted_valid &&
+                                  (table_posted_addr == table_scrub_read_addr);
+  assign table_scrub_cancel = table_scrub_chosen_q && table_scrub_chosen_write_q &&
+                              table_scrub_written;
+
   // Write slots per bank: lookups first, then the sweep and the commit, then the posted head and
-  // the scrub access. An aged scrub access takes the posted head's place on its bank, unless it is
-  // a read held behind a lookup's event, which cannot use the cycle, so the head keeps it.
+  // the chosen scrub access. An aged scrub access takes the posted head's place on its bank,
+  // unless it is a read held behind a lookup's event, which cannot use the cycle, or a write-back
+  // that the head drops, so the head keeps it.
   wire [BANKS-1:0] table_commit_here;
   wire [BANKS-1:0] table_posted_target;
   wire [BANKS-1:0] table_posted_bank_land;
   wire [BANKS-1:0] table_scrub_pick;
   wire [BANKS-1:0] table_scrub_bank_grant;
-  wire             table_scrub_allowed;
+  wire             table_scrub_aged_here;
 
-  assign table_scrub_allowed = table_scrub_req && (table_scrub_write || !table_scrub_held_q);
+  assign table_scrub_aged_here = table_scrub_allowed && table_scrub_aged && !table_scrub_posted_hit;
 
   genvar bank;
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_slot
       wire posted_here = table_posted_valid && (table_posted_bank == bank);
-      wire scrub_here = table_scrub_allowed && (table_scrub_bank == bank);
-      wire aged_here = table_scrub_allowed && table_scrub_aged && (table_scrub_bank == bank);
+      wire scrub_here = table_scrub_allowed && table_scrub_chosen_bank_q[bank];
+      wire aged_here = table_scrub_aged_here && table_scrub_chosen_bank_q[bank];
 
       assign table_commit_here[bank] = table_commit_write && (table_commit_bank == bank);
       assign table_posted_target[bank] = posted_here && !aged_here;
@@ -267,44 +294,40 @@ module om_acl_table #(
   endgenerate
 
   assign table_posted_land = |table_posted_bank_land;
+  assign table_scrub_grant = |table_scrub_bank_grant;
 
-  // The scrubber's grant is decided on the access's own bank rather than as an or of every bank's
-  // grant, which made the scan counter's enable miss the clock at the rule table's 16 banks.
-  wire table_scrub_bank_commit;
-  wire table_scrub_bank_posted;
-  wire table_scrub_bank_read;
-  wire table_scrub_bank_taken;
-
-  // the scrub access's own bank, indexed only where there are banks
-  generate
-    if (BANK_BITS > 0) begin : g_scrub_bank_use
-      assign table_scrub_bank_read = table_read[table_scrub_bank];
-      assign table_scrub_bank_taken = table_posted_bank_land[table_scrub_bank] ||
-                                      table_commit_here[table_scrub_bank];
-    end else begin : g_scrub_word_use
-      assign table_scrub_bank_read  = table_read[0];
-      assign table_scrub_bank_taken = table_posted_bank_land[0] || table_commit_here[0];
+  // chosen access
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_scrub_chosen_q       <= 1'b0;
+      table_scrub_chosen_write_q <= 1'b0;
+      table_scrub_chosen_bank_q  <= {BANKS{1'b0}};
+    end else if (table_scrub_take) begin
+      table_scrub_chosen_q       <= 1'b1;
+      table_scrub_chosen_write_q <= table_scrub_write;
+      table_scrub_chosen_bank_q  <= {{(BANKS - 1) {1'b0}}, 1'b1} << table_scrub_bank;
+    end else if (table_scrub_grant || table_scrub_cancel) begin
+      table_scrub_chosen_q       <= 1'b0;
+      table_scrub_chosen_write_q <= 1'b0;
+      table_scrub_chosen_bank_q  <= {BANKS{1'b0}};
     end
-  endgenerate
+  end
 
-  assign table_scrub_bank_commit = table_commit_write && (table_commit_bank == table_scrub_bank);
-  assign table_scrub_bank_posted = table_posted_valid && !table_scrub_aged &&
-                                   (table_posted_bank == table_scrub_bank);
-  assign table_scrub_grant = table_scrub_allowed && !table_sweep_en && !table_scrub_bank_commit &&
-                             !table_scrub_bank_posted && !table_scrub_bank_read;
-
-  // scrub age, free cycles of the access's bank that updates took from it
+  // scrub age, free cycles of the chosen access's bank that updates took from it
   reg  [OM_SCRUB_AGE_BITS-1:0] table_scrub_age_q;
+  wire                         table_scrub_bank_taken;
   wire                         table_scrub_passed;
 
-  // An access that is no longer due, because scrubbing was turned off, holds back nothing.
-  assign table_scrub_aged = table_scrub_req &&
+  assign table_scrub_bank_taken = |(table_scrub_chosen_bank_q &
+                                    (table_posted_bank_land | table_commit_here));
+  assign table_scrub_aged = table_scrub_chosen_q &&
                             (table_scrub_age_q == OM_SCRUB_AGE[OM_SCRUB_AGE_BITS-1:0]);
-  assign table_scrub_passed = table_scrub_req && !table_scrub_aged && table_scrub_bank_taken;
+  assign table_scrub_passed = table_scrub_chosen_q && !table_scrub_aged && table_scrub_bank_taken;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) table_scrub_age_q <= {OM_SCRUB_AGE_BITS{1'b0}};
-    else if (table_scrub_grant) table_scrub_age_q <= {OM_SCRUB_AGE_BITS{1'b0}};
+    else if (table_scrub_grant || table_scrub_cancel)
+      table_scrub_age_q <= {OM_SCRUB_AGE_BITS{1'b0}};
     else if (table_scrub_passed) table_scrub_age_q <= table_scrub_age_q + 1'b1;
   end
 
@@ -324,10 +347,10 @@ module om_acl_table #(
       // The write row and code are chosen by the writers' targets alone. The lookup is the last
       // choice in front of the RAM, because its row arrives late in the cycle.
       assign cand_we = table_sweep_en || table_commit_here[bank] || table_posted_target[bank] ||
-                       (table_scrub_pick[bank] && table_scrub_write);
+                       (table_scrub_pick[bank] && table_scrub_chosen_write_q);
       assign cand_row = table_sweep_en ? table_sweep_row :
                         table_commit_here[bank] ? table_commit_row :
-                        table_posted_target[bank] ? table_posted_row : table_scrub_row;
+                        table_posted_target[bank] ? table_posted_row : table_scrub_read_row;
       assign cand_code = table_sweep_en ? {STORED_BITS{1'b0}} :
                          table_commit_here[bank] ? table_commit_code :
                          table_posted_target[bank] ? table_posted_code : table_scrub_code;
@@ -390,7 +413,7 @@ module om_acl_table #(
       table_read_q        <= table_read;
       table_lookup_q2     <= table_read_q;
       table_bank_read_q2  <= table_bank_read_q;
-      table_scrub_read_q  <= table_scrub_grant && !table_scrub_write;
+      table_scrub_read_q  <= table_scrub_grant && !table_scrub_chosen_write_q;
       table_scrub_read_q2 <= table_scrub_read_q;
     end
   end
@@ -554,9 +577,10 @@ module om_acl_table #(
     end
   endgenerate
 
-  assign table_waiting = !table_commit_empty || table_posted_valid || table_scrub_req;
+  assign table_waiting = !table_commit_empty || table_posted_valid || table_scrub_req ||
+                         table_scrub_chosen_q;
 
-  // occupancy that only the checker reads
-  wire table_unused = &{1'b0, table_commit_count};
+  // occupancy that only the checker reads, and the request's row, which the chosen access holds
+  wire table_unused = &{1'b0, table_commit_count, table_scrub_req_addr};
 
 endmodule
