@@ -152,9 +152,13 @@ module om_acl_table_checks #(
     input logic [   ROW_BITS+BANK_BITS-1:0] table_posted_addr,
     input logic                             table_scrub_req,
     input logic                             table_scrub_write,
+    input logic                             table_scrub_take,
     input logic                             table_scrub_grant,
     input logic [       (1<<BANK_BITS)-1:0] table_scrub_bank_grant,
     input logic [   ROW_BITS+BANK_BITS-1:0] table_scrub_req_addr,
+    input logic                             table_scrub_chosen_q,
+    input logic                             table_scrub_chosen_write_q,
+    input logic [   ROW_BITS+BANK_BITS-1:0] table_scrub_read_addr,
     input logic                             table_scrub_aged,
     input logic                             table_scrub_held_q,
     input logic                             table_scrub_result,
@@ -188,8 +192,8 @@ module om_acl_table_checks #(
 
   wire commit_accept = table_wr_valid && table_wr_ready && table_wr_commit;
   wire posted_accept = table_wr_valid && table_wr_ready && !table_wr_commit;
-  wire scrub_read = table_scrub_grant && !table_scrub_write;
-  wire scrub_write_back = table_scrub_grant && table_scrub_write;
+  wire scrub_read = table_scrub_grant && !table_scrub_chosen_write_q;
+  wire scrub_write_back = table_scrub_grant && table_scrub_chosen_write_q;
 
   // words accepted and not yet written
   logic [COUNT_BITS-1:0] posted_held;
@@ -275,22 +279,53 @@ module om_acl_table_checks #(
   end
 
   always_ff @(posedge clk) begin
-    if (scrub_read) scrubbed_addr <= table_scrub_req_addr;
+    if (scrub_read) scrubbed_addr <= table_scrub_read_addr;
+  end
+
+  // the chosen scrub access, which a write to its word drops if it is a write-back
+  wire chosen_written = (table_commit_write && table_commit_addr == table_scrub_read_addr) ||
+      (table_posted_valid && table_posted_addr == table_scrub_read_addr);
+  wire scrub_dropped = table_scrub_chosen_q && table_scrub_chosen_write_q && chosen_written;
+
+  logic took_q;
+  logic kept_q;
+  logic ended_q;
+  logic request_write_q;
+  logic [ADDR_BITS-1:0] request_addr_q;
+  logic chosen_write_q;
+  logic [ADDR_BITS-1:0] chosen_addr_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      took_q  <= 1'b0;
+      kept_q  <= 1'b0;
+      ended_q <= 1'b0;
+    end else begin
+      took_q  <= table_scrub_take;
+      kept_q  <= table_scrub_chosen_q && !table_scrub_grant && !scrub_dropped;
+      ended_q <= table_scrub_chosen_q && (table_scrub_grant || scrub_dropped);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    request_write_q <= table_scrub_write;
+    request_addr_q  <= table_scrub_req_addr;
+    chosen_write_q  <= table_scrub_chosen_write_q;
+    chosen_addr_q   <= table_scrub_read_addr;
   end
 
   // free cycles that updates took from a waiting scrub access, and the free cycles it waited
-  wire [BANK_BITS:0] scrub_bank = bank_of(table_scrub_req_addr);
+  wire [BANK_BITS:0] scrub_bank = bank_of(table_scrub_read_addr);
   wire [BANKS-1:0] scrub_bank_hot = BANKS'(1) << scrub_bank;
-  wire scrub_read_held = table_scrub_held_q && !table_scrub_write;
+  wire scrub_read_held = table_scrub_held_q && !table_scrub_chosen_write_q;
   wire scrub_bank_taken = ((table_posted_bank_land & scrub_bank_hot) != '0 &&
                            !(table_scrub_aged && scrub_read_held)) ||
       (table_commit_here & scrub_bank_hot) != '0;
-  wire scrub_bank_free = (table_read & scrub_bank_hot) == '0 && !table_sweep_en &&
-      !(table_scrub_held_q && !table_scrub_write);
+  wire scrub_bank_free = (table_read & scrub_bank_hot) == '0 && !table_sweep_en && !scrub_read_held;
 
-  // banks that the posted head and a scrub access free to go wait for
+  // banks that the posted head and the chosen scrub access wait for
   wire [BANKS-1:0] posted_hot = table_posted_valid ? BANKS'(1) << bank_of(table_posted_addr) : '0;
-  wire [BANKS-1:0] scrub_hot = table_scrub_req && !scrub_read_held ? scrub_bank_hot : '0;
+  wire [BANKS-1:0] scrub_hot = table_scrub_chosen_q && !scrub_read_held ? scrub_bank_hot : '0;
 
   logic [COUNT_BITS-1:0] scrub_passed;
   logic [COUNT_BITS-1:0] scrub_waited;
@@ -299,7 +334,7 @@ module om_acl_table_checks #(
     if (!rst_n) begin
       scrub_passed <= '0;
       scrub_waited <= '0;
-    end else if (table_scrub_grant || !table_scrub_req) begin
+    end else if (table_scrub_grant || !table_scrub_chosen_q || scrub_dropped) begin
       scrub_passed <= '0;
       scrub_waited <= '0;
     end else begin
@@ -320,9 +355,9 @@ module om_acl_table_checks #(
         end
         assert (table_ram_we[bank] == (table_sweep_en || table_commit_here[bank] ||
                                        table_posted_bank_land[bank] ||
-                                       (table_scrub_bank_grant[bank] && table_scrub_write)));
+                                       (table_scrub_bank_grant[bank] && table_scrub_chosen_write_q)));
         assert (table_ram_en[bank] == (table_ram_we[bank] || table_read[bank] ||
-                                       (table_scrub_bank_grant[bank] && !table_scrub_write)));
+                                       (table_scrub_bank_grant[bank] && !table_scrub_chosen_write_q)));
         if (table_sweep_en) assert (table_ram_row[ROW_BITS*bank+:ROW_BITS] == table_sweep_row);
         assert (32'(table_sweep_en) + 32'(table_commit_here[bank]) +
                 32'(table_posted_bank_land[bank]) + 32'(table_scrub_bank_grant[bank]) <= 1);
@@ -335,11 +370,11 @@ module om_acl_table_checks #(
           assert (table_ram_row[ROW_BITS*bank+:ROW_BITS] == row_of(table_posted_addr));
         end
         if (table_scrub_bank_grant[bank]) begin
-          assert (bank_of(table_scrub_req_addr) == bank);
-          assert (table_ram_row[ROW_BITS*bank+:ROW_BITS] == row_of(table_scrub_req_addr));
+          assert (bank_of(table_scrub_read_addr) == bank);
+          assert (table_ram_row[ROW_BITS*bank+:ROW_BITS] == row_of(table_scrub_read_addr));
         end
 
-        // a free bank goes to the posted head or to the scrub access that waits for it
+        // a free bank goes to the posted head or to the chosen scrub access that waits for it
         if (!table_read[bank] && !table_sweep_en && !table_commit_here[bank] &&
             (posted_hot[bank] || scrub_hot[bank])) begin
           assert (table_posted_bank_land[bank] || table_scrub_bank_grant[bank]);
@@ -376,24 +411,43 @@ module om_acl_table_checks #(
       // scrub write-backs: once per corrected word, to it, and never over a newer write
       if (scrub_write_back) begin
         assert (write_back_owed && !written_now);
-        assert (scrubbed_valid && table_scrub_req_addr == scrubbed_addr && !scrubbed_stale);
+        assert (scrubbed_valid && table_scrub_read_addr == scrubbed_addr && !scrubbed_stale);
       end
-      if (write_back_owed && !written_now) assert (table_scrub_req && table_scrub_write);
-      if (!write_back_owed) assert (!table_scrub_write);
+      if (write_back_owed && !written_now) begin
+        assert ((table_scrub_req && table_scrub_write) ||
+                (table_scrub_chosen_q && table_scrub_chosen_write_q));
+      end
+      if (!write_back_owed) assert (!table_scrub_write && !table_scrub_chosen_write_q);
+
+      // A request is chosen at once while nothing is chosen, and the chosen access keeps its word
+      // and kind until it is made or dropped, and is made only while chosen.
+      assert (table_scrub_take == (table_scrub_req && !table_scrub_chosen_q));
+      if (took_q) begin
+        assert (table_scrub_chosen_q && table_scrub_chosen_write_q == request_write_q);
+        assert (table_scrub_read_addr == request_addr_q);
+      end
+      if (kept_q) begin
+        assert (table_scrub_chosen_q && table_scrub_chosen_write_q == chosen_write_q);
+        assert (table_scrub_read_addr == chosen_addr_q);
+      end
+      if (ended_q) assert (!table_scrub_chosen_q);
+      if (table_scrub_grant) assert (table_scrub_chosen_q && !scrub_dropped);
 
       // an aged access holds commits and the posted head back, so few updates pass it
-      if (scrub_passed >= COUNT_BITS'(OM_SCRUB_AGE) && table_scrub_req) begin
+      if (scrub_passed >= COUNT_BITS'(OM_SCRUB_AGE) && table_scrub_chosen_q) begin
         assert (table_scrub_aged);
         if (table_wr_commit) assert (!table_wr_ready);
       end
-      if (table_posted_land && table_scrub_req && table_scrub_aged && !scrub_read_held) begin
+      if (table_posted_land && table_scrub_chosen_q && table_scrub_aged && !scrub_read_held &&
+          !scrub_dropped) begin
         assert (bank_of(table_posted_addr) != scrub_bank);
       end
       assert (scrub_passed <= COUNT_BITS'(OM_SCRUB_AGE + COMMIT_DEPTH));
 
       // a waiting access is made by its bank's ninth free cycle
       assert (scrub_waited < COUNT_BITS'(SCRUB_LIMIT));
-      if (table_scrub_req && scrub_bank_free && scrub_waited == COUNT_BITS'(SCRUB_LIMIT - 1)) begin
+      if (table_scrub_chosen_q && !scrub_dropped && scrub_bank_free &&
+          scrub_waited == COUNT_BITS'(SCRUB_LIMIT - 1)) begin
         assert (table_scrub_grant);
       end
     end
@@ -407,38 +461,42 @@ bind om_acl_table om_acl_table_checks #(
     .POSTED           (POSTED),
     .COMMIT_DEPTH_BITS(COMMIT_DEPTH_BITS)
 ) u_om_acl_table_checks (
-    .clk                   (clk),
-    .rst_n                 (rst_n),
-    .table_sweep_en        (table_sweep_en),
-    .table_sweep_row       (table_sweep_row),
-    .table_read            (table_read),
-    .table_read_row        (table_read_row),
-    .table_tok             (table_tok),
-    .table_wr_valid        (table_wr_valid),
-    .table_wr_ready        (table_wr_ready),
-    .table_wr_commit       (table_wr_commit),
-    .table_wr_addr         (table_wr_addr),
-    .table_posted_landed   (table_posted_landed),
-    .table_commit_empty    (table_commit_empty),
-    .table_commit_write    (table_commit_write),
-    .table_commit_addr     (table_commit_addr),
-    .table_commit_here     (table_commit_here),
-    .table_posted_valid    (table_posted_valid),
-    .table_posted_land     (table_posted_land),
-    .table_posted_bank_land(table_posted_bank_land),
-    .table_posted_addr     (table_posted_addr),
-    .table_scrub_req       (table_scrub_req),
-    .table_scrub_write     (table_scrub_write),
-    .table_scrub_grant     (table_scrub_grant),
-    .table_scrub_bank_grant(table_scrub_bank_grant),
-    .table_scrub_req_addr  (table_scrub_req_addr),
-    .table_scrub_aged      (table_scrub_aged),
-    .table_scrub_held_q    (table_scrub_held_q),
-    .table_scrub_result    (table_scrub_result),
-    .table_scrub_single    (table_scrub_single),
-    .table_scrub_double    (table_scrub_double),
-    .table_ram_en          (table_ram_en),
-    .table_ram_we          (table_ram_we),
-    .table_ram_row         (table_ram_row)
+    .clk                       (clk),
+    .rst_n                     (rst_n),
+    .table_sweep_en            (table_sweep_en),
+    .table_sweep_row           (table_sweep_row),
+    .table_read                (table_read),
+    .table_read_row            (table_read_row),
+    .table_tok                 (table_tok),
+    .table_wr_valid            (table_wr_valid),
+    .table_wr_ready            (table_wr_ready),
+    .table_wr_commit           (table_wr_commit),
+    .table_wr_addr             (table_wr_addr),
+    .table_posted_landed       (table_posted_landed),
+    .table_commit_empty        (table_commit_empty),
+    .table_commit_write        (table_commit_write),
+    .table_commit_addr         (table_commit_addr),
+    .table_commit_here         (table_commit_here),
+    .table_posted_valid        (table_posted_valid),
+    .table_posted_land         (table_posted_land),
+    .table_posted_bank_land    (table_posted_bank_land),
+    .table_posted_addr         (table_posted_addr),
+    .table_scrub_req           (table_scrub_req),
+    .table_scrub_write         (table_scrub_write),
+    .table_scrub_take          (table_scrub_take),
+    .table_scrub_grant         (table_scrub_grant),
+    .table_scrub_bank_grant    (table_scrub_bank_grant),
+    .table_scrub_req_addr      (table_scrub_req_addr),
+    .table_scrub_chosen_q      (table_scrub_chosen_q),
+    .table_scrub_chosen_write_q(table_scrub_chosen_write_q),
+    .table_scrub_read_addr     (table_scrub_read_addr),
+    .table_scrub_aged          (table_scrub_aged),
+    .table_scrub_held_q        (table_scrub_held_q),
+    .table_scrub_result        (table_scrub_result),
+    .table_scrub_single        (table_scrub_single),
+    .table_scrub_double        (table_scrub_double),
+    .table_ram_en              (table_ram_en),
+    .table_ram_we              (table_ram_we),
+    .table_ram_row             (table_ram_row)
 );
 

@@ -33,9 +33,13 @@ module om_acl_table_sva #(
     input logic [               CODEWORDS*72-1:0] table_posted_code,
     input logic                                   table_scrub_req,
     input logic                                   table_scrub_write,
+    input logic                                   table_scrub_take,
     input logic                                   table_scrub_grant,
     input logic [             (1<<BANK_BITS)-1:0] table_scrub_bank_grant,
     input logic [         ROW_BITS+BANK_BITS-1:0] table_scrub_req_addr,
+    input logic                                   table_scrub_chosen_q,
+    input logic                                   table_scrub_chosen_write_q,
+    input logic [         ROW_BITS+BANK_BITS-1:0] table_scrub_read_addr,
     input logic                                   table_scrub_aged,
     input logic                                   table_scrub_held_q,
     input logic                                   table_scrub_result,
@@ -86,8 +90,8 @@ module om_acl_table_sva #(
 
   wire commit_accept = table_wr_valid && table_wr_ready && table_wr_commit;
   wire posted_accept = table_wr_valid && table_wr_ready && !table_wr_commit;
-  wire scrub_read = table_scrub_grant && !table_scrub_write;
-  wire scrub_write_back = table_scrub_grant && table_scrub_write;
+  wire scrub_read = table_scrub_grant && !table_scrub_chosen_write_q;
+  wire scrub_write_back = table_scrub_grant && table_scrub_chosen_write_q;
 
   function automatic int bank_of(input logic [FULL_BITS-1:0] address);
     return int'(address) & ((1 << BANK_BITS) - 1);
@@ -209,11 +213,11 @@ module om_acl_table_sva #(
 
       a_write_has_writer :
       assert property (table_ram_we[bank] == (table_sweep_en || commit || posted ||
-                                              (scrub && table_scrub_write)))
+                                              (scrub && table_scrub_chosen_write_q)))
       else $error("bank %0d: write without a writer, or a writer without a write", bank);
 
       a_enable_has_user :
-      assert property (table_ram_en[bank] == (table_ram_we[bank] || read || (scrub && !table_scrub_write)))
+      assert property (table_ram_en[bank] == (table_ram_we[bank] || read || (scrub && !table_scrub_chosen_write_q)))
       else $error("bank %0d: enable without a reader or writer", bank);
 
       a_sweep_written :
@@ -238,20 +242,21 @@ module om_acl_table_sva #(
 
       a_scrub_address :
       assert property (scrub |-> bank == bank_of(
-          table_scrub_req_addr
+          table_scrub_read_addr
       ) && int'(address) == row_of(
-          table_scrub_req_addr
+          table_scrub_read_addr
       ))
       else $error("bank %0d: scrub access at the wrong word", bank);
 
-      // a free bank goes to the posted head or to a scrub access that can be made, whichever the
-      // age picks, and to the head while an aged read waits for its event to go out
+      // A free bank goes to the posted head or to the chosen scrub access, whichever the age
+      // picks, and to the head while an aged read waits for its event to go out. A scrub access is
+      // chosen in the cycle in which it is requested and can be made from the next.
       a_free_bank_used :
       assert property (!read && !table_sweep_en && !commit && ((table_posted_valid && bank_of(
           table_posted_addr
-      ) == bank) || (table_scrub_req && bank_of(
-          table_scrub_req_addr
-      ) == bank && (table_scrub_write || !table_scrub_held_q))) |-> posted || scrub)
+      ) == bank) || (table_scrub_chosen_q && bank_of(
+          table_scrub_read_addr
+      ) == bank && (table_scrub_chosen_write_q || !table_scrub_held_q))) |-> posted || scrub)
       else $error("bank %0d left unused while a write waited", bank);
     end
   endgenerate
@@ -347,30 +352,35 @@ module om_acl_table_sva #(
 
   // An aged access takes the posted head's place on its bank, unless it is a read held behind a
   // lookup's event.
-  wire scrub_read_held = table_scrub_held_q && !table_scrub_write;
+  wire scrub_read_held = table_scrub_held_q && !table_scrub_chosen_write_q;
+
+  // a chosen write-back that a write to its word drops
+  wire chosen_written = (table_commit_write && table_commit_addr == table_scrub_read_addr) ||
+      (table_posted_valid && table_posted_addr == table_scrub_read_addr);
+  wire scrub_dropped = table_scrub_chosen_q && table_scrub_chosen_write_q && chosen_written;
 
   a_posted_not_over_aged :
-  assert property (table_posted_land && table_scrub_req && table_scrub_aged && !scrub_read_held |->
-                   bank_of(
+  assert property (table_posted_land && table_scrub_chosen_q && table_scrub_aged &&
+                   !scrub_read_held && !scrub_dropped |-> bank_of(
       table_posted_addr
   ) != bank_of(
-      table_scrub_req_addr
+      table_scrub_read_addr
   ))
   else $error("posted word landed on the bank of an aged scrub access");
 
   c_posted_beside_held_aged :
-  cover property (table_posted_land && table_scrub_req && table_scrub_aged && scrub_read_held &&
-                  bank_of(
+  cover property (table_posted_land && table_scrub_chosen_q && table_scrub_aged &&
+                  scrub_read_held && bank_of(
       table_posted_addr
   ) == bank_of(
-      table_scrub_req_addr
+      table_scrub_read_addr
   ));
 
   a_scrub_not_over_posted :
   assert property (table_scrub_grant && table_posted_valid && !table_scrub_aged |-> bank_of(
       table_posted_addr
   ) != bank_of(
-      table_scrub_req_addr
+      table_scrub_read_addr
   ))
   else $error("scrub access took the bank of the posted head");
 
@@ -379,19 +389,19 @@ module om_acl_table_sva #(
   // while an aged read waits for its event takes no cycle that the read could use.
   logic [7:0] scrub_passed;
   wire scrub_bank_taken = (table_posted_bank_land[bank_of(
-      table_scrub_req_addr
+      table_scrub_read_addr
   )] && !(table_scrub_aged && scrub_read_held)) || table_commit_here[bank_of(
-      table_scrub_req_addr
+      table_scrub_read_addr
   )];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) scrub_passed <= '0;
-    else if (table_scrub_grant || !table_scrub_req) scrub_passed <= '0;
+    else if (table_scrub_grant || !table_scrub_chosen_q || scrub_dropped) scrub_passed <= '0;
     else if (scrub_bank_taken && scrub_passed != 8'hff) scrub_passed <= scrub_passed + 8'd1;
   end
 
   a_aged_holds_commits :
-  assert property (scrub_passed >= 8'(OM_SCRUB_AGE) && table_scrub_req |-> table_scrub_aged &&
+  assert property (scrub_passed >= 8'(OM_SCRUB_AGE) && table_scrub_chosen_q |-> table_scrub_aged &&
                    (!table_wr_commit || !table_wr_ready))
   else $error("commit taken while an aged scrub access waits");
 
@@ -406,18 +416,18 @@ module om_acl_table_sva #(
 
   logic [7:0] scrub_waited;
   wire scrub_bank_free = !table_read[bank_of(
-      table_scrub_req_addr
-  )] && !table_sweep_en && !(table_scrub_held_q && !table_scrub_write);
+      table_scrub_read_addr
+  )] && !table_sweep_en && !scrub_read_held;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) scrub_waited <= '0;
-    else if (table_scrub_grant || !table_scrub_req) scrub_waited <= '0;
+    else if (table_scrub_grant || !table_scrub_chosen_q || scrub_dropped) scrub_waited <= '0;
     else if (scrub_bank_free && scrub_waited != 8'hff) scrub_waited <= scrub_waited + 8'd1;
   end
 
   a_scrub_made_in_time :
-  assert property (table_scrub_req && scrub_bank_free && scrub_waited == 8'(SCRUB_LIMIT - 1) |->
-                   table_scrub_grant)
+  assert property (table_scrub_chosen_q && !scrub_dropped && scrub_bank_free &&
+                   scrub_waited == 8'(SCRUB_LIMIT - 1) |-> table_scrub_grant)
   else $error("scrub access not made in free cycle %0d of its bank", SCRUB_LIMIT);
 
   a_scrub_waited_bounded :
@@ -440,7 +450,7 @@ module om_acl_table_sva #(
       scrubbed_addr  <= '0;
       scrubbed_stale <= 1'b0;
     end else if (scrub_read) begin
-      scrubbed_addr  <= table_scrub_req_addr;
+      scrubbed_addr  <= table_scrub_read_addr;
       scrubbed_stale <= 1'b0;
     end else if (written_now) begin
       scrubbed_stale <= 1'b1;
@@ -449,8 +459,8 @@ module om_acl_table_sva #(
 
   a_write_back_fresh :
   assert property (scrub_write_back |->
-      table_scrub_req_addr == scrubbed_addr && !scrubbed_stale && !written_now)
-  else $error("scrub write-back of word %0h after a write to it", table_scrub_req_addr);
+      table_scrub_read_addr == scrubbed_addr && !scrubbed_stale && !written_now)
+  else $error("scrub write-back of word %0h after a write to it", table_scrub_read_addr);
 
   // A corrected word is owed one write-back, requested until it is made or a write to the word
   // drops it, and no write-back is made without one owed.
@@ -466,14 +476,15 @@ module om_acl_table_sva #(
 
   a_write_back_owed :
   assert property (scrub_write_back |-> write_back_owed)
-  else $error("scrub write-back of word %0h without a corrected read", table_scrub_req_addr);
+  else $error("scrub write-back of word %0h without a corrected read", table_scrub_read_addr);
 
   a_write_back_requested :
-  assert property (write_back_owed && !written_now |-> table_scrub_req && table_scrub_write)
+  assert property (write_back_owed && !written_now |->
+      (table_scrub_req && table_scrub_write) || (table_scrub_chosen_q && table_scrub_chosen_write_q))
   else $error("owed scrub write-back of word %0h not requested", scrubbed_addr);
 
   a_write_back_only_owed :
-  assert property (!write_back_owed |-> !table_scrub_write)
+  assert property (!write_back_owed |-> !table_scrub_write && !table_scrub_chosen_write_q)
   else $error("scrub write-back requested without a corrected read");
 
   a_scrub_result_timing :
@@ -489,8 +500,41 @@ module om_acl_table_sva #(
   assert property (table_scrub_held_q |-> !scrub_read && !table_scrub_result)
   else $error("scrub read while an event waits");
 
+  // The scrubber's request is chosen at once while nothing is chosen, and the chosen access
+  // keeps its word and kind until it is made or dropped.
+  a_chosen_at_once :
+  assert property (table_scrub_take == (table_scrub_req && !table_scrub_chosen_q))
+  else $error("scrub request not chosen while nothing was");
+
+  a_chosen_is_request :
+  assert property (table_scrub_take |=> table_scrub_chosen_q && table_scrub_chosen_write_q == $past(
+      table_scrub_write
+  ) && table_scrub_read_addr == $past(
+      table_scrub_req_addr
+  ))
+  else $error("chosen scrub access differs from the request");
+
+  a_chosen_kept :
+  assert property (table_scrub_chosen_q && !table_scrub_grant && !scrub_dropped |=>
+                   table_scrub_chosen_q && $stable(
+      table_scrub_chosen_write_q
+  ) && $stable(
+      table_scrub_read_addr
+  ))
+  else $error("chosen scrub access lost before it was made");
+
+  a_chosen_ends :
+  assert property (table_scrub_chosen_q && (table_scrub_grant || scrub_dropped) |=>
+                   !table_scrub_chosen_q)
+  else $error("chosen scrub access kept after it was made or dropped");
+
+  a_made_when_chosen :
+  assert property (table_scrub_grant |-> table_scrub_chosen_q && !scrub_dropped)
+  else $error("scrub access made without a chosen one, or after a write dropped it");
+
   a_waiting :
-  assert property ((!table_commit_empty || table_posted_valid || table_scrub_req) == table_waiting)
+  assert property ((!table_commit_empty || table_posted_valid || table_scrub_req ||
+                    table_scrub_chosen_q) == table_waiting)
   else $error("waiting flag disagrees with the queues");
 
   a_controls_known :
@@ -508,47 +552,51 @@ bind om_acl_table om_acl_table_sva #(
     .POSTED           (POSTED),
     .COMMIT_DEPTH_BITS(COMMIT_DEPTH_BITS)
 ) u_om_acl_table_sva (
-    .clk                   (clk),
-    .rst_n                 (rst_n),
-    .table_running_q       (table_running_q),
-    .table_sweep_en        (table_sweep_en),
-    .table_sweep_row       (table_sweep_row),
-    .table_read            (table_read),
-    .table_read_row        (table_read_row),
-    .table_tok             (table_tok),
-    .table_wr_valid        (table_wr_valid),
-    .table_wr_ready        (table_wr_ready),
-    .table_wr_commit       (table_wr_commit),
-    .table_wr_addr         (table_wr_addr),
-    .table_wr_data         (table_wr_data),
-    .table_posted_landed   (table_posted_landed),
-    .table_commit_empty    (table_commit_empty),
-    .table_commit_write    (table_commit_write),
-    .table_commit_addr     (table_commit_addr),
-    .table_commit_data     (table_commit_data),
-    .table_commit_code     (table_commit_code),
-    .table_commit_here     (table_commit_here),
-    .table_posted_valid    (table_posted_valid),
-    .table_posted_land     (table_posted_land),
-    .table_posted_bank_land(table_posted_bank_land),
-    .table_posted_addr     (table_posted_addr),
-    .table_posted_data     (table_posted_data),
-    .table_posted_code     (table_posted_code),
-    .table_scrub_req       (table_scrub_req),
-    .table_scrub_write     (table_scrub_write),
-    .table_scrub_grant     (table_scrub_grant),
-    .table_scrub_bank_grant(table_scrub_bank_grant),
-    .table_scrub_req_addr  (table_scrub_req_addr),
-    .table_scrub_aged      (table_scrub_aged),
-    .table_scrub_held_q    (table_scrub_held_q),
-    .table_scrub_result    (table_scrub_result),
-    .table_scrub_single    (table_scrub_single),
-    .table_scrub_double    (table_scrub_double),
-    .table_scrub_event     (table_scrub_event),
-    .table_event_busy      (table_event_busy),
-    .table_ram_en          (table_ram_en),
-    .table_ram_we          (table_ram_we),
-    .table_ram_row         (table_ram_row),
-    .table_ram_wdata       (table_ram_wdata),
-    .table_waiting         (table_waiting)
+    .clk                       (clk),
+    .rst_n                     (rst_n),
+    .table_running_q           (table_running_q),
+    .table_sweep_en            (table_sweep_en),
+    .table_sweep_row           (table_sweep_row),
+    .table_read                (table_read),
+    .table_read_row            (table_read_row),
+    .table_tok                 (table_tok),
+    .table_wr_valid            (table_wr_valid),
+    .table_wr_ready            (table_wr_ready),
+    .table_wr_commit           (table_wr_commit),
+    .table_wr_addr             (table_wr_addr),
+    .table_wr_data             (table_wr_data),
+    .table_posted_landed       (table_posted_landed),
+    .table_commit_empty        (table_commit_empty),
+    .table_commit_write        (table_commit_write),
+    .table_commit_addr         (table_commit_addr),
+    .table_commit_data         (table_commit_data),
+    .table_commit_code         (table_commit_code),
+    .table_commit_here         (table_commit_here),
+    .table_posted_valid        (table_posted_valid),
+    .table_posted_land         (table_posted_land),
+    .table_posted_bank_land    (table_posted_bank_land),
+    .table_posted_addr         (table_posted_addr),
+    .table_posted_data         (table_posted_data),
+    .table_posted_code         (table_posted_code),
+    .table_scrub_req           (table_scrub_req),
+    .table_scrub_write         (table_scrub_write),
+    .table_scrub_take          (table_scrub_take),
+    .table_scrub_grant         (table_scrub_grant),
+    .table_scrub_bank_grant    (table_scrub_bank_grant),
+    .table_scrub_req_addr      (table_scrub_req_addr),
+    .table_scrub_chosen_q      (table_scrub_chosen_q),
+    .table_scrub_chosen_write_q(table_scrub_chosen_write_q),
+    .table_scrub_read_addr     (table_scrub_read_addr),
+    .table_scrub_aged          (table_scrub_aged),
+    .table_scrub_held_q        (table_scrub_held_q),
+    .table_scrub_result        (table_scrub_result),
+    .table_scrub_single        (table_scrub_single),
+    .table_scrub_double        (table_scrub_double),
+    .table_scrub_event         (table_scrub_event),
+    .table_event_busy          (table_event_busy),
+    .table_ram_en              (table_ram_en),
+    .table_ram_we              (table_ram_we),
+    .table_ram_row             (table_ram_row),
+    .table_ram_wdata           (table_ram_wdata),
+    .table_waiting             (table_waiting)
 );
