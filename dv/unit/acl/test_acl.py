@@ -1500,8 +1500,11 @@ async def scrub_aged_under_updates(dut):
                 address = bench.rng.randrange(256)
                 bench.rule_port.append((address, rule_row(address, 0), 1))
             else:
-                # posted rows to the bank that the rule scrubber waits for, so that they take its free cycles
-                bank = int(dut.u_rules.u_table.table_scrub_req_addr.value) % 16
+                # posted rows to the bank of the rule scrubber's chosen access, or else of its next request,
+                # so that they take its free cycles
+                table = dut.u_rules.u_table
+                chosen = int(table.table_scrub_chosen_q.value)
+                bank = int((table.table_scrub_read_addr if chosen else table.table_scrub_req_addr).value) % 16
                 bench.rule_port.append((bench.rng.choice(free_rows) * 16 + bank, bench.rng.getrandbits(384), 0))
         if not bench.root_port:
             number = bench.rng.randrange(16)
@@ -1576,10 +1579,10 @@ async def scrub_held_posted_lands(dut):
     def probe():
         """Whether this cycle is a free cycle of the posted head's bank while an aged scrub read on that bank
         waits for its event, and whether the head lands in it."""
-        if not int(table.table_scrub_req.value) or not int(table.table_posted_valid.value):
+        if not int(table.table_scrub_chosen_q.value) or not int(table.table_posted_valid.value):
             return None
-        bank = int(table.table_scrub_req_addr.value) % 16
-        held = int(table.table_scrub_held_q.value) and not int(table.table_scrub_write.value)
+        bank = int(table.table_scrub_read_addr.value) % 16
+        held = int(table.table_scrub_held_q.value) and not int(table.table_scrub_chosen_write_q.value)
         free = not (int(table.table_read.value) >> bank & 1) and not int(table.table_commit_write.value) and \
             not int(table.table_sweep_en.value)
         if not (held and int(table.table_scrub_aged.value) and free and
