@@ -2096,9 +2096,11 @@ stops the reads, and a write-back that is already due still completes.
 A due access is made in the first cycle in which its tile, RAM or bank is free: no lookup reads it, no commit writes it
 and, in a memory level, the member table, an ACL level or the rule RAM, the posted-queue head does not target that
 tile, table, level or bank (an aged access excepted, see below). In the rule RAM a scrub access uses the bank of its
-row only. A due
-access counts as waiting in the bubble rule (see `Write slots`_), so the scrubbers also make progress at 100% offered
-load.
+row only. The ACL scrubbers choose a due access in the cycle in which it falls due and make it in the first free cycle
+after that one, so a free cycle in the cycle of falling due goes unused by it. A chosen read is made even if ``SCRUB``
+is written 0 meanwhile, and a chosen write-back is dropped, as above, by a write to its word before it is made. A due
+or chosen access counts as waiting in the bubble rule (see `Write slots`_), so the scrubbers also make progress at 100%
+offered load.
 
 The bounds below hold with a key offered in every cycle and no update waiting. In a memory level, in the ECMP group
 table and in the ACL RAMs they also assume that no lookup reports an error in that RAM meanwhile, because a lookup's error event goes ahead of the
@@ -2145,8 +2147,8 @@ on the tile of the due access, in the record, VRF-default, ECMP group and ACL ro
 which a commit writes the RAM, and in the member table, an ACL level and the rule RAM both of these: the cycles in
 which a posted write lands on the RAM (in the rule RAM, on the bank of the due access) and the cycles without a lookup
 in which a commit writes it. The count returns to 0 when the scrubber makes an access, and once it reaches 4 the access has
-aged. An aged access in a memory level takes the next cycle in which no lookup reads its tile and no commit writes
-it, and the posted-queue head waits. While an aged access waits in the record or VRF-default RAM, the block takes no
+aged. In the ACL RAMs only the chosen access is counted, from the cycle after it is chosen. An aged access in a memory
+level takes the next cycle in which no lookup reads its tile and no commit writes it, and the posted-queue head waits. While an aged access waits in the record or VRF-default RAM, the block takes no
 further record write, or no further short-prefix or VRF-default entry write, into that RAM's commit queue, and the
 commits already queued keep their token cycles. An aged access in an ECMP table takes the next cycle in which no
 lookup reads the table and no commit writes it; in the member table the posted-queue head waits, and in both tables
