@@ -158,7 +158,6 @@ module om_acl_table_checks #(
     input logic [   ROW_BITS+BANK_BITS-1:0] table_scrub_req_addr,
     input logic                             table_scrub_chosen_q,
     input logic                             table_scrub_chosen_write_q,
-    input logic                             table_scrub_posted_hit_q,
     input logic [   ROW_BITS+BANK_BITS-1:0] table_scrub_read_addr,
     input logic                             table_scrub_aged,
     input logic                             table_scrub_held_q,
@@ -433,9 +432,6 @@ module om_acl_table_checks #(
       end
       if (ended_q) assert (!table_scrub_chosen_q);
       if (table_scrub_grant) assert (table_scrub_chosen_q && !scrub_dropped);
-      assert (table_scrub_posted_hit_q == (table_scrub_chosen_q && table_scrub_chosen_write_q &&
-                                           table_posted_valid &&
-                                           table_posted_addr == table_scrub_read_addr));
 
       // an aged access holds commits and the posted head back, so few updates pass it
       if (scrub_passed >= COUNT_BITS'(OM_SCRUB_AGE) && table_scrub_chosen_q) begin
@@ -493,7 +489,6 @@ bind om_acl_table om_acl_table_checks #(
     .table_scrub_req_addr      (table_scrub_req_addr),
     .table_scrub_chosen_q      (table_scrub_chosen_q),
     .table_scrub_chosen_write_q(table_scrub_chosen_write_q),
-    .table_scrub_posted_hit_q  (table_scrub_posted_hit_q),
     .table_scrub_read_addr     (table_scrub_read_addr),
     .table_scrub_aged          (table_scrub_aged),
     .table_scrub_held_q        (table_scrub_held_q),

@@ -88,14 +88,12 @@ module om_acl_table #(
   );
 
   // posted words, in free cycles of their bank in arrival order
-  wire                       table_posted_valid;
-  wire                       table_posted_full;
-  wire [      ADDR_BITS-1:0] table_posted_addr;
-  wire [      DATA_BITS-1:0] table_posted_data;
-  wire [    STORED_BITS-1:0] table_posted_code;
-  wire                       table_posted_land;
-  wire                       table_posted_push;
-  wire [POSTED_DEPTH_BITS:0] table_posted_count;
+  wire                   table_posted_valid;
+  wire                   table_posted_full;
+  wire [  ADDR_BITS-1:0] table_posted_addr;
+  wire [  DATA_BITS-1:0] table_posted_data;
+  wire [STORED_BITS-1:0] table_posted_code;
+  wire                   table_posted_land;
 
   generate
     if (POSTED != 0) begin : g_posted
@@ -105,8 +103,6 @@ module om_acl_table #(
       wire [POSTED_DEPTH_BITS:0] posted_count;
 
       assign posted_push = table_wr_valid && table_wr_ready && !table_wr_commit;
-      assign table_posted_push = posted_push;
-      assign table_posted_count = posted_count;
 
       om_acl_queue #(
           .WIDTH     (ENTRY_BITS),
@@ -126,9 +122,8 @@ module om_acl_table #(
       assign table_posted_valid = !posted_empty;
       assign {table_posted_addr, table_posted_data} = posted_head;
 
+      wire posted_unused = &{1'b0, posted_count};
     end else begin : g_commit_only
-      assign table_posted_push  = 1'b0;
-      assign table_posted_count = {(POSTED_DEPTH_BITS + 1) {1'b0}};
       assign table_posted_valid = 1'b0;
       assign table_posted_full  = 1'b1;
       assign table_posted_addr  = {ADDR_BITS{1'b0}};
@@ -255,7 +250,7 @@ module om_acl_table #(
   // scrubber's read address and its data the scrubber's held word, neither of which moves until
   // the access is made.
   wire table_scrub_allowed;
-  reg  table_scrub_posted_hit_q;
+  wire table_scrub_posted_hit;
   wire table_scrub_cancel;
 
   assign table_scrub_take = table_scrub_req && !table_scrub_chosen_q;
@@ -263,6 +258,8 @@ module om_acl_table #(
                                (table_scrub_chosen_write_q || !table_scrub_held_q);
 
   // a write-back is dropped by a write to its word, or by the posted head that targets it
+  assign table_scrub_posted_hit = table_scrub_chosen_write_q && table_posted_valid &&
+                                  (table_posted_addr == table_scrub_read_addr);
   assign table_scrub_cancel = table_scrub_chosen_q && table_scrub_chosen_write_q &&
                               table_scrub_written;
 
@@ -277,8 +274,7 @@ module om_acl_table #(
   wire [BANKS-1:0] table_scrub_bank_grant;
   wire             table_scrub_aged_here;
 
-  assign table_scrub_aged_here = table_scrub_allowed && table_scrub_aged &&
-                                 !table_scrub_posted_hit_q;
+  assign table_scrub_aged_here = table_scrub_allowed && table_scrub_aged && !table_scrub_posted_hit;
 
   genvar bank;
   generate
@@ -315,73 +311,6 @@ module om_acl_table #(
       table_scrub_chosen_write_q <= 1'b0;
       table_scrub_chosen_bank_q  <= {BANKS{1'b0}};
     end
-  end
-
-  // Whether the posted head drops the chosen write-back is foreseen a cycle ahead from a copy of
-  // the queued addresses, because the compare of the head with the word missed the clock on its
-  // way to the bank's write enable.
-  wire                 table_scrub_chosen_write_next;
-  wire [ADDR_BITS-1:0] table_scrub_chosen_addr_next;
-  wire                 table_scrub_posted_hit_next;
-
-  assign table_scrub_chosen_write_next = table_scrub_take ? table_scrub_write :
-      table_scrub_chosen_write_q && !table_scrub_grant && !table_scrub_cancel;
-  assign table_scrub_chosen_addr_next = table_scrub_take ? table_scrub_req_addr :
-                                                           table_scrub_read_addr;
-
-  generate
-    if (POSTED != 0) begin : g_posted_next
-      localparam SHADOW_DEPTH = 1 << POSTED_DEPTH_BITS;
-
-      reg  [        ADDR_BITS-1:0] shadow_q       [0:SHADOW_DEPTH-1];
-      reg  [POSTED_DEPTH_BITS-1:0] shadow_write_q;
-      reg  [POSTED_DEPTH_BITS-1:0] shadow_read_q;
-      wire [POSTED_DEPTH_BITS-1:0] shadow_after;
-      wire [        ADDR_BITS-1:0] stay_addr;
-      wire [        ADDR_BITS-1:0] after_addr;
-      wire [        ADDR_BITS-1:0] next_addr;
-      wire                         next_valid;
-
-      assign shadow_after = shadow_read_q + 1'b1;
-      assign stay_addr = (table_posted_push && (shadow_write_q == shadow_read_q)) ? table_wr_addr :
-                                                                                   shadow_q[shadow_read_q];
-      assign after_addr = (table_posted_push && (shadow_write_q == shadow_after)) ? table_wr_addr :
-                                                                                   shadow_q[shadow_after];
-      assign next_addr = table_posted_land ? after_addr : stay_addr;
-      assign next_valid = table_posted_push || (table_posted_count > 1) ||
-                          (table_posted_valid && !table_posted_land);
-      assign table_scrub_posted_hit_next = table_scrub_chosen_write_next && next_valid &&
-                                           (next_addr == table_scrub_chosen_addr_next);
-
-      always @(posedge clk) begin
-        if (table_posted_push) shadow_q[shadow_write_q] <= table_wr_addr;
-      end
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          shadow_write_q <= {POSTED_DEPTH_BITS{1'b0}};
-          shadow_read_q  <= {POSTED_DEPTH_BITS{1'b0}};
-        end else begin
-          if (table_posted_push) shadow_write_q <= shadow_write_q + 1'b1;
-          if (table_posted_land) shadow_read_q <= shadow_after;
-        end
-      end
-    end else begin : g_posted_none
-      assign table_scrub_posted_hit_next = 1'b0;
-
-      wire next_unused = &{
-        1'b0,
-        table_scrub_chosen_write_next,
-        table_scrub_chosen_addr_next,
-        table_posted_count,
-        table_posted_push
-      };
-    end
-  endgenerate
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) table_scrub_posted_hit_q <= 1'b0;
-    else table_scrub_posted_hit_q <= table_scrub_posted_hit_next;
   end
 
   // scrub age, free cycles of the chosen access's bank that updates took from it

@@ -39,7 +39,6 @@ module om_acl_table_sva #(
     input logic [         ROW_BITS+BANK_BITS-1:0] table_scrub_req_addr,
     input logic                                   table_scrub_chosen_q,
     input logic                                   table_scrub_chosen_write_q,
-    input logic                                   table_scrub_posted_hit_q,
     input logic [         ROW_BITS+BANK_BITS-1:0] table_scrub_read_addr,
     input logic                                   table_scrub_aged,
     input logic                                   table_scrub_held_q,
@@ -529,12 +528,6 @@ module om_acl_table_sva #(
                    !table_scrub_chosen_q)
   else $error("chosen scrub access kept after it was made or dropped");
 
-  a_posted_hit_foreseen :
-  assert property (table_scrub_posted_hit_q == (table_scrub_chosen_q && table_scrub_chosen_write_q &&
-                                                table_posted_valid &&
-                                                table_posted_addr == table_scrub_read_addr))
-  else $error("foreseen drop of the chosen write-back differs from the posted head");
-
   a_made_when_chosen :
   assert property (table_scrub_grant |-> table_scrub_chosen_q && !scrub_dropped)
   else $error("scrub access made without a chosen one, or after a write dropped it");
@@ -593,7 +586,6 @@ bind om_acl_table om_acl_table_sva #(
     .table_scrub_req_addr      (table_scrub_req_addr),
     .table_scrub_chosen_q      (table_scrub_chosen_q),
     .table_scrub_chosen_write_q(table_scrub_chosen_write_q),
-    .table_scrub_posted_hit_q  (table_scrub_posted_hit_q),
     .table_scrub_read_addr     (table_scrub_read_addr),
     .table_scrub_aged          (table_scrub_aged),
     .table_scrub_held_q        (table_scrub_held_q),
