@@ -45,13 +45,13 @@ of the two. The target fails when the slack by the estimate is negative or nothi
      - Measured
    * - Worst setup slack by ideal clocks, before buffering
      - not negative
-     - −218 ps, missed
+     - −69 ps, missed
    * - Worst setup slack by the layout estimate
      - not negative
-     - +14 ps
+     - +28 ps
    * - Cells
      - no target
-     - 1,392,868
+     - 1,386,937
 
 The figures are those of the full geometry with om_acl, whose rule banks of 1,024 rows take four fakeram7_256x256
 and 24 fakeram7_128x64 macros each. The worst paths, and how they moved between syntheses, are listed among the

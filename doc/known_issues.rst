@@ -52,14 +52,20 @@ yet built, targets not yet measured, and weaknesses found:
   record before the load, and its expected answers are fixed values, not the reference model's.
 - ``make synth`` misses the clock by ideal clocks and meets it with little room by the layout estimate. With om_acl
   at the full geometry (rule banks of 1,024 rows, each four fakeram7_256x256 and 24 fakeram7_128x64 macros) the
-  worst setup slack is −218 ps by ideal clocks before buffering, at the row-select registers of the rule banks' read
-  muxes, and +14 ps by the synthesis tool's estimate of the layout, in om_csr's error-log overflow count; 1,392,868
-  cells. The path runs from the SCRUB register through om_acl_table's choice of the rule RAM's scrub access into the
-  write decision, which enables the row-select register of every macro row of a bank and drives the write enable of
-  all 28 macros. A trial that loaded the row-select registers in every cycle and decoded the write enable per macro
-  row gave −44 ps and +21 ps, but it changes when the RAM wrapper's read data stays valid for every RAM built from
-  macros, which no simulated geometry checks at more than one macro row, so it was not kept. Choosing the rule RAM's
-  scrub access a cycle ahead in om_acl_table would take the write decision off the path, which was not tried.
+  worst setup slack is −69 ps by ideal clocks before buffering, at the row-select registers of rule bank 13's read
+  muxes, and +28 ps by the synthesis tool's estimate of the layout; 1,386,937 cells. The ACL scrubbers now choose
+  their access a cycle ahead and hold it in registers, which took the scrubber's due check off the path and moved
+  it from −218 ps. The path now runs from the head register of the rule RAM's posted queue through the compare of
+  the head's row with the chosen write-back's word, which decides whether an aged write-back gives way to the head,
+  into the bank's write decision. That decision still drives the write enable of all 28 macros of the bank and the
+  enable of every macro row's row-select register through one unbuffered net of about 1,040 ps. A second trial
+  foresaw that compare from a copy of the posted queue's addresses, a cycle ahead. It gave −112 ps by ideal clocks
+  and +44 ps by the estimate, with the path then starting at the scrub hold flag, whose fan-out to every bank's
+  choice is unbuffered, so it was not kept. Registering each bank's scrub and aged choice a cycle ahead would take
+  that fan-out off the path too, which was not tried. A trial that loaded the row-select registers in every cycle
+  and decoded the write enable per macro row gave −44 ps and +21 ps, but it changes when the RAM wrapper's read
+  data stays valid for every RAM built from macros, which no simulated geometry checks at more than one macro row,
+  so it was not kept.
   The worst paths move between syntheses. Release 1.2, before om_acl, gave +141 ps by ideal clocks in om_csr's error log and +129 ps by the estimate from the
   SCRUB register through a memory level's scrubber to the posted FIFO. Release 1.1 gave +68 and +106 ps, and earlier
   syntheses +47 to +236 ps in om_mem and om_leaf. After two rounds of cuts in release 1.0 (om_csr's counters, error

@@ -290,9 +290,10 @@ depth, or as not proved. A failed, undecided or timed-out task fails the target.
        written twice, a lookup read is never moved or turned into a write, every accepted commit is written once,
        in its token's cycle, to its own word and in order, every accepted posted write lands once and in order with
        one landing pulse, a corrected scrub read gets one write-back unless a write to the word drops it and never
-       one over a newer write, a free RAM or bank goes to the posted head or the scrub access that waits for it
-       (to the posted head while an aged scrub read waits behind a lookup's event), and a waiting scrub access is
-       made by the ninth free cycle of its RAM or bank.
+       one over a newer write, a due scrub access is chosen in its own cycle while none is chosen and keeps its word
+       and kind until it is made or a write drops it, a free RAM or bank goes to the posted head or the chosen scrub
+       access that waits for it (to the posted head while an aged scrub read waits behind a lookup's event), and a
+       chosen scrub access is made by the ninth free cycle of its RAM or bank.
        Pipeline: the read slots of every ACL RAM are exactly the slots of the classified keys, the clearing sweep
        ends once and before any key or scrub access, a token never meets a read or the sweep, and the word port
        reaches the addressed level alone
@@ -314,11 +315,12 @@ handed over.
 In every task the RAM is a stand-in with free read data. The proof script also makes free the walk state that the root
 table and the levels pass on and the ready of each table's write port in the pipeline task, and the error flags of every
 codeword in the table tasks, so the proof holds for every table content, walk and error. The scrub interval is limited
-to 0 to 3 cycles. A cycle counts as free for a scrub access when no lookup reads its RAM or bank and no scrub event
+to 0 to 3 cycles. A scrub access can be made only from the cycle after it is chosen, so the free cycles are counted
+from then. A cycle counts as free for a scrub access when no lookup reads its RAM or bank and no scrub event
 waits behind a lookup's, and the ninth such cycle is the *K* of 9 that the interface specification gives for the ACL
-RAMs (section Scrubbing). The four tasks, each run by SymbiYosys as ``make formal`` runs it, took 136 s of process time
-in all (pipeline 27 s, root 8 s, level 21 s, rules 80 s). A copy of om_acl_table that holds the posted head back beside
-an aged read that waits for its event fails the level task's free-cycle property at step 11. The unit rows ``acl_unit``
+RAMs (section Scrubbing). The four tasks, each run by SymbiYosys as ``make formal`` runs it, took 137 s of process time
+in all (pipeline 28 s, root 8 s, level 20 s, rules 81 s). A copy of om_acl_table that holds the posted head back beside
+an aged read that waits for its event fails the level task's free-cycle property at step 12. The unit rows ``acl_unit``
 and ``acl_unit_pnr`` reach the same case in the rule RAM, where a key reads bank 0 in the cycle of a scrub read of
 another bank, so the read's event can wait behind the keys' events for many cycles. The levels cannot reach it inside
 om_acl, because a scrub read there takes a cycle without a key read and the hold ends four cycles later, before the next
