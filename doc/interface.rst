@@ -1212,8 +1212,9 @@ Software posts commands on the command ring, a circular array of 2^CMD_SIZE beat
 ``CMD_BASE``. ``CMD_PROD`` is the index of the beat after the last one written by software; writing it rings the
 doorbell. ``CMD_CONS`` is the index of the first beat of the next command to execute. The ring is empty when they are
 equal. The block fetches with INCR bursts of up to 16 beats, ARSIZE 5 (32 bytes), that never cross a 4 KiB boundary
-or the end of the ring, and keeps up to ten bursts in flight. ``CMD_BASE`` must be 4 KiB aligned. ARID and AWID are
-0, and the other optional AXI4 fields are driven 0.
+or the end of the ring, and keeps up to sixteen bursts in flight. It buffers up to 512 fetched beats, and a burst
+is issued only when the buffer has room for every beat in flight. ``CMD_BASE`` must be 4 KiB aligned. ARID and AWID
+are 0, and the other optional AXI4 fields are driven 0.
 
 Commands execute in ring order.
 
@@ -1314,6 +1315,45 @@ one row, as a commit. Each row is checked before it is written: its type must be
 and a row of type 1 must have lengths of at most 32 (IPv4) or 128 (IPv6) and port ranges with low at or below high.
 The other fields of a row of type 0 are written as given.
 
+Command rate
+~~~~~~~~~~~~
+
+The block decodes one ring beat per cycle, and commands follow each other with no idle cycle between them. A
+command's header takes one cycle, and each payload beat one more. A node word, an ACL word and a rule row are each
+passed on in the cycle in which the beat that completes them is decoded. Member words are passed to the member
+table one word per cycle, so a payload beat of *k* member words takes *k* cycles. The payload beats of a flip are
+taken at one beat per cycle and buffered. Once the inactive bank is free the entries are written into it, one per
+cycle, while the commands after the flip are decoded.
+
+The decoder stops taking beats only for the following reasons.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - What waits
+   * - The queue of posted writes of the word's RAM (a memory level, the member table, an ACL level or the rule
+       RAM) is full
+     - The beat of that word, until the queue takes it
+   * - The block holds 8 node commit targets that have not yet entered the memory's commit queues
+     - A payload beat of a commit target
+   * - The commit queue of a record, short-prefix or VRF-default entry, tile map, group entry, member word, ACL
+       root, ACL word or rule row already holds the commit of an earlier command that its RAM has not taken
+     - The command's last beat
+   * - 8 commands with commits, fences or errors wait to join a group
+     - The last beat of a command with commits, a fence, an error
+   * - 4 completions are pending (see Completions_)
+     - A fence, an error
+   * - A flip finds the previous flip's entries still being written, its toggle not yet taken, or its copy-back
+       not yet done
+     - The flip's header or its last payload beat
+   * - The ring halts, is reset or ``CMD_CONS`` is written
+     - Every beat, as described under `Errors on the ring`_ and `Ring reset`_
+
+A full completion ring holds execution through the pending completions. Except for these causes, a stream of
+commands with every queue ready is decoded at one beat per cycle. A fence's completion waits for its token to pass
+the last memory read, so a run of more than four fences within that drain time waits for the oldest completion.
+
 Versions
 ~~~~~~~~
 
@@ -1342,22 +1382,23 @@ are seen together by every key.
 
 A commit joins a group only when every posted write before it in the ring, and every posted target of its own
 command, has landed. The commit targets of a node command join only after the command's last beat has arrived with
-OKAY and the command has passed every check. The block holds their words until then, which is why a node command may
-carry at most 4 of them, each at its own level. They all join one group, so a node command goes into force whole.
-The committed word or row of a member, ACL word or rule row write is held in the same way until the command's last
-beat has arrived with OKAY and passed its checks.
-Commits join the group on offer one per cycle, in ring order and a node command's in target order, and the group
-closes, so that the next commit starts a new group:
+OKAY, the command has passed every check and every posted word of the command has been taken by its queue. The block
+holds their words until then, which is why a node command may carry at most 4 of them, each at its own level. They
+all join one group, together, so a node command goes into force whole. The committed word or row of a member, ACL
+word or rule row write is held in the same way until the command's last beat has arrived with OKAY and passed its
+checks.
+Commits join the group on offer in ring order, one command per cycle, the commit targets of a node command together,
+and the group closes, so that the next commit starts a new group:
 
 * before a commit to a RAM that is already in the group;
-* before the first commit target of a node command that has two or more, unless the group is empty;
+* before the commit targets of a node command that has two or more, unless the group is empty;
 * before a commit that cannot join yet (one that waits for posted writes to land, a flip toggle whose entries are
   not yet in the inactive bank, or a fence that waits for the copy-back of an earlier flip);
 * after a fence.
 
 The group never closes between two commit targets of one node command. The token is offered to the key port while
-its group holds at least one member (a commit or a fence) and no node command has only some of its commit targets in
-it, and the token takes the next cycle in which no key is admitted. A commit that joins in the cycle the token is
+its group holds at least one member (a commit or a fence), and the token takes the next cycle in which no key is
+admitted. A commit that joins in the cycle the token is
 taken starts the next group.
 
 A lookup therefore sees exactly the groups whose tokens entered before it, and answers from exactly one version:
@@ -1538,7 +1579,8 @@ hold the current phase after a write answered with SLVERR or DECERR, because suc
 software that polls the phase bits must also stop at ``CPL_PROD``.
 
 Completions are written in ring order. The completion of a fence, and an error completion, wait in a queue of 4
-pending completions. The head of the queue is written once the token of its own command has passed the last memory
+pending completions. A fence, or an error, enters this queue in the same cycle in which it takes its place behind
+the commits before it (see Versions_), and it waits, not started, while either of the two is full. The head of the queue is written once the token of its own command has passed the last memory
 read and the completion ring has room, and a record is written only after the write response of the one before it.
 A fence that finds the queue full waits, and so do the commands behind it, so a full completion ring holds command
 execution once 4 completions are pending. A fence that waits for room in the queue has not started, so
@@ -1671,7 +1713,9 @@ A row whose beats include one fetched with SLVERR or DECERR fails with code 11 o
 then code 16) apply. Posted rows that passed stream to the rule RAM, so when a later row fails, the rows before it
 stay written and, being posted to free rows, change no version. A committed row is written only after it has passed.
 
-On an error the block stops fetching, waits for every outstanding read burst and discards every fetched beat. The
+On an error the block stops fetching, waits for every outstanding read burst and discards every fetched beat.
+Beats of later commands that the decoder has already taken are discarded with them, and nothing of those commands is
+written. The
 error completion then takes the place of a fence: it joins a group behind every earlier commit, and it is written
 after every earlier completion and after its own token has drained, so every earlier command is finished and in
 force when it is seen. Once its write response has arrived the block sets ``STATUS.RING_HALTED`` and ``HALT_INFO`` and
@@ -1690,7 +1734,9 @@ completion and then executes the failing command again.
 The halt of an error completion is set once its write response has arrived, so the completion can be seen in host
 memory before ``STATUS.RING_HALTED`` is 1; software waits for RING_HALTED, or the RING_HALT cause, before it writes
 ``CMD_CONS`` or restarts, because a restart written before the halt is ignored. Clearing ``RING_EN`` stops fetching, but
-beats already fetched are still executed.
+beats already fetched are still executed. A write of ``CMD_CONS`` made then treats the fetched commands as a ring
+reset does (see `Ring reset`_): commands not started are dropped, a command whose payload is still being fetched is
+cut, and the commands under execution finish before the block fetches from the written index.
 
 Ring reset
 ~~~~~~~~~~
@@ -1698,9 +1744,12 @@ Ring reset
 Writing 1 to ``CTRL.RING_RESET`` clears ``STATUS.RING_RESET_DONE``. From the clock edge after the one that accepts
 the write, no command starts and no completion enters the queue of pending completions. The block issues no new AXI4
 request, waits for every outstanding read burst up to its last beat and for every outstanding write response,
-discards them and every fetched beat, and lets commands already under execution finish, except that a node command
-whose payload is still being fetched is cut as described under `Errors on the ring`_. Every other command is
-performed whole or not started. A fence or an error whose completion has not entered the queue by that edge has no
+discards them and every fetched beat, and lets commands already under execution finish, except that a node command,
+member word, ACL word or rule row write whose payload is still being fetched is cut as described under `Errors on the
+ring`_. A command of which nothing has been written, and whose commits have not been passed to the commit groups, is
+not started. A flip whose entry writes into the inactive bank have begun is performed whole, toggle and copy-back
+included, and so are the commits that have been passed to the commit groups. Every other command is performed whole
+or not started. A fence or an error whose completion has not entered the queue by that edge has no
 completion: a fence whose completion waits for room in the queue is not executed, and an error that waits to post its
 completion does not halt the ring.
 
