@@ -36,6 +36,7 @@ module om_upd_fetch (
   localparam ENTRY_BITS = OM_BEAT_BITS + 2;
   localparam BURST_BITS = 5;
   localparam BLOCK_BITS = 4;
+  localparam COUNT_BITS = 5;
   localparam OUT_DEPTH = 3;
   localparam [1:0] AXI_BURST_INCR = 2'b01;
   localparam [2:0] AXI_SIZE_BEAT = 3'd5;
@@ -57,7 +58,7 @@ module om_upd_fetch (
   reg ar_valid_q;
   reg [63:0] ar_addr_q;
   reg [7:0] ar_len_q;
-  reg [3:0] bursts_q;
+  reg [COUNT_BITS-1:0] bursts_q;
   reg [FIFO_BITS : 0] reserved_q;
   reg [FIFO_BITS : 0] space_q;
   reg discard_q;
@@ -126,7 +127,7 @@ module om_upd_fetch (
       ar_valid_q <= 1'b0;
       ar_addr_q  <= 64'd0;
       ar_len_q   <= 8'd0;
-      bursts_q   <= 4'd0;
+      bursts_q   <= {COUNT_BITS{1'b0}};
       reserved_q <= {(FIFO_BITS + 1) {1'b0}};
       space_q    <= FIFO_FREE;
       discard_q  <= 1'b0;
@@ -141,14 +142,15 @@ module om_upd_fetch (
         ar_valid_q <= 1'b0;
       end
 
-      bursts_q <= bursts_q + {3'd0, issue} - {3'd0, r_burst_end};
+      bursts_q <= bursts_q + {{(COUNT_BITS - 1) {1'b0}}, issue} -
+          {{(COUNT_BITS - 1) {1'b0}}, r_burst_end};
       reserved_q <= reserved_q + (issue ? burst_beats : {(FIFO_BITS + 1) {1'b0}}) -
           {{FIFO_BITS{1'b0}}, r_beat};
       space_q <= FIFO_FREE - ram_count - reserved_q;
 
       // beats of bursts issued before a flush are dropped up to the last RLAST
       if (fetch_flush) discard_q <= 1'b1;
-      else if (bursts_q == 4'd0 || (bursts_q == 4'd1 && r_burst_end)) discard_q <= 1'b0;
+      else if (bursts_q == 0 || (bursts_q == 1 && r_burst_end)) discard_q <= 1'b0;
     end
   end
 
@@ -219,7 +221,7 @@ module om_upd_fetch (
   assign fetch_beat_data = out_head_entry[OM_BEAT_BITS-1:0];
   assign fetch_beat_resp = out_head_entry[ENTRY_BITS-1:OM_BEAT_BITS];
 
-  assign fetch_quiet = bursts_q == 4'd0 && !ar_valid_q;
+  assign fetch_quiet = bursts_q == 0 && !ar_valid_q;
   assign fetch_empty = ram_count == 0 && !read_busy_q && out_count_q == 2'd0;
   assign fetch_pending = fetch_run && avail_q != 20'd0;
 

@@ -99,8 +99,8 @@ module om_upd_sva #(
     input logic         fetch_push,
     input logic         fetch_ram_read,
     input logic         fetch_pop,
-    input logic [  8:0] fetch_ram_count,
-    input logic [  8:0] fetch_reserved,
+    input logic [  9:0] fetch_ram_count,
+    input logic [  9:0] fetch_reserved,
     input logic [  1:0] fetch_out_count,
     input logic         fetch_read_busy,
     input logic         seq_push,
@@ -249,11 +249,11 @@ module om_upd_sva #(
 
   // command queue and token queue never overflow or underflow
   a_fifo_space :
-  assert property ({1'b0, fetch_ram_count} + {1'b0, fetch_reserved} <= 10'd256);
+  assert property ({1'b0, fetch_ram_count} + {1'b0, fetch_reserved} <= 11'd512);
   a_fifo_push :
-  assert property (fetch_push |-> fetch_reserved != 9'd0);
+  assert property (fetch_push |-> fetch_reserved != 10'd0);
   a_fifo_read :
-  assert property (fetch_ram_read |-> fetch_ram_count != 9'd0);
+  assert property (fetch_ram_read |-> fetch_ram_count != 10'd0);
   a_fifo_out :
   assert property ({1'b0, fetch_out_count} + {2'b0, fetch_read_busy} <= 3'd3);
   a_fifo_pop :
