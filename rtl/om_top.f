@@ -30,6 +30,10 @@ rtl/acl/om_acl_level.v
 rtl/acl/om_acl_rules.v
 rtl/acl/om_acl.v
 rtl/upd/om_upd_check.v
+rtl/upd/om_upd_track.v
+rtl/upd/om_upd_stage.v
+rtl/upd/om_upd_chan.v
+rtl/upd/om_upd_flip.v
 rtl/upd/om_upd_fetch.v
 rtl/upd/om_upd_acl.v
 rtl/upd/om_upd_dec.v

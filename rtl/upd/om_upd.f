@@ -1,6 +1,10 @@
 +incdir+rtl/include
 -f rtl/common/om_common.f
 rtl/upd/om_upd_check.v
+rtl/upd/om_upd_track.v
+rtl/upd/om_upd_stage.v
+rtl/upd/om_upd_chan.v
+rtl/upd/om_upd_flip.v
 rtl/upd/om_upd_fetch.v
 rtl/upd/om_upd_acl.v
 rtl/upd/om_upd_dec.v

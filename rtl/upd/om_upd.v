@@ -157,9 +157,9 @@ module om_upd #(
   wire [  2:0] dec_acl_posted_level;
   wire         dec_rule_posted;
   wire         dec_tok_push;
-  wire [  5:0] dec_tok_bit;
-  wire         dec_tok_first;
-  wire         dec_tok_link;
+  wire [ 32:0] dec_tok_mask;
+  wire         dec_tok_multi;
+  wire [  8:0] dec_commit_fire;
   wire         dec_cmd_done;
   wire         dec_error_detect;
   wire         dec_halt;
@@ -169,7 +169,6 @@ module om_upd #(
 
   // sequencing
   wire         seq_room;
-  wire         seq_room_two;
   wire         seq_idle;
   wire         seq_flip_pending;
   wire         seq_posted_idle;
@@ -302,11 +301,10 @@ module om_upd #(
       .dec_acl_posted_level(dec_acl_posted_level),
       .dec_rule_posted     (dec_rule_posted),
       .dec_tok_push        (dec_tok_push),
-      .dec_tok_bit         (dec_tok_bit),
-      .dec_tok_first       (dec_tok_first),
-      .dec_tok_link        (dec_tok_link),
+      .dec_tok_mask        (dec_tok_mask),
+      .dec_tok_multi       (dec_tok_multi),
+      .dec_commit_fire     (dec_commit_fire),
       .seq_room            (seq_room),
-      .seq_room_two        (seq_room_two),
       .seq_flip_pending    (seq_flip_pending),
       .cpl_room            (cpl_room),
       .cpl_push            (cpl_push),
@@ -341,11 +339,10 @@ module om_upd #(
       .seq_rule_posted     (dec_rule_posted),
       .acl_posted_landed   (acl_posted_landed),
       .seq_push            (dec_tok_push),
-      .seq_push_bit        (dec_tok_bit),
-      .seq_push_first      (dec_tok_first),
-      .seq_push_link       (dec_tok_link),
+      .seq_push_mask       (dec_tok_mask),
+      .seq_push_multi      (dec_tok_multi),
+      .seq_commit_fire     (dec_commit_fire),
       .seq_room            (seq_room),
-      .seq_room_two        (seq_room_two),
       .upd_tok_valid       (upd_tok_valid),
       .upd_tok_mask        (upd_tok_mask),
       .upd_tok_ready       (upd_tok_ready),

@@ -78,11 +78,10 @@ module om_upd_dec #(
     output wire [  2:0] dec_acl_posted_level,
     output wire         dec_rule_posted,
     output wire         dec_tok_push,
-    output reg  [  5:0] dec_tok_bit,
-    output wire         dec_tok_first,
-    output wire         dec_tok_link,
+    output reg  [ 32:0] dec_tok_mask,
+    output wire         dec_tok_multi,
+    output wire [  8:0] dec_commit_fire,
     input  wire         seq_room,
-    input  wire         seq_room_two,
     input  wire         seq_flip_pending,
     input  wire         cpl_room,
     output wire         cpl_push,
@@ -107,116 +106,50 @@ module om_upd_dec #(
   `include "om_defs.vh"
   `include "om_cmd.vh"
 
-  localparam [3:0] ST_HEAD = 4'd0;
-  localparam [3:0] ST_CHECK = 4'd1;
-  localparam [3:0] ST_ACT = 4'd2;
-  localparam [3:0] ST_NODE = 4'd3;
-  localparam [3:0] ST_RELEASE = 4'd4;
-  localparam [3:0] ST_ONE_WAIT = 4'd5;
-  localparam [3:0] ST_FLIP_LOAD = 4'd6;
-  localparam [3:0] ST_FLIP_DECIDE = 4'd7;
-  localparam [3:0] ST_FLIP_WAIT = 4'd8;
-  localparam [3:0] ST_FLIP_PUSH = 4'd9;
-  localparam [3:0] ST_ERR_PUSH = 4'd10;
-  localparam [3:0] ST_ERR_WAIT = 4'd11;
-  localparam [3:0] ST_MEMBER = 4'd12;
-  localparam [3:0] ST_ACL = 4'd13;
-
-  localparam TGT_BITS = OM_NODE_TGT_BITS;
-  localparam REST_BITS = (OM_NODE_TGT_MAX - 1) * TGT_BITS;
-  localparam FLIP_BEATS = (OM_FLIP_MAX_ENTRIES + OM_FLIP_PER_BEAT - 1) / OM_FLIP_PER_BEAT;
-  localparam FLIP_BEAT_BITS = OM_FLIP_PER_BEAT * OM_FLIP_ENTRY_BITS;
-  localparam FLIP_BUF_BITS = FLIP_BEATS * FLIP_BEAT_BITS;
-  localparam [5:0] FLIP_PER_BEAT = OM_FLIP_PER_BEAT;
+  localparam [1:0] ST_RUN = 2'd0;
+  localparam [1:0] ST_ERR_PUSH = 2'd1;
+  localparam [1:0] ST_ERR_WAIT = 2'd2;
   localparam [1:0] AXI_RESP_DECERR = 2'b11;
-  localparam [12:0] BUCKET_LIMIT = 13'd1 << BUCKET_BITS;
-  localparam STAGE_BITS = 2;
-  localparam STAGE_ADDR_BITS = 3 + 4 + 10;
+  localparam [1:0] PHASE_FIRST = 2'd0;
+  localparam MASK_BITS = OM_TOK_MASK_BITS;
   localparam MEMBER_WORD_BITS = 64;
-  localparam MEMBER_INDEX_BITS = OM_MEMBER_WORD_INDEX_BITS;
-  localparam GROUP_ENTRY_BITS = OM_GRPW_DATA_MSB - OM_GRPW_DATA_LSB + 1;
 
-  reg [3:0] state_q;
+  reg [1:0] state_q;
   reg [19:0] ring_mask_q;
-  reg [19:0] index_q;
   reg [19:0] cons_q;
-
-  // header
-  reg [OM_BEAT_BITS-1:0] hdr_q;
-  reg hdr_failed_q;
-  reg [1:0] hdr_resp_q;
-  reg [7:0] check_code_q;
-  wire [7:0] check_code;
-  wire [7:0] hdr_opcode = hdr_q[OM_OPCODE_MSB:OM_OPCODE_LSB];
-
-  // error being reported
+  reg cons_pending_q;
+  reg [19:0] cons_next_q;
+  reg command_q;
+  reg [OM_LEVELS-1:0] node_levels_q;
+  reg [1:0] lane_q;
   reg [7:0] err_code_q;
   reg [7:0] err_opcode_q;
 
-  // node targets
-  reg [2:0] cur_level_q;
-  reg [3:0] cur_tile_q;
-  reg [9:0] cur_word_q;
-  reg [9:0] cur_left_m1_q;
-  reg cur_commit_q;
-  reg [3:0] tgt_left_q;
-  reg [REST_BITS-1:0] tgt_rest_q;
+  // decode register, filled from the head of the beat FIFO
+  wire d_valid;
+  wire [OM_BEAT_BITS-1:0] d_data;
+  wire [1:0] d_resp;
+  wire [19:0] d_index;
+  wire d_header;
+  wire [7:0] d_opcode;
+  wire [7:0] d_code;
+  wire d_last;
+  wire [2:0] d_level;
+  wire [3:0] d_tile;
+  wire [9:0] d_word;
+  wire d_commit;
+  wire [1:0] d_lanes_m1;
+  wire [12:0] d_member_word;
+  wire [1:0] d_phase;
+  wire [12:0] d_rule_addr;
+  wire [2:0] d_flip_beat;
+  wire [5:0] d_flip_rem;
 
-  // commit targets of the node command, held until its last beat has arrived
-  reg [OM_BEAT_BITS-1:0] stage_data_q[0:OM_NODE_COMMIT_MAX-1];
-  reg [STAGE_ADDR_BITS-1:0] stage_addr_q[0:OM_NODE_COMMIT_MAX-1];
-  reg [STAGE_BITS:0] stage_count_q;
-  reg [STAGE_BITS:0] release_q;
+  wire take;
+  wire advance;
+  wire flush;
 
-  // flip payload
-  reg [FLIP_BUF_BITS-1:0] flip_buf_q;
-  reg [2:0] flip_beat_q;
-  reg [5:0] flip_rem_q;
-  reg [5:0] flip_count_q;
-  reg [5:0] flip_sent_q;
-  reg flip_fetch_bad_q;
-  reg [7:0] flip_fetch_code_q;
-  reg flip_reserved_q;
-  reg flip_bucket_bad_q;
-
-  // member words of the command, four to a payload beat
-  reg [MEMBER_INDEX_BITS-1:0] member_next_q;
-  reg [9:0] member_left_m1_q;
-  reg [1:0] member_lane_q;
-  reg member_commit_q;
-
-  // unit channels
-  reg mem_valid_q;
-  reg [2:0] mem_level_q;
-  reg [3:0] mem_tile_q;
-  reg [9:0] mem_word_q;
-  reg [OM_BEAT_BITS-1:0] mem_data_q;
-  reg mem_commit_q;
-  reg mem_first_q;
-  reg mem_link_q;
-  reg map_valid_q;
-  reg [2:0] map_level_q;
-  reg [3:0] map_tile_q;
-  reg [1:0] map_engine_q;
-  reg rec_valid_q;
-  reg [13:0] rec_slot_q;
-  reg [OM_REC_BITS-1:0] rec_data_q;
-  reg spt_valid_q;
-  reg spt_table_q;
-  reg [12:0] spt_index_q;
-  reg [OM_SPT_ENTRY_BITS-1:0] spt_data_q;
-  reg flip_valid_q;
-  reg [OM_FLIP_ENTRY_BITS-1:0] flip_entry_q;
-  reg flip_last_q;
-  reg grp_valid_q;
-  reg [OM_GROUP_NUM_BITS-1:0] grp_group_q;
-  reg [GROUP_ENTRY_BITS-1:0] grp_data_q;
-  reg mbr_valid_q;
-  reg [MEMBER_INDEX_BITS-1:0] mbr_word_q;
-  reg [MEMBER_WORD_BITS-1:0] mbr_data_q;
-  reg mbr_commit_q;
-
-  om_upd_check #(
+  om_upd_track #(
       .TILE_BITS(TILE_BITS),
       .WORD_BITS(WORD_BITS),
       .RECORD_BITS(RECORD_BITS),
@@ -224,94 +157,205 @@ module om_upd_dec #(
       .SLOT_BITS(SLOT_BITS),
       .ACL_WORD_BITS(ACL_WORD_BITS),
       .ACL_ROW_BITS(ACL_ROW_BITS)
-  ) u_check (
-      .check_beat(hdr_q),
-      .check_code(check_code)
+  ) u_track (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .track_beat_valid(dec_beat_valid),
+      .track_beat_data (dec_beat_data),
+      .track_beat_resp (dec_beat_resp),
+      .track_beat_pop  (dec_beat_pop),
+      .track_take      (take),
+      .track_flush     (flush),
+      .track_cmd_size  (dec_cmd_size),
+      .track_load      (dec_load),
+      .track_load_index(dec_load_index),
+      .track_advance   (advance),
+      .d_valid         (d_valid),
+      .d_data          (d_data),
+      .d_resp          (d_resp),
+      .d_index         (d_index),
+      .d_header        (d_header),
+      .d_opcode        (d_opcode),
+      .d_code          (d_code),
+      .d_last          (d_last),
+      .d_level         (d_level),
+      .d_tile          (d_tile),
+      .d_word          (d_word),
+      .d_commit        (d_commit),
+      .d_lanes_m1      (d_lanes_m1),
+      .d_member_word   (d_member_word),
+      .d_phase         (d_phase),
+      .d_rule_addr     (d_rule_addr),
+      .d_flip_beat     (d_flip_beat),
+      .d_flip_rem      (d_flip_rem)
   );
 
-  // handshakes
-  wire mem_fire = mem_valid_q && mem_wr_ready;
-  wire map_fire = map_valid_q && mem_map_wr_ready;
-  wire rec_fire = rec_valid_q && dir_rec_wr_ready;
-  wire spt_fire = spt_valid_q && spt_wr_ready;
-  wire flip_fire = flip_valid_q && dir_flip_wr_ready;
-  wire grp_fire = grp_valid_q && ecmp_grp_wr_ready;
-  wire mbr_commit_fire = mbr_valid_q && mbr_commit_q && ecmp_mbr_wr_ready;
-  wire mem_free = !mem_valid_q || mem_wr_ready;
-  wire flip_free = !flip_valid_q || dir_flip_wr_ready;
-  wire mbr_free = !mbr_valid_q || ecmp_mbr_wr_ready;
-  wire acl_commit_fire;
-  wire one_fire = map_fire || rec_fire || spt_fire || grp_fire || mbr_commit_fire ||
-      acl_commit_fire;
-
-  wire beat_failed = dec_beat_resp[1];
-  wire [7:0] beat_fail_code = dec_beat_resp == AXI_RESP_DECERR ? OM_ERR_DECERR : OM_ERR_SLVERR;
-  wire [7:0] hdr_fail_code = hdr_resp_q == AXI_RESP_DECERR ? OM_ERR_DECERR : OM_ERR_SLVERR;
-  wire [19:0] index_next = (index_q + 20'd1) & ring_mask_q;
-
-  // node target fields
-  wire [TGT_BITS-1:0] first_target = hdr_q[OM_NODE_TGT_BASE+:TGT_BITS];
-  wire [TGT_BITS-1:0] next_target = tgt_rest_q[TGT_BITS-1:0];
-  wire node_beat = state_q == ST_NODE && !dec_stop && dec_beat_valid && !beat_failed;
-  wire node_pop = node_beat && (cur_commit_q || mem_free);
-  wire node_last_beat = cur_left_m1_q == 10'd0;
-  wire node_last_target = tgt_left_q == 4'd1;
-  wire [STAGE_BITS:0] stage_count_next = stage_count_q + {{STAGE_BITS{1'b0}}, cur_commit_q};
-
-  // A staged commit is loaded while the one before it may still wait in the channel, and each
-  // pushes its member when the memory takes it, so two places must be free then.
-  wire mem_holds_commit = mem_valid_q && mem_commit_q;
-  wire release_load = state_q == ST_RELEASE && release_q != stage_count_q && mem_free &&
-      (mem_holds_commit ? seq_room_two : seq_room);
-  wire release_done = state_q == ST_RELEASE && release_q == stage_count_q &&
-      (!mem_valid_q || mem_wr_ready);
-
-  // Member words leave one per cycle straight from the head beat, which is popped with its last
-  // word. A committed word is the only word of its command, so its beat is the command's last
-  // and the word leaves without being held.
-  wire member_beat = state_q == ST_MEMBER && !dec_stop && dec_beat_valid && !beat_failed;
-  wire member_load = member_beat && mbr_free && (!member_commit_q || seq_room);
-  wire member_last_word = member_left_m1_q == 10'd0;
-  wire member_beat_end = member_lane_q == 2'd3 || member_last_word;
-  wire member_pop = member_load && member_beat_end;
-  wire [MEMBER_WORD_BITS-1:0] member_lane_word =
-      dec_beat_data[member_lane_q*MEMBER_WORD_BITS+:MEMBER_WORD_BITS];
-
-  // ACL root entries, words and rule rows
-  wire act_ok = state_q == ST_ACT && !dec_stop && !cpl_hold && !hdr_failed_q &&
-      check_code_q == OM_ERR_NONE;
-  wire acl_run = state_q == ST_ACL && !dec_stop;
-  wire acl_beat_ok = dec_beat_valid && !beat_failed;
-  wire acl_root_load = act_ok && seq_room && hdr_opcode == OM_OP_ACL_ROOT;
-  wire acl_start = act_ok && (hdr_opcode == OM_OP_ACL_WORDS || hdr_opcode == OM_OP_RULES);
-  wire acl_pop;
-  wire acl_last;
-  wire acl_row_bad;
-  wire [7:0] acl_row_code;
-  wire acl_commit_valid;
-  wire [5:0] acl_commit_bit;
+  // units behind the decoder
+  wire stage_post;
+  wire stage_write;
+  wire stage_hand;
+  wire stage_post_ready;
+  wire stage_room;
+  wire stage_commit_fire;
+  wire stage_idle;
+  wire map_load;
+  wire rec_load;
+  wire spt_load;
+  wire grp_load;
+  wire mbr_load;
+  wire map_free;
+  wire rec_free;
+  wire spt_free;
+  wire grp_free;
+  wire mbr_free;
+  wire map_fire;
+  wire rec_fire;
+  wire spt_fire;
+  wire grp_fire;
+  wire mbr_commit_fire;
+  wire chan_idle;
+  wire flip_start;
+  wire flip_beat;
+  wire flip_go;
+  wire flip_bad;
+  wire [7:0] flip_code;
+  wire flip_idle;
+  wire root_load;
+  wire word_load;
+  wire row_hold;
+  wire row_load;
+  wire row_bad;
+  wire [7:0] row_code;
+  wire root_free;
+  wire word_free;
+  wire rule_free;
+  wire root_fire;
+  wire word_commit_fire;
+  wire rule_commit_fire;
   wire acl_busy;
+
+  om_upd_stage u_stage (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .stage_post       (stage_post),
+      .stage_write      (stage_write),
+      .stage_hand       (stage_hand),
+      .stage_cut        (flush),
+      .stage_level      (d_level),
+      .stage_tile       (d_tile),
+      .stage_word       (d_word),
+      .stage_data       (d_data),
+      .stage_post_ready (stage_post_ready),
+      .stage_room       (stage_room),
+      .stage_commit_fire(stage_commit_fire),
+      .stage_idle       (stage_idle),
+      .mem_wr_valid     (mem_wr_valid),
+      .mem_wr_ready     (mem_wr_ready),
+      .mem_wr_level     (mem_wr_level),
+      .mem_wr_tile      (mem_wr_tile),
+      .mem_wr_word      (mem_wr_word),
+      .mem_wr_data      (mem_wr_data),
+      .mem_wr_commit    (mem_wr_commit)
+  );
+
+  wire [MEMBER_WORD_BITS-1:0] lane_word = d_data[lane_q*MEMBER_WORD_BITS+:MEMBER_WORD_BITS];
+
+  om_upd_chan u_chan (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .chan_header         (d_data),
+      .chan_map_load       (map_load),
+      .chan_rec_load       (rec_load),
+      .chan_spt_load       (spt_load),
+      .chan_grp_load       (grp_load),
+      .chan_mbr_load       (mbr_load),
+      .chan_mbr_word       (d_member_word + {11'd0, lane_q}),
+      .chan_mbr_data       (lane_word),
+      .chan_mbr_commit     (d_commit),
+      .chan_map_free       (map_free),
+      .chan_rec_free       (rec_free),
+      .chan_spt_free       (spt_free),
+      .chan_grp_free       (grp_free),
+      .chan_mbr_free       (mbr_free),
+      .chan_map_fire       (map_fire),
+      .chan_rec_fire       (rec_fire),
+      .chan_spt_fire       (spt_fire),
+      .chan_grp_fire       (grp_fire),
+      .chan_mbr_commit_fire(mbr_commit_fire),
+      .chan_idle           (chan_idle),
+      .mem_map_wr_valid    (mem_map_wr_valid),
+      .mem_map_wr_ready    (mem_map_wr_ready),
+      .mem_map_wr_level    (mem_map_wr_level),
+      .mem_map_wr_tile     (mem_map_wr_tile),
+      .mem_map_wr_engine   (mem_map_wr_engine),
+      .dir_rec_wr_valid    (dir_rec_wr_valid),
+      .dir_rec_wr_ready    (dir_rec_wr_ready),
+      .dir_rec_wr_slot     (dir_rec_wr_slot),
+      .dir_rec_wr_data     (dir_rec_wr_data),
+      .spt_wr_valid        (spt_wr_valid),
+      .spt_wr_ready        (spt_wr_ready),
+      .spt_wr_table        (spt_wr_table),
+      .spt_wr_index        (spt_wr_index),
+      .spt_wr_data         (spt_wr_data),
+      .ecmp_grp_wr_valid   (ecmp_grp_wr_valid),
+      .ecmp_grp_wr_ready   (ecmp_grp_wr_ready),
+      .ecmp_grp_wr_group   (ecmp_grp_wr_group),
+      .ecmp_grp_wr_data    (ecmp_grp_wr_data),
+      .ecmp_mbr_wr_valid   (ecmp_mbr_wr_valid),
+      .ecmp_mbr_wr_ready   (ecmp_mbr_wr_ready),
+      .ecmp_mbr_wr_word    (ecmp_mbr_wr_word),
+      .ecmp_mbr_wr_data    (ecmp_mbr_wr_data),
+      .ecmp_mbr_wr_commit  (ecmp_mbr_wr_commit)
+  );
+
+  om_upd_flip #(
+      .BUCKET_BITS(BUCKET_BITS)
+  ) u_flip (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .flip_start        (flip_start),
+      .flip_count        (d_data[OM_FLIP_N_MSB:OM_FLIP_N_LSB]),
+      .flip_beat         (flip_beat),
+      .flip_data         (d_data),
+      .flip_resp         (d_resp),
+      .flip_beat_index   (d_flip_beat),
+      .flip_rem          (d_flip_rem),
+      .flip_go           (flip_go),
+      .flip_bad          (flip_bad),
+      .flip_code         (flip_code),
+      .flip_idle         (flip_idle),
+      .dir_flip_wr_valid (dir_flip_wr_valid),
+      .dir_flip_wr_ready (dir_flip_wr_ready),
+      .dir_flip_wr_bucket(dir_flip_wr_bucket),
+      .dir_flip_wr_d0    (dir_flip_wr_d0),
+      .dir_flip_wr_d1    (dir_flip_wr_d1),
+      .dir_flip_wr_last  (dir_flip_wr_last)
+  );
 
   om_upd_acl u_acl (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .acl_header           (hdr_q),
-      .acl_root_load        (acl_root_load),
-      .acl_start            (acl_start),
-      .acl_run              (acl_run),
-      .acl_beat_valid       (acl_beat_ok),
-      .acl_beat_data        (dec_beat_data),
-      .acl_seq_room         (seq_room),
-      .acl_beat_pop         (acl_pop),
-      .acl_last             (acl_last),
-      .acl_row_bad          (acl_row_bad),
-      .acl_row_code         (acl_row_code),
+      .acl_data             (d_data),
+      .acl_root_load        (root_load),
+      .acl_word_load        (word_load),
+      .acl_word_level       (d_level),
+      .acl_word_addr        (d_word),
+      .acl_commit           (d_commit),
+      .acl_phase            (d_phase),
+      .acl_rule_addr        (d_rule_addr),
+      .acl_row_hold         (row_hold),
+      .acl_row_load         (row_load),
+      .acl_row_bad          (row_bad),
+      .acl_row_code         (row_code),
+      .acl_root_free        (root_free),
+      .acl_word_free        (word_free),
+      .acl_rule_free        (rule_free),
       .acl_word_posted      (dec_acl_posted_valid),
       .acl_word_posted_level(dec_acl_posted_level),
       .acl_rule_posted      (dec_rule_posted),
-      .acl_commit_fire      (acl_commit_fire),
-      .acl_commit_valid     (acl_commit_valid),
-      .acl_commit_bit       (acl_commit_bit),
+      .acl_root_fire        (root_fire),
+      .acl_word_commit_fire (word_commit_fire),
+      .acl_rule_commit_fire (rule_commit_fire),
       .acl_busy             (acl_busy),
       .acl_root_wr_valid    (acl_root_wr_valid),
       .acl_root_wr_ready    (acl_root_wr_ready),
@@ -330,122 +374,167 @@ module om_upd_dec #(
       .acl_rule_wr_commit   (acl_rule_wr_commit)
   );
 
-  // flip payload checks of the beat at the head
-  reg flip_beat_reserved;
-  reg flip_beat_bucket_bad;
-  reg [OM_FLIP_ENTRY_BITS-1:0] flip_beat_entry;
-  integer j;
-  always @(*) begin
-    flip_beat_reserved   = dec_beat_data[OM_BEAT_BITS-1:OM_FLIP_BEAT_RSVD_LSB] != 0;
-    flip_beat_bucket_bad = 1'b0;
-    for (j = 0; j < OM_FLIP_PER_BEAT; j = j + 1) begin
-      flip_beat_entry = dec_beat_data[j*OM_FLIP_ENTRY_BITS+:OM_FLIP_ENTRY_BITS];
-      if (j >= flip_rem_q) begin
-        if (flip_beat_entry != 0) flip_beat_reserved = 1'b1;
-      end else if ({1'b0, flip_beat_entry[OM_FLIPE_BUCKET_MSB:OM_FLIPE_BUCKET_LSB]} >= BUCKET_LIMIT) begin
-        flip_beat_bucket_bad = 1'b1;
-      end
-    end
-  end
-  wire flip_pop = state_q == ST_FLIP_LOAD && !dec_stop && dec_beat_valid;
-  wire flip_last_beat = flip_rem_q <= FLIP_PER_BEAT;
-  wire flip_load_entry = state_q == ST_FLIP_PUSH && flip_free && flip_sent_q != flip_count_q;
+  // the beat in the decode register
+  wire run = state_q == ST_RUN && !dec_stop;
+  wire beat = run && d_valid;
+  wire beat_failed = d_resp[1];
+  wire [7:0] beat_fail_code = d_resp == AXI_RESP_DECERR ? OM_ERR_DECERR : OM_ERR_SLVERR;
+  wire op_node = d_opcode == OM_OP_NODE;
+  wire op_flip = d_opcode == OM_OP_FLIP;
+  wire op_member = d_opcode == OM_OP_MEMBER;
+  wire op_words = d_opcode == OM_OP_ACL_WORDS;
+  wire op_rules = d_opcode == OM_OP_RULES;
+
+  // A header starts its command only while no failed completion is held, and its checks were
+  // registered with it, so a refused command moves nothing.
+  wire header = beat && d_header && !cpl_hold;
+  wire header_bad = beat_failed || d_code != OM_ERR_NONE;
+  wire header_ok = header && !header_bad;
+  wire header_error = header && header_bad;
+  wire payload = beat && !d_header;
+
+  // single-beat commands, handed on whole in their header's cycle
+  wire one_ready = seq_room && (d_opcode == OM_OP_RECORD ? rec_free :
+      d_opcode == OM_OP_ENTRY ? spt_free : d_opcode == OM_OP_REASSIGN ? map_free :
+      d_opcode == OM_OP_GROUP ? grp_free : d_opcode == OM_OP_ACL_ROOT ? root_free :
+      d_opcode == OM_OP_FENCE ? cpl_room : flip_idle);
+  wire one_go = header_ok && d_last && one_ready;
+  wire fence_go = one_go && d_opcode == OM_OP_FENCE;
+  assign map_load  = one_go && d_opcode == OM_OP_REASSIGN;
+  assign rec_load  = one_go && d_opcode == OM_OP_RECORD;
+  assign spt_load  = one_go && d_opcode == OM_OP_ENTRY;
+  assign grp_load  = one_go && d_opcode == OM_OP_GROUP;
+  assign root_load = one_go && d_opcode == OM_OP_ACL_ROOT;
+  wire open_go = header_ok && !d_last && (!op_flip || flip_idle);
+  assign flip_start = open_go && op_flip;
+
+  // node words: posted to the level's queue, commits into the staging slots
+  wire node_beat = payload && op_node && !beat_failed;
+  wire [OM_LEVELS-1:0] level_bit = {{(OM_LEVELS - 1) {1'b0}}, 1'b1} << d_level;
+  wire [OM_LEVELS-1:0] map_level_bit = {{(OM_LEVELS - 1) {1'b0}}, 1'b1} <<
+      d_data[OM_RASG_LEVEL_LSB+:OM_LEVEL_BITS];
+  wire [OM_LEVELS-1:0] beat_level_bit = d_commit ? level_bit : {OM_LEVELS{1'b0}};
+  wire [OM_LEVELS-1:0] node_levels = node_levels_q | beat_level_bit;
+  wire node_hand = d_last && node_levels != 0;
+  wire node_go = node_beat && (d_commit ? stage_room : stage_post_ready) &&
+      (!node_hand || seq_room);
+  assign stage_post  = node_go && !d_commit;
+  assign stage_write = node_go && d_commit;
+  assign stage_hand  = node_go && node_hand;
+
+  // member words, one lane per cycle
+  wire member_beat = payload && op_member && !beat_failed;
+  wire member_go = member_beat && mbr_free && (!d_commit || seq_room);
+  wire lane_last = lane_q == d_lanes_m1;
+  assign mbr_load = member_go;
+
+  // ACL words and rule rows
+  wire words_beat = payload && op_words && !beat_failed;
+  wire words_go = words_beat && word_free && (!d_commit || seq_room);
+  assign word_load = words_go;
+  wire rules_beat = payload && op_rules && !beat_failed;
+  assign row_hold = rules_beat && d_phase == PHASE_FIRST;
+  wire row_error = rules_beat && row_bad;
+  wire row_go = rules_beat && d_phase != PHASE_FIRST && !row_bad && rule_free &&
+      (!d_commit || seq_room);
+  assign row_load = row_go;
+
+  // flip payload, checked whole before its entries go out
+  wire flip_payload = payload && op_flip;
+  assign flip_beat = flip_payload;
+  wire flip_error = flip_payload && d_last && flip_bad;
+  assign flip_go = flip_payload && d_last && !flip_bad && !dir_flip_busy && !seq_flip_pending &&
+      seq_room;
+
+  wire payload_error = (payload && beat_failed && !op_flip) || row_error || flip_error;
+  wire error_now = header_error || payload_error;
+  wire [7:0] error_code = header_error ? (beat_failed ? beat_fail_code : d_code) :
+      flip_error ? flip_code : beat_failed ? beat_fail_code : row_code;
+  wire [7:0] error_opcode = header_error && beat_failed ? 8'd0 : d_opcode;
+
+  assign advance = one_go || open_go || node_go || (member_go && lane_last) || words_go ||
+      row_hold || row_go || (flip_payload && !d_last) || flip_go;
+  wire done = one_go || flip_go || (d_last && (node_go || (member_go && lane_last) ||
+      words_go || row_go));
 
   // a completion that failed to write halts the ring before the next command starts
-  wire head_pop = state_q == ST_HEAD && !dec_stop && !cpl_hold && dec_beat_valid;
-  wire hold_halt = !dec_stop && cpl_hold &&
-      (state_q == ST_HEAD || state_q == ST_ACT || state_q == ST_ERR_PUSH || state_q == ST_ERR_WAIT);
+  wire hold_halt = !dec_stop && cpl_hold && (state_q == ST_RUN ? !command_q : 1'b1);
 
-  // posted writes and commits for the sequencer
-  assign dec_beat_pop = head_pop || node_pop || flip_pop || member_pop || acl_pop;
-  assign dec_posted_valid = node_pop && !cur_commit_q;
-  assign dec_posted_level = cur_level_q;
-  assign dec_member_posted = member_load && !member_commit_q;
-
-  wire fence_push = act_ok && hdr_opcode == OM_OP_FENCE && seq_room && cpl_room;
   // The error completion waits until no read burst is outstanding, so it is written only after
   // every beat fetched for the ring so far has arrived and been discarded.
   wire error_push = state_q == ST_ERR_PUSH && !dec_stop && !cpl_hold && seq_room && cpl_room &&
       dec_fetch_quiet;
-  assign dec_tok_push = (mem_fire && mem_commit_q) || one_fire || (flip_fire && flip_last_q) ||
-      fence_push || error_push;
+
+  assign take = run && !hold_halt && (!d_valid || advance);
+  assign flush = (state_q == ST_RUN && dec_stop) || error_now || hold_halt;
+
+  // posted writes and commits for the sequencer
+  assign dec_posted_valid = stage_post;
+  assign dec_posted_level = d_level;
+  assign dec_member_posted = member_go && !d_commit;
+  assign dec_tok_push = one_go || stage_hand ||
+      (member_go && d_commit) || (words_go && d_commit) || (row_go && d_commit) || flip_go ||
+      error_push;
+  assign dec_tok_multi = stage_hand && (node_levels & (node_levels - 1'b1)) != 0;
   always @(*) begin
-    dec_tok_bit = OM_TOK_FENCE_BIT[5:0];
-    if (mem_valid_q && mem_commit_q) begin
-      dec_tok_bit = OM_TOK_NODE_LSB[5:0] + {3'd0, mem_level_q};
-    end else if (map_valid_q) begin
-      dec_tok_bit = OM_TOK_MAP_LSB[5:0] + {3'd0, map_level_q};
-    end else if (rec_valid_q) begin
-      dec_tok_bit = OM_TOK_RECORD_BIT[5:0];
-    end else if (spt_valid_q) begin
-      dec_tok_bit = spt_table_q == OM_ENTW_TABLE_VDEF ? OM_TOK_VDEF_BIT[5:0] : OM_TOK_SPT_BIT[5:0];
-    end else if (flip_valid_q) begin
-      dec_tok_bit = OM_TOK_FLIP_BIT[5:0];
-    end else if (grp_valid_q) begin
-      dec_tok_bit = OM_TOK_GROUP_BIT[5:0];
-    end else if (mbr_valid_q && mbr_commit_q) begin
-      dec_tok_bit = OM_TOK_MEMBER_BIT[5:0];
-    end else if (acl_commit_valid) begin
-      dec_tok_bit = acl_commit_bit;
-    end
+    dec_tok_mask = {MASK_BITS{1'b0}};
+    if (error_push) dec_tok_mask[OM_TOK_FENCE_BIT] = 1'b1;
+    else if (op_node) dec_tok_mask[OM_TOK_NODE_LSB+:OM_LEVELS] = node_levels;
+    else if (op_flip) dec_tok_mask[OM_TOK_FLIP_BIT] = 1'b1;
+    else if (op_member) dec_tok_mask[OM_TOK_MEMBER_BIT] = 1'b1;
+    else if (op_words) dec_tok_mask[OM_TOK_ACL_LEVEL_LSB+:OM_LEVELS] = level_bit;
+    else if (op_rules) dec_tok_mask[OM_TOK_ACL_RULE_BIT] = 1'b1;
+    else if (d_opcode == OM_OP_REASSIGN) dec_tok_mask[OM_TOK_MAP_LSB+:OM_LEVELS] = map_level_bit;
+    else if (d_opcode == OM_OP_RECORD) dec_tok_mask[OM_TOK_RECORD_BIT] = 1'b1;
+    else if (d_opcode == OM_OP_ENTRY)
+      dec_tok_mask[d_data[OM_ENTW_TABLE_BIT] == OM_ENTW_TABLE_VDEF ? OM_TOK_VDEF_BIT :
+          OM_TOK_SPT_BIT] = 1'b1;
+    else if (d_opcode == OM_OP_GROUP) dec_tok_mask[OM_TOK_GROUP_BIT] = 1'b1;
+    else if (d_opcode == OM_OP_ACL_ROOT) dec_tok_mask[OM_TOK_ACL_ROOT_BIT] = 1'b1;
+    else dec_tok_mask[OM_TOK_FENCE_BIT] = 1'b1;
   end
+  assign dec_commit_fire = {
+    rule_commit_fire,
+    word_commit_fire,
+    root_fire,
+    mbr_commit_fire,
+    grp_fire,
+    spt_fire,
+    rec_fire,
+    map_fire,
+    stage_commit_fire
+  };
 
-  // commits of one node command, first and followed by another, for the sequencer
-  assign dec_tok_first = mem_holds_commit && mem_first_q;
-  assign dec_tok_link = mem_holds_commit && mem_link_q;
-
-  assign cpl_push = fence_push || error_push;
-  assign cpl_cookie = error_push ? 64'd0 : hdr_q[OM_FENCE_COOKIE_MSB:OM_FENCE_COOKIE_LSB];
-  assign cpl_index = cons_q;
+  assign cpl_push = fence_go || error_push;
+  assign cpl_cookie = error_push ? 64'd0 : d_data[OM_FENCE_COOKIE_MSB:OM_FENCE_COOKIE_LSB];
+  assign cpl_index = error_push ? cons_q : d_index;
   assign cpl_code = error_push ? err_code_q : OM_ERR_NONE;
-  assign cpl_opcode = error_push ? err_opcode_q : hdr_opcode;
+  assign cpl_opcode = error_push ? err_opcode_q : OM_OP_FENCE;
   assign cpl_void_error = hold_halt && state_q == ST_ERR_WAIT;
 
   // command flow
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q           <= ST_HEAD;
-      ring_mask_q       <= 20'd0;
-      index_q           <= 20'd0;
-      cons_q            <= 20'd0;
-      hdr_q             <= {OM_BEAT_BITS{1'b0}};
-      hdr_failed_q      <= 1'b0;
-      hdr_resp_q        <= 2'b00;
-      check_code_q      <= OM_ERR_NONE;
-      err_code_q        <= OM_ERR_NONE;
-      err_opcode_q      <= 8'd0;
-      cur_level_q       <= 3'd0;
-      cur_tile_q        <= 4'd0;
-      cur_word_q        <= 10'd0;
-      cur_left_m1_q     <= 10'd0;
-      cur_commit_q      <= 1'b0;
-      tgt_left_q        <= 4'd0;
-      tgt_rest_q        <= {REST_BITS{1'b0}};
-      stage_count_q     <= {(STAGE_BITS + 1) {1'b0}};
-      release_q         <= {(STAGE_BITS + 1) {1'b0}};
-      flip_beat_q       <= 3'd0;
-      flip_rem_q        <= 6'd0;
-      flip_count_q      <= 6'd0;
-      flip_sent_q       <= 6'd0;
-      flip_fetch_bad_q  <= 1'b0;
-      flip_fetch_code_q <= OM_ERR_NONE;
-      flip_reserved_q   <= 1'b0;
-      flip_bucket_bad_q <= 1'b0;
-      member_next_q     <= {MEMBER_INDEX_BITS{1'b0}};
-      member_left_m1_q  <= 10'd0;
-      member_lane_q     <= 2'd0;
-      member_commit_q   <= 1'b0;
-      dec_cmd_done      <= 1'b0;
-      dec_error_detect  <= 1'b0;
-      dec_halt          <= 1'b0;
-      dec_halt_code     <= OM_ERR_NONE;
-      dec_halt_opcode   <= 8'd0;
-    end else begin
-      ring_mask_q      <= ~({20{1'b1}} << dec_cmd_size);
+      state_q          <= ST_RUN;
+      ring_mask_q      <= 20'd0;
+      cons_q           <= 20'd0;
+      cons_pending_q   <= 1'b0;
+      cons_next_q      <= 20'd0;
+      command_q        <= 1'b0;
+      node_levels_q    <= {OM_LEVELS{1'b0}};
+      lane_q           <= 2'd0;
+      err_code_q       <= OM_ERR_NONE;
+      err_opcode_q     <= 8'd0;
       dec_cmd_done     <= 1'b0;
       dec_error_detect <= 1'b0;
       dec_halt         <= 1'b0;
-      if (dec_beat_pop) index_q <= index_next;
+      dec_halt_code    <= OM_ERR_NONE;
+      dec_halt_opcode  <= 8'd0;
+    end else begin
+      ring_mask_q      <= ~({20{1'b1}} << dec_cmd_size);
+      dec_cmd_done     <= done;
+      dec_error_detect <= error_now;
+      dec_halt         <= 1'b0;
 
       if (hold_halt) begin
         dec_halt        <= 1'b1;
@@ -453,233 +542,38 @@ module om_upd_dec #(
         dec_halt_opcode <= cpl_hold_opcode;
       end
 
+      // the consumer index follows a command one cycle after its last beat, once its writes have
+      // had a cycle to reach ready units
+      cons_pending_q <= done && !dec_load;
+      cons_next_q    <= (d_index + 20'd1) & ring_mask_q;
+      if (cons_pending_q && !dec_load) cons_q <= cons_next_q;
+
+      if (open_go) command_q <= 1'b1;
+      else if (done || flush) command_q <= 1'b0;
+
+      if (open_go || done || flush) node_levels_q <= {OM_LEVELS{1'b0}};
+      else if (node_go) node_levels_q <= node_levels;
+
+      if (flush || (member_go && lane_last)) lane_q <= 2'd0;
+      else if (member_go) lane_q <= lane_q + 2'd1;
+
+      if (error_now) begin
+        err_code_q   <= error_code;
+        err_opcode_q <= error_opcode;
+      end
+
       if (dec_load) begin
-        index_q <= dec_load_index;
         cons_q  <= dec_load_index;
-        state_q <= ST_HEAD;
+        state_q <= ST_RUN;
       end else if (hold_halt) begin
-        state_q <= ST_HEAD;
+        state_q <= ST_RUN;
       end else begin
         case (state_q)
-          ST_HEAD: begin
-            if (head_pop) begin
-              hdr_q        <= dec_beat_data;
-              hdr_failed_q <= beat_failed;
-              hdr_resp_q   <= dec_beat_resp;
-              state_q      <= ST_CHECK;
-            end
-          end
-
-          ST_CHECK: begin
-            check_code_q <= check_code;
-            state_q      <= dec_stop ? ST_HEAD : ST_ACT;
-          end
-
-          ST_ACT: begin
-            if (dec_stop) begin
-              state_q <= ST_HEAD;
-            end else if (hdr_failed_q || check_code_q != OM_ERR_NONE) begin
-              err_code_q       <= hdr_failed_q ? hdr_fail_code : check_code_q;
-              err_opcode_q     <= hdr_failed_q ? 8'd0 : hdr_opcode;
-              dec_error_detect <= 1'b1;
-              state_q          <= ST_ERR_PUSH;
-            end else begin
-              case (hdr_opcode)
-                OM_OP_NODE: begin
-                  cur_level_q   <= first_target[OM_TGT_LEVEL_LSB+:OM_LEVEL_BITS];
-                  cur_tile_q    <= first_target[OM_TGT_TILE_MSB:OM_TGT_TILE_LSB];
-                  cur_word_q    <= first_target[OM_TGT_WORD_MSB:OM_TGT_WORD_LSB];
-                  cur_left_m1_q <= first_target[OM_TGT_CNTM1_MSB:OM_TGT_CNTM1_LSB];
-                  cur_commit_q  <= first_target[OM_TGT_COMMIT_BIT];
-                  tgt_left_q    <= hdr_q[OM_NODE_NTGT_MSB:OM_NODE_NTGT_LSB];
-                  tgt_rest_q    <= hdr_q[OM_BEAT_BITS-1:OM_NODE_TGT_BASE+TGT_BITS];
-                  stage_count_q <= {(STAGE_BITS + 1) {1'b0}};
-                  release_q     <= {(STAGE_BITS + 1) {1'b0}};
-                  state_q       <= ST_NODE;
-                end
-                OM_OP_FLIP: begin
-                  flip_beat_q       <= 3'd0;
-                  flip_rem_q        <= hdr_q[OM_FLIP_N_MSB:OM_FLIP_N_LSB];
-                  flip_count_q      <= hdr_q[OM_FLIP_N_MSB:OM_FLIP_N_LSB];
-                  flip_fetch_bad_q  <= 1'b0;
-                  flip_reserved_q   <= 1'b0;
-                  flip_bucket_bad_q <= 1'b0;
-                  state_q           <= ST_FLIP_LOAD;
-                end
-                OM_OP_ACL_WORDS, OM_OP_RULES: begin
-                  state_q <= ST_ACL;
-                end
-                OM_OP_MEMBER: begin
-                  member_next_q    <= hdr_q[OM_MBRW_WORD_MSB:OM_MBRW_WORD_LSB];
-                  member_left_m1_q <= {1'b0, hdr_q[OM_MBRW_CNTM1_MSB:OM_MBRW_CNTM1_LSB]};
-                  member_lane_q    <= 2'd0;
-                  member_commit_q  <= hdr_q[OM_MBRW_COMMIT_BIT];
-                  state_q          <= ST_MEMBER;
-                end
-                OM_OP_FENCE: begin
-                  if (fence_push) begin
-                    cons_q       <= index_q;
-                    dec_cmd_done <= 1'b1;
-                    state_q      <= ST_HEAD;
-                  end
-                end
-                default: begin
-                  if (seq_room) state_q <= ST_ONE_WAIT;
-                end
-              endcase
-            end
-          end
-
-          ST_NODE: begin
-            if (dec_stop) begin
-              state_q <= ST_HEAD;
-            end else if (dec_beat_valid && beat_failed) begin
-              err_code_q       <= beat_fail_code;
-              err_opcode_q     <= OM_OP_NODE;
-              dec_error_detect <= 1'b1;
-              state_q          <= ST_ERR_PUSH;
-            end else if (node_pop) begin
-              cur_word_q    <= cur_word_q + 10'd1;
-              cur_left_m1_q <= cur_left_m1_q - 10'd1;
-              stage_count_q <= stage_count_next;
-              if (node_last_beat) begin
-                if (node_last_target) begin
-                  if (stage_count_next != 0) begin
-                    state_q <= ST_RELEASE;
-                  end else begin
-                    cons_q       <= index_next;
-                    dec_cmd_done <= 1'b1;
-                    state_q      <= ST_HEAD;
-                  end
-                end else begin
-                  cur_level_q   <= next_target[OM_TGT_LEVEL_LSB+:OM_LEVEL_BITS];
-                  cur_tile_q    <= next_target[OM_TGT_TILE_MSB:OM_TGT_TILE_LSB];
-                  cur_word_q    <= next_target[OM_TGT_WORD_MSB:OM_TGT_WORD_LSB];
-                  cur_left_m1_q <= next_target[OM_TGT_CNTM1_MSB:OM_TGT_CNTM1_LSB];
-                  cur_commit_q  <= next_target[OM_TGT_COMMIT_BIT];
-                  tgt_left_q    <= tgt_left_q - 4'd1;
-                  tgt_rest_q    <= tgt_rest_q >> TGT_BITS;
-                end
-              end
-            end
-          end
-
-          ST_MEMBER: begin
-            if (dec_stop) begin
-              state_q <= ST_HEAD;
-            end else if (dec_beat_valid && beat_failed) begin
-              err_code_q       <= beat_fail_code;
-              err_opcode_q     <= OM_OP_MEMBER;
-              dec_error_detect <= 1'b1;
-              state_q          <= ST_ERR_PUSH;
-            end else if (member_load) begin
-              member_next_q    <= member_next_q + 1'b1;
-              member_left_m1_q <= member_left_m1_q - 10'd1;
-              member_lane_q    <= member_beat_end ? 2'd0 : member_lane_q + 2'd1;
-              if (member_last_word) begin
-                if (member_commit_q) begin
-                  state_q <= ST_ONE_WAIT;
-                end else begin
-                  cons_q       <= index_next;
-                  dec_cmd_done <= 1'b1;
-                  state_q      <= ST_HEAD;
-                end
-              end
-            end
-          end
-
-          ST_ACL: begin
-            if (dec_stop) begin
-              state_q <= ST_HEAD;
-            end else if (dec_beat_valid && beat_failed) begin
-              err_code_q       <= beat_fail_code;
-              err_opcode_q     <= hdr_opcode;
-              dec_error_detect <= 1'b1;
-              state_q          <= ST_ERR_PUSH;
-            end else if (acl_row_bad) begin
-              err_code_q       <= acl_row_code;
-              err_opcode_q     <= hdr_opcode;
-              dec_error_detect <= 1'b1;
-              state_q          <= ST_ERR_PUSH;
-            end else if (acl_last) begin
-              if (hdr_q[OM_ACLW_COMMIT_BIT]) begin
-                state_q <= ST_ONE_WAIT;
-              end else begin
-                cons_q       <= index_next;
-                dec_cmd_done <= 1'b1;
-                state_q      <= ST_HEAD;
-              end
-            end
-          end
-
-          // the command has arrived whole, so its commits are no longer cut by a stop
-          ST_RELEASE: begin
-            if (release_load) begin
-              release_q <= release_q + 1'b1;
-            end else if (release_done) begin
-              cons_q       <= index_q;
-              dec_cmd_done <= 1'b1;
-              state_q      <= ST_HEAD;
-            end
-          end
-
-          ST_ONE_WAIT: begin
-            if (one_fire) begin
-              cons_q       <= index_q;
-              dec_cmd_done <= 1'b1;
-              state_q      <= ST_HEAD;
-            end
-          end
-
-          ST_FLIP_LOAD: begin
-            if (dec_stop) begin
-              state_q <= ST_HEAD;
-            end else if (flip_pop) begin
-              flip_beat_q <= flip_beat_q + 3'd1;
-              if (beat_failed && !flip_fetch_bad_q) begin
-                flip_fetch_bad_q  <= 1'b1;
-                flip_fetch_code_q <= beat_fail_code;
-              end
-              if (flip_beat_reserved) flip_reserved_q <= 1'b1;
-              if (flip_beat_bucket_bad) flip_bucket_bad_q <= 1'b1;
-              if (flip_last_beat) state_q <= ST_FLIP_DECIDE;
-              else flip_rem_q <= flip_rem_q - FLIP_PER_BEAT;
-            end
-          end
-
-          ST_FLIP_DECIDE: begin
-            if (flip_fetch_bad_q || flip_reserved_q || flip_bucket_bad_q) begin
-              err_code_q       <= flip_fetch_bad_q ? flip_fetch_code_q :
-                  flip_reserved_q ? OM_ERR_RESERVED : OM_ERR_BUCKET;
-              err_opcode_q <= OM_OP_FLIP;
-              dec_error_detect <= 1'b1;
-              state_q <= ST_ERR_PUSH;
-            end else begin
-              state_q <= ST_FLIP_WAIT;
-            end
-          end
-
-          ST_FLIP_WAIT: begin
-            flip_sent_q <= 6'd0;
-            if (dec_stop) state_q <= ST_HEAD;
-            else if (!dir_flip_busy && !seq_flip_pending && seq_room) state_q <= ST_FLIP_PUSH;
-          end
-
-          ST_FLIP_PUSH: begin
-            if (flip_load_entry) begin
-              flip_sent_q <= flip_sent_q + 6'd1;
-            end else if (flip_free && flip_sent_q == flip_count_q) begin
-              cons_q       <= index_q;
-              dec_cmd_done <= 1'b1;
-              state_q      <= ST_HEAD;
-            end
-          end
-
+          ST_RUN:  if (error_now) state_q <= ST_ERR_PUSH;
           ST_ERR_PUSH: begin
-            if (dec_stop) state_q <= ST_HEAD;
+            if (dec_stop) state_q <= ST_RUN;
             else if (error_push) state_q <= ST_ERR_WAIT;
           end
-
           // The error completion waits behind earlier completions and the drain of its own
           // token, and the ring halts once it is written.
           ST_ERR_WAIT: begin
@@ -687,164 +581,17 @@ module om_upd_dec #(
               dec_halt        <= 1'b1;
               dec_halt_code   <= err_code_q;
               dec_halt_opcode <= err_opcode_q;
-              state_q         <= ST_HEAD;
+              state_q         <= ST_RUN;
             end
           end
-
-          default: state_q <= ST_HEAD;
+          default: state_q <= ST_RUN;
         endcase
       end
     end
   end
 
-  // commit targets staged by beat, released in target order
-  always @(posedge clk) begin
-    if (node_pop && cur_commit_q) begin
-      stage_data_q[stage_count_q[STAGE_BITS-1:0]] <= dec_beat_data;
-      stage_addr_q[stage_count_q[STAGE_BITS-1:0]] <= {cur_level_q, cur_tile_q, cur_word_q};
-    end
-  end
-
-  // flip payload, shifted out one entry per write
-  always @(posedge clk) begin
-    if (flip_pop)
-      flip_buf_q[flip_beat_q*FLIP_BEAT_BITS+:FLIP_BEAT_BITS] <= dec_beat_data[FLIP_BEAT_BITS-1:0];
-    else if (flip_load_entry) flip_buf_q <= flip_buf_q >> OM_FLIP_ENTRY_BITS;
-  end
-
-  // unit channels, each holds its write until the unit takes it
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mem_valid_q  <= 1'b0;
-      mem_level_q  <= 3'd0;
-      mem_tile_q   <= 4'd0;
-      mem_word_q   <= 10'd0;
-      mem_data_q   <= {OM_BEAT_BITS{1'b0}};
-      mem_commit_q <= 1'b0;
-      mem_first_q  <= 1'b0;
-      mem_link_q   <= 1'b0;
-      map_valid_q  <= 1'b0;
-      map_level_q  <= 3'd0;
-      map_tile_q   <= 4'd0;
-      map_engine_q <= 2'd0;
-      rec_valid_q  <= 1'b0;
-      rec_slot_q   <= 14'd0;
-      rec_data_q   <= {OM_REC_BITS{1'b0}};
-      spt_valid_q  <= 1'b0;
-      spt_table_q  <= 1'b0;
-      spt_index_q  <= 13'd0;
-      spt_data_q   <= {OM_SPT_ENTRY_BITS{1'b0}};
-      flip_valid_q <= 1'b0;
-      flip_entry_q <= {OM_FLIP_ENTRY_BITS{1'b0}};
-      flip_last_q  <= 1'b0;
-      grp_valid_q  <= 1'b0;
-      grp_group_q  <= {OM_GROUP_NUM_BITS{1'b0}};
-      grp_data_q   <= {GROUP_ENTRY_BITS{1'b0}};
-      mbr_valid_q  <= 1'b0;
-      mbr_word_q   <= {MEMBER_INDEX_BITS{1'b0}};
-      mbr_data_q   <= {MEMBER_WORD_BITS{1'b0}};
-      mbr_commit_q <= 1'b0;
-    end else begin
-      if (node_pop && !cur_commit_q) begin
-        mem_valid_q  <= 1'b1;
-        mem_level_q  <= cur_level_q;
-        mem_tile_q   <= cur_tile_q;
-        mem_word_q   <= cur_word_q;
-        mem_data_q   <= dec_beat_data;
-        mem_commit_q <= 1'b0;
-        mem_first_q  <= 1'b0;
-        mem_link_q   <= 1'b0;
-      end else if (release_load) begin
-        mem_valid_q <= 1'b1;
-        {mem_level_q, mem_tile_q, mem_word_q} <= stage_addr_q[release_q[STAGE_BITS-1:0]];
-        mem_data_q <= stage_data_q[release_q[STAGE_BITS-1:0]];
-        mem_commit_q <= 1'b1;
-        mem_first_q <= release_q == {(STAGE_BITS + 1) {1'b0}} && stage_count_q != 1;
-        mem_link_q <= release_q + 1'b1 != stage_count_q;
-      end else if (mem_wr_ready) begin
-        mem_valid_q <= 1'b0;
-      end
-
-      if (act_ok && seq_room) begin
-        if (hdr_opcode == OM_OP_REASSIGN) begin
-          map_valid_q  <= 1'b1;
-          map_level_q  <= hdr_q[OM_RASG_LEVEL_LSB+:OM_LEVEL_BITS];
-          map_tile_q   <= hdr_q[OM_RASG_TILE_MSB:OM_RASG_TILE_LSB];
-          map_engine_q <= hdr_q[OM_RASG_ENGINE_LSB+:OM_ENGINE_BITS];
-        end
-        if (hdr_opcode == OM_OP_RECORD) begin
-          rec_valid_q <= 1'b1;
-          rec_slot_q  <= hdr_q[OM_RECW_SLOT_MSB:OM_RECW_SLOT_LSB];
-          rec_data_q  <= hdr_q[OM_BEAT_BITS-1:OM_RECW_DATA_LSB];
-        end
-        if (hdr_opcode == OM_OP_ENTRY) begin
-          spt_valid_q <= 1'b1;
-          spt_table_q <= hdr_q[OM_ENTW_TABLE_BIT];
-          spt_index_q <= hdr_q[OM_ENTW_INDEX_LSB+:OM_VDEF_INDEX_BITS];
-          spt_data_q  <= hdr_q[OM_ENTW_DATA_MSB:OM_ENTW_DATA_LSB];
-        end
-        if (hdr_opcode == OM_OP_GROUP) begin
-          grp_valid_q <= 1'b1;
-          grp_group_q <= hdr_q[OM_GRPW_GROUP_MSB:OM_GRPW_GROUP_LSB];
-          grp_data_q  <= hdr_q[OM_GRPW_DATA_MSB:OM_GRPW_DATA_LSB];
-        end
-      end
-      if (map_fire) map_valid_q <= 1'b0;
-      if (rec_fire) rec_valid_q <= 1'b0;
-      if (spt_fire) spt_valid_q <= 1'b0;
-      if (grp_fire) grp_valid_q <= 1'b0;
-
-      if (member_load) begin
-        mbr_valid_q  <= 1'b1;
-        mbr_word_q   <= member_next_q;
-        mbr_data_q   <= member_lane_word;
-        mbr_commit_q <= member_commit_q;
-      end else if (ecmp_mbr_wr_ready) begin
-        mbr_valid_q <= 1'b0;
-      end
-
-      if (flip_load_entry) begin
-        flip_valid_q <= 1'b1;
-        flip_entry_q <= flip_buf_q[OM_FLIP_ENTRY_BITS-1:0];
-        flip_last_q  <= flip_sent_q == flip_count_q - 6'd1;
-      end else if (dir_flip_wr_ready) begin
-        flip_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  assign mem_wr_valid = mem_valid_q;
-  assign mem_wr_level = mem_level_q;
-  assign mem_wr_tile = mem_tile_q;
-  assign mem_wr_word = mem_word_q;
-  assign mem_wr_data = mem_data_q;
-  assign mem_wr_commit = mem_commit_q;
-  assign mem_map_wr_valid = map_valid_q;
-  assign mem_map_wr_level = map_level_q;
-  assign mem_map_wr_tile = map_tile_q;
-  assign mem_map_wr_engine = map_engine_q;
-  assign dir_rec_wr_valid = rec_valid_q;
-  assign dir_rec_wr_slot = rec_slot_q;
-  assign dir_rec_wr_data = rec_data_q;
-  assign spt_wr_valid = spt_valid_q;
-  assign spt_wr_table = spt_table_q;
-  assign spt_wr_index = spt_index_q;
-  assign spt_wr_data = spt_data_q;
-  assign dir_flip_wr_valid = flip_valid_q;
-  assign dir_flip_wr_bucket = flip_entry_q[OM_FLIPE_BUCKET_MSB:OM_FLIPE_BUCKET_LSB];
-  assign dir_flip_wr_d0 = flip_entry_q[OM_FLIPE_D0_MSB:OM_FLIPE_D0_LSB];
-  assign dir_flip_wr_d1 = flip_entry_q[OM_FLIPE_D1_MSB:OM_FLIPE_D1_LSB];
-  assign dir_flip_wr_last = flip_last_q;
-  assign ecmp_grp_wr_valid = grp_valid_q;
-  assign ecmp_grp_wr_group = grp_group_q;
-  assign ecmp_grp_wr_data = grp_data_q;
-  assign ecmp_mbr_wr_valid = mbr_valid_q;
-  assign ecmp_mbr_wr_word = mbr_word_q;
-  assign ecmp_mbr_wr_data = mbr_data_q;
-  assign ecmp_mbr_wr_commit = mbr_commit_q;
-
   assign dec_cmd_cons = cons_q;
-  assign dec_idle = state_q == ST_HEAD && !mem_valid_q && !map_valid_q && !rec_valid_q &&
-      !spt_valid_q && !flip_valid_q && !grp_valid_q && !mbr_valid_q && !acl_busy;
+  assign dec_idle = state_q == ST_RUN && !d_valid && !command_q && stage_idle && chan_idle &&
+      flip_idle && !acl_busy;
 
 endmodule

@@ -11,11 +11,10 @@ module om_upd_seq (
     input  wire        seq_rule_posted,
     input  wire [ 8:0] acl_posted_landed,
     input  wire        seq_push,
-    input  wire [ 5:0] seq_push_bit,
-    input  wire        seq_push_first,
-    input  wire        seq_push_link,
+    input  wire [32:0] seq_push_mask,
+    input  wire        seq_push_multi,
+    input  wire [ 8:0] seq_commit_fire,
     output wire        seq_room,
-    output wire        seq_room_two,
     output wire        upd_tok_valid,
     output wire [32:0] upd_tok_mask,
     input  wire        upd_tok_ready,
@@ -36,9 +35,10 @@ module om_upd_seq (
   localparam SNAP_BITS = COUNTERS * COUNT_BITS;
   localparam QUEUE_BITS = 3;
   localparam QUEUE_DEPTH = 1 << QUEUE_BITS;
-  localparam BIT_BITS = 6;
-  localparam ENTRY_BITS = BIT_BITS + 2 + SNAP_BITS;
   localparam MASK_BITS = OM_TOK_MASK_BITS;
+  localparam CHANNELS = 9;
+  localparam HAND_BITS = 6;
+  localparam ENTRY_BITS = MASK_BITS + 1 + HAND_BITS + SNAP_BITS;
 
   // The short-prefix and VRF-default entries share one commit queue in om_spt, which retires one
   // entry per token, so a group holds at most one of either.
@@ -49,7 +49,11 @@ module om_upd_seq (
   reg     [ SNAP_BITS-1:0] issued_q;
   reg     [ SNAP_BITS-1:0] landed_q;
 
-  // members waiting with the posted counts they need
+  // commits handed to each unit channel and taken by its unit
+  reg     [ HAND_BITS-1:0] handed_q       [   0:CHANNELS-1];
+  reg     [ HAND_BITS-1:0] delivered_q    [   0:CHANNELS-1];
+
+  // entries waiting with the posted counts and the channel count they need
   reg     [ENTRY_BITS-1:0] queue_q        [0:QUEUE_DEPTH-1];
   reg     [QUEUE_BITS-1:0] queue_wr_q;
   reg     [QUEUE_BITS-1:0] queue_rd_q;
@@ -57,43 +61,110 @@ module om_upd_seq (
 
   // member under test and the open group
   reg                      head_valid_q;
-  reg     [  BIT_BITS-1:0] head_bit_q;
-  reg                      head_first_q;
-  reg                      head_link_q;
+  reg     [ MASK_BITS-1:0] head_mask_q;
+  reg                      head_multi_q;
+  reg     [ HAND_BITS-1:0] head_need_q;
   reg     [ SNAP_BITS-1:0] head_snap_q;
   reg     [ MASK_BITS-1:0] group_q;
   reg                      closed_q;
-  reg                      partial_q;
   reg                      flip_pending_q;
   reg                      copy_q;
 
   integer                  level;
+
+  // The count of posted writes issued includes those of this cycle, so an entry pushed with the
+  // last posted word of its command waits for that word too.
+  reg     [ SNAP_BITS-1:0] issued_next;
+  reg     [  COUNTERS-1:0] issue_now;
+  always @(*) begin
+    for (level = 0; level < OM_LEVELS; level = level + 1) begin
+      issue_now[level] = seq_posted_valid && {29'd0, seq_posted_level} == level;
+      issue_now[ACL_COUNTER+level] = seq_acl_posted_valid && {29'd0, seq_acl_posted_level} == level;
+    end
+    issue_now[MEMBER_COUNTER] = seq_member_posted;
+    issue_now[RULE_COUNTER]   = seq_rule_posted;
+    for (level = 0; level < COUNTERS; level = level + 1) begin
+      issued_next[level*COUNT_BITS+:COUNT_BITS] = issued_q[level*COUNT_BITS+:COUNT_BITS] +
+          {{(COUNT_BITS - 1) {1'b0}}, issue_now[level]};
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       issued_q <= {SNAP_BITS{1'b0}};
       landed_q <= {SNAP_BITS{1'b0}};
     end else begin
+      issued_q <= issued_next;
       for (level = 0; level < OM_LEVELS; level = level + 1) begin
-        if (seq_posted_valid && {29'd0, seq_posted_level} == level)
-          issued_q[level*COUNT_BITS+:COUNT_BITS] <= issued_q[level*COUNT_BITS+:COUNT_BITS] + 1'b1;
         if (mem_posted_landed[level])
           landed_q[level*COUNT_BITS+:COUNT_BITS] <= landed_q[level*COUNT_BITS+:COUNT_BITS] + 1'b1;
       end
-      if (seq_member_posted)
-        issued_q[MEMBER_COUNTER*COUNT_BITS+:COUNT_BITS] <=
-            issued_q[MEMBER_COUNTER*COUNT_BITS+:COUNT_BITS] + 1'b1;
       if (ecmp_posted_landed)
         landed_q[MEMBER_COUNTER*COUNT_BITS+:COUNT_BITS] <=
             landed_q[MEMBER_COUNTER*COUNT_BITS+:COUNT_BITS] + 1'b1;
       for (level = 0; level <= OM_LEVELS; level = level + 1) begin
-        if ((level < OM_LEVELS) ? seq_acl_posted_valid && {29'd0, seq_acl_posted_level} == level :
-            seq_rule_posted)
-          issued_q[(ACL_COUNTER+level)*COUNT_BITS+:COUNT_BITS] <=
-              issued_q[(ACL_COUNTER+level)*COUNT_BITS+:COUNT_BITS] + 1'b1;
         if (acl_posted_landed[level])
           landed_q[(ACL_COUNTER+level)*COUNT_BITS+:COUNT_BITS] <=
               landed_q[(ACL_COUNTER+level)*COUNT_BITS+:COUNT_BITS] + 1'b1;
+      end
+    end
+  end
+
+  // channel of a mask and how many of its commits the mask holds: node words, tile map, record,
+  // short-prefix or VRF default, group entry, member word, ACL root, ACL word, rule row
+  function automatic [CHANNELS*3-1:0] channel_counts;
+    input [MASK_BITS-1:0] mask;
+    integer bit_index;
+    reg [2:0] node_count;
+    begin
+      node_count = 3'd0;
+      for (bit_index = 0; bit_index < OM_LEVELS; bit_index = bit_index + 1) begin
+        node_count = node_count + {2'd0, mask[OM_TOK_NODE_LSB+bit_index]};
+      end
+      channel_counts = {
+        {2'd0, mask[OM_TOK_ACL_RULE_BIT]},
+        {2'd0, mask[OM_TOK_ACL_LEVEL_LSB+:OM_LEVELS] != 0},
+        {2'd0, mask[OM_TOK_ACL_ROOT_BIT]},
+        {2'd0, mask[OM_TOK_MEMBER_BIT]},
+        {2'd0, mask[OM_TOK_GROUP_BIT]},
+        {2'd0, mask[OM_TOK_SPT_BIT] || mask[OM_TOK_VDEF_BIT]},
+        {2'd0, mask[OM_TOK_RECORD_BIT]},
+        {2'd0, mask[OM_TOK_MAP_LSB+:OM_LEVELS] != 0},
+        node_count
+      };
+    end
+  endfunction
+
+  wire [CHANNELS*3-1:0] push_counts = channel_counts(seq_push_mask);
+  wire [CHANNELS*3-1:0] head_counts = channel_counts(head_mask_q);
+  reg [HAND_BITS-1:0] push_need;
+  reg [HAND_BITS-1:0] head_gap_hand;
+  reg head_delivered;
+  integer channel;
+  always @(*) begin
+    push_need = {HAND_BITS{1'b0}};
+    head_delivered = 1'b1;
+    for (channel = 0; channel < CHANNELS; channel = channel + 1) begin
+      if (push_counts[channel*3+:3] != 3'd0)
+        push_need = handed_q[channel] + {{(HAND_BITS - 3) {1'b0}}, push_counts[channel*3+:3]};
+      head_gap_hand = delivered_q[channel] - head_need_q;
+      if (head_counts[channel*3+:3] != 3'd0 && head_gap_hand[HAND_BITS-1]) head_delivered = 1'b0;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (channel = 0; channel < CHANNELS; channel = channel + 1) begin
+        handed_q[channel]    <= {HAND_BITS{1'b0}};
+        delivered_q[channel] <= {HAND_BITS{1'b0}};
+      end
+    end else begin
+      for (channel = 0; channel < CHANNELS; channel = channel + 1) begin
+        if (seq_push)
+          handed_q[channel] <= handed_q[channel] +
+              {{(HAND_BITS - 3) {1'b0}}, push_counts[channel*3+:3]};
+        delivered_q[channel] <= delivered_q[channel] +
+            {{(HAND_BITS - 1) {1'b0}}, seq_commit_fire[channel]};
       end
     end
   end
@@ -109,29 +180,31 @@ module om_upd_seq (
     end
   end
 
-  // group forming, one member per cycle
-  wire [MASK_BITS-1:0] head_mask = {{(MASK_BITS - 1) {1'b0}}, 1'b1} << head_bit_q;
-  wire [MASK_BITS-1:0] head_ram = (head_mask & SHARED_MASK) != 0 ? SHARED_MASK : head_mask;
-  wire head_flip = head_bit_q == OM_TOK_FLIP_BIT;
-  wire head_fence = head_bit_q == OM_TOK_FENCE_BIT;
+  // group forming, one command's commits per cycle
+  wire [MASK_BITS-1:0] head_mask = head_mask_q;
+  wire [MASK_BITS-1:0] head_ram = (head_mask & SHARED_MASK) != 0 ? head_mask | SHARED_MASK :
+      head_mask;
+  wire head_flip = head_mask_q[OM_TOK_FLIP_BIT];
+  wire head_fence = head_mask_q[OM_TOK_FENCE_BIT];
   // A fence waits for the copy-back of an earlier flip, not for a later flip that may already
   // be staging its entries, so it never waits on a command behind it.
   wire fence_ok = !copy_q && !group_q[OM_TOK_FLIP_BIT];
   wire head_kind_ok = head_flip ? dir_flip_staged : head_fence ? fence_ok : 1'b1;
-  wire head_ready = head_valid_q && head_landed && head_kind_ok;
+  wire head_ready = head_valid_q && head_landed && head_delivered && head_kind_ok;
   wire group_open = group_q != 0;
-  // The commits of one node command go into force in one group: the first of two or more starts
-  // a fresh group, the offer waits until the last has joined, and the group never closes between.
-  wire head_conflict = (group_q & head_ram) != 0 || (head_first_q && group_open);
+  // the commits of a node command with two or more start a fresh group
+  wire head_conflict = (group_q & head_ram) != 0 || (head_multi_q && group_open);
   wire head_join = head_ready && !closed_q && !head_conflict;
-  wire close_now = group_open && head_valid_q && !head_join && !partial_q;
-  wire offer = group_open && !partial_q;
+  // A commit on its way to its unit's commit queue is not yet on offer, so it does not close the
+  // group.
+  wire close_now = group_open && head_valid_q && head_delivered && !head_join;
+  wire offer = group_open;
   wire take = offer && upd_tok_ready;
   wire queue_pop = queue_count_q != 0 && (!head_valid_q || head_join);
   wire [ENTRY_BITS-1:0] queue_head = queue_q[queue_rd_q];
 
   always @(posedge clk) begin
-    if (seq_push) queue_q[queue_wr_q] <= {seq_push_bit, seq_push_first, seq_push_link, issued_q};
+    if (seq_push) queue_q[queue_wr_q] <= {seq_push_mask, seq_push_multi, push_need, issued_next};
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -140,13 +213,12 @@ module om_upd_seq (
       queue_rd_q     <= {QUEUE_BITS{1'b0}};
       queue_count_q  <= {(QUEUE_BITS + 1) {1'b0}};
       head_valid_q   <= 1'b0;
-      head_bit_q     <= {BIT_BITS{1'b0}};
-      head_first_q   <= 1'b0;
-      head_link_q    <= 1'b0;
+      head_mask_q    <= {MASK_BITS{1'b0}};
+      head_multi_q   <= 1'b0;
+      head_need_q    <= {HAND_BITS{1'b0}};
       head_snap_q    <= {SNAP_BITS{1'b0}};
       group_q        <= {MASK_BITS{1'b0}};
       closed_q       <= 1'b0;
-      partial_q      <= 1'b0;
       flip_pending_q <= 1'b0;
       copy_q         <= 1'b0;
     end else begin
@@ -157,7 +229,7 @@ module om_upd_seq (
 
       if (queue_pop) begin
         head_valid_q <= 1'b1;
-        {head_bit_q, head_first_q, head_link_q, head_snap_q} <= queue_head;
+        {head_mask_q, head_multi_q, head_need_q, head_snap_q} <= queue_head;
       end else if (head_join) begin
         head_valid_q <= 1'b0;
       end
@@ -167,9 +239,8 @@ module om_upd_seq (
       group_q <= (take ? {MASK_BITS{1'b0}} : group_q) | (head_join ? head_mask : {MASK_BITS{1'b0}});
       if (take) closed_q <= head_join && head_fence;
       else closed_q <= closed_q || close_now || (head_join && head_fence);
-      if (head_join) partial_q <= head_link_q;
 
-      if (seq_push && seq_push_bit == OM_TOK_FLIP_BIT) flip_pending_q <= 1'b1;
+      if (seq_push && seq_push_mask[OM_TOK_FLIP_BIT]) flip_pending_q <= 1'b1;
       else if (take && group_q[OM_TOK_FLIP_BIT]) flip_pending_q <= 1'b0;
 
       if (take && group_q[OM_TOK_FLIP_BIT]) copy_q <= 1'b1;
@@ -178,7 +249,6 @@ module om_upd_seq (
   end
 
   assign seq_room = queue_count_q < QUEUE_DEPTH;
-  assign seq_room_two = queue_count_q < QUEUE_DEPTH - 1;
   assign upd_tok_valid = offer;
   assign upd_tok_mask = offer ? group_q : {MASK_BITS{1'b0}};
   assign seq_idle = queue_count_q == 0 && !head_valid_q && !group_open;

@@ -96,6 +96,7 @@ module om_upd_sva #(
     input logic [  8:0] acl_posted_landed,
     input logic         upd_write_waiting,
     input logic         upd_cnt_command,
+    input logic         upd_idle,
     input logic         fetch_push,
     input logic         fetch_ram_read,
     input logic         fetch_pop,
@@ -112,9 +113,48 @@ module om_upd_sva #(
     input logic [  7:0] cpl_code,
     input logic [  7:0] cpl_opcode,
     input logic         cpl_pop,
-    input logic         dec_release,
-    input logic         dec_head_pop,
-    input logic [255:0] dec_beat_data,
+    input logic         dec_one_go,
+    input logic         dec_open_go,
+    input logic [255:0] dec_d_data,
+    input logic         dec_pop,
+    input logic         dec_beat_valid,
+    input logic         dec_d_valid,
+    input logic         dec_d_last,
+    input logic         dec_d_commit,
+    input logic [  7:0] dec_d_opcode,
+    input logic [  1:0] dec_d_phase,
+    input logic         dec_advance,
+    input logic         dec_run,
+    input logic         dec_hold,
+    input logic         dec_cpl_hold,
+    input logic         dec_error_now,
+    input logic         dec_header,
+    input logic         dec_header_bad,
+    input logic         dec_header_error,
+    input logic         dec_stop,
+    input logic         dec_load,
+    input logic         dec_halt,
+    input logic         dec_node_beat,
+    input logic         dec_node_hand,
+    input logic         dec_member_beat,
+    input logic         dec_lane_last,
+    input logic         dec_words_beat,
+    input logic         dec_rules_beat,
+    input logic         dec_flip_payload,
+    input logic         dec_flip_go,
+    input logic         dec_fence_go,
+    input logic         dec_stage_post,
+    input logic         dec_stage_write,
+    input logic         dec_stage_post_ready,
+    input logic         dec_stage_room,
+    input logic [  7:0] dec_loads,
+    input logic [  7:0] dec_frees,
+    input logic         cpl_room_now,
+    input logic         dec_flip_idle,
+    input logic         seq_room,
+    input logic         seq_flip_pending,
+    input logic [ 32:0] seq_push_mask,
+    input logic         flip_sending,
     input logic         dec_member_load,
     input logic         dec_member_pop,
     input logic         dec_member_last,
@@ -306,23 +346,14 @@ module om_upd_sva #(
   a_bursts_max :
   assert property (bursts_open <= OM_FETCH_BURSTS_MAX);
 
-  // every member of a group, in ring order, after the posted writes before it landed
+  // One entry per command with commits, per fence and per error, in ring order: a token carries
+  // a run of whole entries, and every entry's posted writes landed before it.
   localparam MASK_BITS = OM_TOK_MASK_BITS;
-
-  // posted writes per level, to the member table, per ACL level and to the rule RAM
   localparam MEMBER_COUNTER = OM_LEVELS;
   localparam ACL_COUNTER = OM_LEVELS + 1;
   localparam RULE_COUNTER = ACL_COUNTER + OM_LEVELS;
   localparam COUNTERS = RULE_COUNTER + 1;
-
-  logic [31:0] posted_taken                                       [0:COUNTERS-1];
-  logic [31:0] posted_landed                                      [0:COUNTERS-1];
-  logic [ 5:0] shadow_bit                                         [  0:SHADOW-1];
-  logic [31:0] shadow_snap                                        [  0:SHADOW-1] [0:COUNTERS-1];
-  logic [31:0] shadow_command                                     [  0:SHADOW-1];
-  logic [ 6:0] shadow_wr;
-  logic [ 6:0] shadow_rd;
-  logic        flip_open;
+  localparam ENTRIES_MAX = 12;
 
   wire         mem_fire = mem_wr_valid && mem_wr_ready;
   wire         tok_fire = upd_tok_valid && upd_tok_ready;
@@ -335,113 +366,34 @@ module om_upd_sva #(
   wire         word_fire = acl_word_wr_valid && acl_word_wr_ready;
   wire         rule_fire = acl_rule_wr_valid && acl_rule_wr_ready;
 
-  logic        commit_fire;
-  logic [ 5:0] commit_bit;
-  logic [ 2:0] commit_sources;
+  // posted writes taken by their units and landed, per memory level, member table, ACL level and
+  // rule RAM, and the posted word held in each channel
+  logic [31:0] posted_taken                                       [0:COUNTERS-1];
+  logic [31:0] posted_landed                                      [0:COUNTERS-1];
+  logic [31:0] posted_seen                                        [0:COUNTERS-1];
   always_comb begin
-    commit_fire    = 1'b0;
-    commit_bit     = 6'(OM_TOK_FENCE_BIT);
-    commit_sources = 3'd0;
-    if (mem_fire && mem_wr_commit) begin
-      commit_fire    = 1'b1;
-      commit_bit     = 6'(OM_TOK_NODE_LSB) + 6'(mem_wr_level);
-      commit_sources = commit_sources + 3'd1;
+    for (int level = 0; level < COUNTERS; level++) posted_seen[level] = posted_taken[level];
+    for (int level = 0; level < OM_LEVELS; level++) begin
+      if (mem_wr_valid && !mem_wr_commit && mem_wr_level == 3'(level))
+        posted_seen[level] = posted_taken[level] + 1;
+      if (acl_word_wr_valid && !acl_word_wr_commit && acl_word_wr_level == 3'(level))
+        posted_seen[ACL_COUNTER+level] = posted_taken[ACL_COUNTER+level] + 1;
     end
-    if (mem_map_wr_valid && mem_map_wr_ready) begin
-      commit_fire    = 1'b1;
-      commit_bit     = 6'(OM_TOK_MAP_LSB) + 6'(mem_map_wr_level);
-      commit_sources = commit_sources + 3'd1;
-    end
-    if (dir_rec_wr_valid && dir_rec_wr_ready) begin
-      commit_fire    = 1'b1;
-      commit_bit     = 6'(OM_TOK_RECORD_BIT);
-      commit_sources = commit_sources + 3'd1;
-    end
-    if (spt_wr_valid && spt_wr_ready) begin
-      commit_fire    = 1'b1;
-      commit_bit     = spt_wr_table ? 6'(OM_TOK_VDEF_BIT) : 6'(OM_TOK_SPT_BIT);
-      commit_sources = commit_sources + 3'd1;
-    end
-    if (flip_fire && dir_flip_wr_last) begin
-      commit_fire    = 1'b1;
-      commit_bit     = 6'(OM_TOK_FLIP_BIT);
-      commit_sources = commit_sources + 3'd1;
-    end
-    if (grp_fire) begin
-      commit_fire    = 1'b1;
-      commit_bit     = 6'(OM_TOK_GROUP_BIT);
-      commit_sources = commit_sources + 3'd1;
-    end
-    if (mbr_fire && ecmp_mbr_wr_commit) begin
-      commit_fire    = 1'b1;
-      commit_bit     = 6'(OM_TOK_MEMBER_BIT);
-      commit_sources = commit_sources + 3'd1;
-    end
-    if (root_fire) begin
-      commit_fire    = 1'b1;
-      commit_bit     = 6'(OM_TOK_ACL_ROOT_BIT);
-      commit_sources = commit_sources + 3'd1;
-    end
-    if (word_fire && acl_word_wr_commit) begin
-      commit_fire    = 1'b1;
-      commit_bit     = 6'(OM_TOK_ACL_LEVEL_LSB) + 6'(acl_word_wr_level);
-      commit_sources = commit_sources + 3'd1;
-    end
-    if (rule_fire && acl_rule_wr_commit) begin
-      commit_fire    = 1'b1;
-      commit_bit     = 6'(OM_TOK_ACL_RULE_BIT);
-      commit_sources = commit_sources + 3'd1;
-    end
-    if (cpl_push) begin
-      commit_fire    = 1'b1;
-      commit_bit     = 6'(OM_TOK_FENCE_BIT);
-      commit_sources = commit_sources + 3'd1;
-    end
+    if (ecmp_mbr_wr_valid && !ecmp_mbr_wr_commit)
+      posted_seen[MEMBER_COUNTER] = posted_taken[MEMBER_COUNTER] + 1;
+    if (acl_rule_wr_valid && !acl_rule_wr_commit)
+      posted_seen[RULE_COUNTER] = posted_taken[RULE_COUNTER] + 1;
   end
 
-  // the group on the port against the oldest members not yet sent
-  logic [5:0] tok_members;
-  logic [MASK_BITS-1:0] tok_expected;
-  logic tok_landed;
-  logic tok_fence_last;
-  always_comb begin
-    tok_members = '0;
-    for (int b = 0; b < MASK_BITS; b++) tok_members = tok_members + 6'(upd_tok_mask[b]);
-    tok_expected = '0;
-    tok_landed = 1'b1;
-    tok_fence_last = 1'b1;
-    for (int k = 0; k < MASK_BITS; k++) begin
-      if (k < tok_members) begin
-        tok_expected = tok_expected | (MASK_BITS'(1) << shadow_bit[6'(shadow_rd+7'(k))]);
-        for (int level = 0; level < COUNTERS; level++) begin
-          if (posted_landed[level] < shadow_snap[6'(shadow_rd+7'(k))][level]) tok_landed = 1'b0;
-        end
-        if (shadow_bit[6'(shadow_rd+7'(k))] == 6'(OM_TOK_FENCE_BIT) && k + 1 != 32'(tok_members))
-          tok_fence_last = 1'b0;
-      end
-    end
-  end
+  logic [MASK_BITS-1:0] shadow_mask[0:SHADOW-1];
+  logic [31:0] shadow_snap[0:SHADOW-1][0:COUNTERS-1];
+  logic [6:0] shadow_wr;
+  logic [6:0] shadow_rd;
+  logic snap_due;
+  logic [6:0] snap_slot;
 
-  // commands counted by their headers, and the command of the last member taken
-  logic [31:0] command_number;
-  logic [31:0] taken_command;
-  logic        taken_any;
-  wire  [ 6:0] tok_last = shadow_rd + 7'(tok_members) - 7'd1;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      command_number <= '0;
-      taken_command  <= '0;
-      taken_any      <= 1'b0;
-    end else begin
-      if (dec_head_pop) command_number <= command_number + 1;
-      if (tok_fire && tok_members != 6'd0) begin
-        taken_command <= shadow_command[tok_last[5:0]];
-        taken_any     <= 1'b1;
-      end
-    end
-  end
-
+  // A word dispatched in the cycle of the push is in its channel one cycle later, so the snapshot
+  // of the posted writes before an entry is taken then.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int level = 0; level < COUNTERS; level++) begin
@@ -450,80 +402,262 @@ module om_upd_sva #(
       end
       shadow_wr <= '0;
       shadow_rd <= '0;
-      flip_open <= 1'b0;
+      snap_due  <= 1'b0;
+      snap_slot <= '0;
     end else begin
       for (int level = 0; level < OM_LEVELS; level++) begin
         if (mem_fire && !mem_wr_commit && mem_wr_level == 3'(level))
           posted_taken[level] <= posted_taken[level] + 1;
         if (mem_posted_landed[level]) posted_landed[level] <= posted_landed[level] + 1;
+        if (word_fire && !acl_word_wr_commit && acl_word_wr_level == 3'(level))
+          posted_taken[ACL_COUNTER+level] <= posted_taken[ACL_COUNTER+level] + 1;
       end
       if (mbr_fire && !ecmp_mbr_wr_commit)
         posted_taken[MEMBER_COUNTER] <= posted_taken[MEMBER_COUNTER] + 1;
       if (ecmp_posted_landed) posted_landed[MEMBER_COUNTER] <= posted_landed[MEMBER_COUNTER] + 1;
-      for (int level = 0; level < OM_LEVELS; level++) begin
-        if (word_fire && !acl_word_wr_commit && acl_word_wr_level == 3'(level))
-          posted_taken[ACL_COUNTER+level] <= posted_taken[ACL_COUNTER+level] + 1;
-      end
       if (rule_fire && !acl_rule_wr_commit)
         posted_taken[RULE_COUNTER] <= posted_taken[RULE_COUNTER] + 1;
       for (int level = 0; level <= OM_LEVELS; level++) begin
         if (acl_posted_landed[level])
           posted_landed[ACL_COUNTER+level] <= posted_landed[ACL_COUNTER+level] + 1;
       end
-      if (commit_fire) begin
-        shadow_bit[shadow_wr[5:0]] <= commit_bit;
-        shadow_command[shadow_wr[5:0]] <= command_number;
-        for (int level = 0; level < OM_LEVELS; level++) begin
-          shadow_snap[shadow_wr[5:0]][level] <= posted_taken[level] +
-              ((mem_wr_valid && !mem_wr_commit && mem_wr_level == 3'(level)) ? 1 : 0);
-        end
-        shadow_snap[shadow_wr[5:0]][MEMBER_COUNTER] <= posted_taken[MEMBER_COUNTER] +
-            ((ecmp_mbr_wr_valid && !ecmp_mbr_wr_commit) ? 1 : 0);
-        for (int level = 0; level < OM_LEVELS; level++) begin
-          shadow_snap[shadow_wr[5:0]][ACL_COUNTER+level] <= posted_taken[ACL_COUNTER+level] +
-              ((acl_word_wr_valid && !acl_word_wr_commit && acl_word_wr_level == 3'(level)) ? 1 : 0);
-        end
-        shadow_snap[shadow_wr[5:0]][RULE_COUNTER] <= posted_taken[RULE_COUNTER] +
-            ((acl_rule_wr_valid && !acl_rule_wr_commit) ? 1 : 0);
+
+      snap_due  <= seq_push;
+      snap_slot <= shadow_wr;
+      if (snap_due) begin
+        for (int level = 0; level < COUNTERS; level++)
+        shadow_snap[snap_slot[5:0]][level] <= posted_seen[level];
+      end
+      if (seq_push) begin
+        shadow_mask[shadow_wr[5:0]] <= seq_push_mask;
         shadow_wr <= shadow_wr + 7'd1;
       end
-      if (tok_fire) shadow_rd <= shadow_rd + 7'(tok_members);
-      if (flip_fire && dir_flip_wr_last) flip_open <= 1'b0;
-      else if (dir_flip_wr_valid) flip_open <= 1'b1;
+      if (tok_fire) shadow_rd <= shadow_rd + tok_entries;
     end
   end
 
-  a_commit_one_source :
-  assert property (commit_sources <= 3'd1);
-  a_tok_members :
-  assert property (tok_fire |-> 7'(tok_members) <= shadow_wr - shadow_rd);
+  // the run of oldest entries whose commits make up the group on the port
+  logic [6:0] tok_entries;
+  logic tok_whole;
+  logic tok_landed;
+  logic tok_fence_last;
+  logic [MASK_BITS-1:0] tok_union;
+  always_comb begin
+    tok_entries = '0;
+    tok_union   = '0;
+    tok_whole   = 1'b0;
+    for (int k = 0; k < ENTRIES_MAX; k++) begin
+      if (!tok_whole && 7'(k) < shadow_wr - shadow_rd) begin
+        tok_union = tok_union | shadow_mask[6'(shadow_rd+7'(k))];
+        if (tok_union == upd_tok_mask) begin
+          tok_whole   = 1'b1;
+          tok_entries = 7'(k + 1);
+        end
+      end
+    end
+    tok_landed = 1'b1;
+    tok_fence_last = 1'b1;
+    for (int k = 0; k < ENTRIES_MAX; k++) begin
+      if (7'(k) < tok_entries) begin
+        for (int level = 0; level < COUNTERS; level++) begin
+          if (posted_landed[level] < shadow_snap[6'(shadow_rd+7'(k))][level]) tok_landed = 1'b0;
+        end
+        if (shadow_mask[6'(shadow_rd+7'(k))][OM_TOK_FENCE_BIT] && 7'(k + 1) != tok_entries)
+          tok_fence_last = 1'b0;
+      end
+    end
+  end
+
   a_tok_order :
-  assert property (tok_fire |-> tok_expected == upd_tok_mask);
+  assert property (tok_fire |-> tok_whole);
   a_tok_after_posted :
-  assert property (tok_fire |-> tok_landed);
+  assert property (tok_fire |-> tok_landed && !(snap_due && snap_slot - shadow_rd < tok_entries));
   a_tok_fence_last :
   assert property (tok_fire |-> tok_fence_last);
-  // the commits of one command share one token: no token ends inside a command
-  a_command_one_token :
-  assert property (tok_fire && shadow_wr - shadow_rd > 7'(tok_members) |->
-      shadow_command[tok_last[5:0]] != shadow_command[6'(tok_last+7'd1)]);
-  a_command_not_taken :
-  assert property (commit_fire |-> !(taken_any && taken_command == command_number) &&
-      !(tok_fire && tok_members != 6'd0 && shadow_command[tok_last[5:0]] == command_number));
-  a_flip_staged :
-  assert property (tok_fire && upd_tok_mask[OM_TOK_FLIP_BIT] |-> dir_flip_staged);
-  a_flip_start :
-  assert property (dir_flip_wr_valid && !flip_open |-> !dir_flip_busy);
   a_shadow_room :
   assert property (shadow_wr - shadow_rd <= 7'd32);
 
-  // node commits leave only in the release of a whole command
-  a_commit_released :
-  assert property (mem_wr_valid && mem_wr_commit && !$past(
-      mem_wr_valid && mem_wr_commit && !mem_wr_ready
-  ) |-> $past(
-      dec_release
-  ));
+  // commits handed on, taken by their units and applied by tokens, per RAM: a token applies only
+  // a commit that its unit holds, and every handed commit reaches exactly one token
+  localparam CLASSES = 31;
+  logic [CLASSES-1:0] hand_now;
+  logic [CLASSES-1:0] take_now;
+  logic [CLASSES-1:0] apply_now;
+  logic [31:0] handed[0:CLASSES-1];
+  logic [31:0] taken[0:CLASSES-1];
+  logic [31:0] applied[0:CLASSES-1];
+
+  function automatic logic [CLASSES-1:0] mask_classes(input logic [MASK_BITS-1:0] mask);
+    logic [CLASSES-1:0] classes;
+    classes = '0;
+    for (int ram = 0; ram < 8; ram++) begin
+      classes[ram] = mask[OM_TOK_NODE_LSB+ram];
+      classes[8+ram] = mask[OM_TOK_MAP_LSB+ram];
+      classes[22+ram] = mask[OM_TOK_ACL_LEVEL_LSB+ram];
+    end
+    classes[16] = mask[OM_TOK_RECORD_BIT];
+    classes[17] = mask[OM_TOK_SPT_BIT] || mask[OM_TOK_VDEF_BIT];
+    classes[18] = mask[OM_TOK_FLIP_BIT];
+    classes[19] = mask[OM_TOK_GROUP_BIT];
+    classes[20] = mask[OM_TOK_MEMBER_BIT];
+    classes[21] = mask[OM_TOK_ACL_ROOT_BIT];
+    classes[30] = mask[OM_TOK_ACL_RULE_BIT];
+    return classes;
+  endfunction
+
+  always_comb begin
+    hand_now  = seq_push ? mask_classes(seq_push_mask) : '0;
+    apply_now = tok_fire ? mask_classes(upd_tok_mask) : '0;
+    take_now  = '0;
+    for (int ram = 0; ram < 8; ram++) begin
+      take_now[ram] = mem_fire && mem_wr_commit && mem_wr_level == 3'(ram);
+      take_now[8+ram] = mem_map_wr_valid && mem_map_wr_ready && mem_map_wr_level == 3'(ram);
+      take_now[22+ram] = word_fire && acl_word_wr_commit && acl_word_wr_level == 3'(ram);
+    end
+    take_now[16] = dir_rec_wr_valid && dir_rec_wr_ready;
+    take_now[17] = spt_wr_valid && spt_wr_ready;
+    take_now[18] = flip_fire && dir_flip_wr_last;
+    take_now[19] = grp_fire;
+    take_now[20] = mbr_fire && ecmp_mbr_wr_commit;
+    take_now[21] = root_fire;
+    take_now[30] = rule_fire && acl_rule_wr_commit;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int ram = 0; ram < CLASSES; ram++) begin
+        handed[ram]  <= '0;
+        taken[ram]   <= '0;
+        applied[ram] <= '0;
+      end
+    end else begin
+      for (int ram = 0; ram < CLASSES; ram++) begin
+        handed[ram]  <= handed[ram] + 32'(hand_now[ram]);
+        taken[ram]   <= taken[ram] + 32'(take_now[ram]);
+        applied[ram] <= applied[ram] + 32'(apply_now[ram]);
+      end
+    end
+  end
+
+  logic commit_counts_ok;
+  logic commit_applied_ok;
+  logic commit_idle_ok;
+  always_comb begin
+    commit_counts_ok = 1'b1;
+    commit_applied_ok = 1'b1;
+    commit_idle_ok = 1'b1;
+    for (int ram = 0; ram < CLASSES; ram++) begin
+      // the flip's toggle is handed when its entries start, before they reach om_dir
+      if (ram != 18 && taken[ram] + 32'(take_now[ram]) > handed[ram] + 32'(hand_now[ram]))
+        commit_counts_ok = 1'b0;
+      if (apply_now[ram] && applied[ram] >= taken[ram]) commit_applied_ok = 1'b0;
+      if (applied[ram] != taken[ram] || taken[ram] != handed[ram]) commit_idle_ok = 1'b0;
+    end
+  end
+
+  a_commit_taken_handed :
+  assert property (commit_counts_ok);
+  a_commit_applied_taken :
+  assert property (commit_applied_ok);
+  a_commit_one_token :
+  assert property (upd_idle |-> commit_idle_ok);
+  a_flip_staged :
+  assert property (tok_fire && upd_tok_mask[OM_TOK_FLIP_BIT] |-> dir_flip_staged);
+
+  // a started flip writes its entries whatever stops the ring behind it
+  a_flip_runs :
+  assert property (flip_sending && !dir_flip_wr_valid |=> dir_flip_wr_valid || !flip_sending);
+
+  // decoder events, from its stage signals
+  localparam [1:0] PHASE_FIRST = 2'd0;
+  wire dec_start = dec_one_go || dec_open_go;
+  wire [255:0] dec_start_data = dec_d_data;
+  wire dec_mbr_load = dec_loads[4];
+  wire dec_word_load = dec_loads[6];
+  wire dec_row_load = dec_loads[7];
+  wire dec_dispatch = dec_stage_post || dec_stage_write || dec_loads != '0 || dec_flip_go ||
+      dec_fence_go;
+  wire dec_posted = dec_stage_post || ((dec_mbr_load || dec_word_load || dec_row_load) &&
+      !dec_d_commit);
+  wire dec_lanes_left = dec_member_beat && !dec_lane_last;
+
+  // The stall causes the specification names: a full posted queue, full staging slots, a commit
+  // queue still holding an earlier commit, no room for an entry or a completion, a flip waiting
+  // for its bank, a held completion.
+  wire row_complete = dec_rules_beat && dec_d_phase != PHASE_FIRST;
+  wire single = dec_header && !dec_header_bad && dec_d_last;
+  wire flip_header = dec_header && !dec_header_bad && dec_d_opcode == OM_OP_FLIP;
+  logic single_free;
+  always_comb begin
+    case (dec_d_opcode)
+      OM_OP_REASSIGN: single_free = dec_frees[0];
+      OM_OP_RECORD: single_free = dec_frees[1];
+      OM_OP_ENTRY: single_free = dec_frees[2];
+      OM_OP_GROUP: single_free = dec_frees[3];
+      OM_OP_ACL_ROOT: single_free = dec_frees[5];
+      default: single_free = 1'b1;
+    endcase
+  end
+  wire stall_posted = (dec_node_beat && !dec_d_commit && !dec_stage_post_ready) ||
+      (dec_member_beat && !dec_frees[4]) || (dec_words_beat && !dec_frees[6]) ||
+      (row_complete && !dec_frees[7]);
+  wire stall_commit = (dec_node_beat && dec_d_commit && !dec_stage_room) || (single && !single_free);
+  wire needs_entry = single || (dec_node_beat && dec_node_hand) ||
+      ((dec_member_beat || dec_words_beat || row_complete) && dec_d_commit) ||
+      (dec_flip_payload && dec_d_last);
+  wire stall_flip = (flip_header && !dec_flip_idle) ||
+      (dec_flip_payload && dec_d_last && (dir_flip_busy || seq_flip_pending));
+  wire dec_stall = stall_posted || stall_commit || (needs_entry && !seq_room) ||
+      (single && dec_d_opcode == OM_OP_FENCE && !cpl_room_now) || stall_flip ||
+      (dec_header && dec_cpl_hold);
+
+  // the decoder: one beat per cycle while nothing stalls, nothing written for a refused command
+  // or for beats behind an error, a halt, a ring reset or a consumer write
+  a_rate_pop :
+  assert property (dec_beat_valid && dec_run && !dec_hold && (!dec_d_valid || dec_advance) |->
+      dec_pop);
+  a_rate_advance :
+  assert property (dec_d_valid && dec_run && !dec_hold && !dec_error_now && !dec_stall &&
+      !dec_lanes_left |-> dec_advance);
+  a_refused_nothing :
+  assert property (dec_header_error |-> !dec_dispatch);
+
+  logic blocked;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) blocked <= 1'b0;
+    else if (dec_load) blocked <= 1'b0;
+    else if (dec_error_now || dec_halt || dec_stop) blocked <= 1'b1;
+  end
+
+  a_blocked_nothing :
+  assert property ((blocked || dec_stop) && !dec_load |-> !dec_dispatch && !dec_pop);
+
+  // a command's commits are handed with its last beat, after every posted word of it
+  logic [31:0] command_number;
+  logic [31:0] handed_command;
+  logic handed_any;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      command_number <= '0;
+      handed_command <= '0;
+      handed_any     <= 1'b0;
+    end else begin
+      if (dec_start) command_number <= command_number + 1;
+      if (seq_push && !seq_push_mask[OM_TOK_FENCE_BIT]) begin
+        handed_command <= command_number;
+        handed_any     <= 1'b1;
+      end
+    end
+  end
+
+  a_posted_before_hand :
+  assert property (dec_posted |-> !(handed_any && handed_command == command_number));
+
+  // a fence or an error takes its group place and its completion slot in one cycle
+  a_fence_one_cycle :
+  assert property (cpl_push |-> seq_push && seq_push_mask == MASK_BITS'(1) << OM_TOK_FENCE_BIT);
+  a_fence_cpl :
+  assert property (seq_push && seq_push_mask[OM_TOK_FENCE_BIT] |-> cpl_push);
 
   // ECMP writes against the header of their command: every word of a member write once, in
   // order, a committed word only with the command's last beat, and only entries that passed
@@ -549,8 +683,8 @@ module om_upd_sva #(
       member_new   <= 1'b0;
     end else begin
       member_new <= dec_member_load;
-      if (dec_head_pop) begin
-        header       <= dec_beat_data;
+      if (dec_start) begin
+        header       <= dec_start_data;
         member_loads <= '0;
       end else if (dec_member_load) begin
         member_loads <= member_loads + 11'd1;
@@ -620,7 +754,7 @@ module om_upd_sva #(
     end else begin
       acl_word_new <= dec_acl_word_load;
       acl_row_new  <= dec_acl_row_load;
-      if (dec_head_pop) acl_loads <= '0;
+      if (dec_start) acl_loads <= '0;
       else if (dec_acl_word_load || dec_acl_row_load) acl_loads <= acl_loads + 14'd1;
     end
   end
@@ -727,30 +861,87 @@ bind om_upd om_upd_sva #(
     .ACL_WORD_BITS(ACL_WORD_BITS),
     .ACL_ROW_BITS(ACL_ROW_BITS)
 ) u_om_upd_sva (
-    .fetch_push       (u_fetch.push),
-    .fetch_ram_read   (u_fetch.ram_read),
-    .fetch_pop        (u_fetch.pop),
-    .fetch_ram_count  (u_fetch.ram_count),
-    .fetch_reserved   (u_fetch.reserved_q),
-    .fetch_out_count  (u_fetch.out_count_q),
-    .fetch_read_busy  (u_fetch.read_busy_q),
-    .seq_push         (u_seq.seq_push),
-    .seq_pop          (u_seq.queue_pop),
-    .seq_count        (u_seq.queue_count_q),
-    .cpl_push         (u_dec.cpl_push),
-    .cpl_cookie       (u_dec.cpl_cookie),
-    .cpl_index        (u_dec.cpl_index),
-    .cpl_code         (u_dec.cpl_code),
-    .cpl_opcode       (u_dec.cpl_opcode),
-    .cpl_pop          (u_cpl.pop),
-    .dec_release      (u_dec.release_load),
-    .dec_head_pop     (u_dec.head_pop),
-    .dec_beat_data    (u_dec.dec_beat_data),
-    .dec_member_load  (u_dec.member_load),
-    .dec_member_pop   (u_dec.member_pop),
-    .dec_member_last  (u_dec.member_last_word),
-    .dec_acl_word_load(u_dec.u_acl.word_load),
-    .dec_acl_row_load (u_dec.u_acl.row_load),
-    .dec_acl_last     (u_dec.u_acl.acl_last),
+    .fetch_push(u_fetch.push),
+    .fetch_ram_read(u_fetch.ram_read),
+    .fetch_pop(u_fetch.pop),
+    .fetch_ram_count(u_fetch.ram_count),
+    .fetch_reserved(u_fetch.reserved_q),
+    .fetch_out_count(u_fetch.out_count_q),
+    .fetch_read_busy(u_fetch.read_busy_q),
+    .seq_push(u_seq.seq_push),
+    .seq_pop(u_seq.queue_pop),
+    .seq_count(u_seq.queue_count_q),
+    .cpl_push(u_dec.cpl_push),
+    .cpl_cookie(u_dec.cpl_cookie),
+    .cpl_index(u_dec.cpl_index),
+    .cpl_code(u_dec.cpl_code),
+    .cpl_opcode(u_dec.cpl_opcode),
+    .cpl_pop(u_cpl.pop),
+    .dec_one_go(u_dec.one_go),
+    .dec_open_go(u_dec.open_go),
+    .dec_d_data(u_dec.d_data),
+    .dec_pop(u_dec.dec_beat_pop),
+    .dec_beat_valid(u_dec.dec_beat_valid),
+    .dec_d_valid(u_dec.d_valid),
+    .dec_d_last(u_dec.d_last),
+    .dec_d_commit(u_dec.d_commit),
+    .dec_d_opcode(u_dec.d_opcode),
+    .dec_d_phase(u_dec.d_phase),
+    .dec_advance(u_dec.advance),
+    .dec_run(u_dec.run),
+    .dec_hold(u_dec.hold_halt),
+    .dec_cpl_hold(u_dec.cpl_hold),
+    .dec_error_now(u_dec.error_now),
+    .dec_header(u_dec.header),
+    .dec_header_bad(u_dec.header_bad),
+    .dec_header_error(u_dec.header_error),
+    .dec_stop(u_dec.dec_stop),
+    .dec_load(u_dec.dec_load),
+    .dec_halt(u_dec.dec_halt),
+    .dec_node_beat(u_dec.node_beat),
+    .dec_node_hand(u_dec.node_hand),
+    .dec_member_beat(u_dec.member_beat),
+    .dec_lane_last(u_dec.lane_last),
+    .dec_words_beat(u_dec.words_beat),
+    .dec_rules_beat(u_dec.rules_beat),
+    .dec_flip_payload(u_dec.flip_payload),
+    .dec_flip_go(u_dec.flip_go),
+    .dec_fence_go(u_dec.fence_go),
+    .dec_stage_post(u_dec.stage_post),
+    .dec_stage_write(u_dec.stage_write),
+    .dec_stage_post_ready(u_dec.stage_post_ready),
+    .dec_stage_room(u_dec.stage_room),
+    .dec_loads({
+      u_dec.row_load,
+      u_dec.word_load,
+      u_dec.root_load,
+      u_dec.mbr_load,
+      u_dec.grp_load,
+      u_dec.spt_load,
+      u_dec.rec_load,
+      u_dec.map_load
+    }),
+    .dec_frees({
+      u_dec.rule_free,
+      u_dec.word_free,
+      u_dec.root_free,
+      u_dec.mbr_free,
+      u_dec.grp_free,
+      u_dec.spt_free,
+      u_dec.rec_free,
+      u_dec.map_free
+    }),
+    .dec_flip_idle(u_dec.flip_idle),
+    .cpl_room_now(u_cpl.cpl_room),
+    .seq_room(u_seq.seq_room),
+    .seq_flip_pending(u_seq.seq_flip_pending),
+    .seq_push_mask(u_seq.seq_push_mask),
+    .flip_sending(u_dec.u_flip.sending_q),
+    .dec_member_load(u_dec.mbr_load),
+    .dec_member_pop(u_dec.member_go && u_dec.lane_last),
+    .dec_member_last(u_dec.d_last),
+    .dec_acl_word_load(u_dec.word_load),
+    .dec_acl_row_load(u_dec.row_load),
+    .dec_acl_last(u_dec.d_last && (u_dec.words_go || u_dec.row_go)),
     .*
 );
