@@ -146,10 +146,28 @@ Because a token occupies a slot that carries no lookup, the write never meets a 
 keep their order, every lookup sees exactly the groups ahead of it. A commit joins a group only when every posted
 write before it in the ring has landed, so a commit never links in a word that is not yet written. The commit targets
 of a node command are held in om_upd until the command's last beat has arrived and passed its checks, so a command
-cut by a fetch error or a ring reset changes no version. They are then handed over one per cycle, behind the
-command's posted targets, and the sequencer puts them in one group: the first of two or more starts a fresh group,
-and the token is withheld until the last has joined. Because the token carries one node commit per level, the commit
-targets of one command must name distinct levels.
+cut by a fetch error or a ring reset changes no version. Because the token carries one node commit per level, the
+commit targets of one command must name distinct levels.
+
+The decoder is a pipeline that takes one ring beat per cycle, commands back to back. A beat that leaves the beat
+FIFO is classified there as a header or as a payload beat of the command in progress, from a small tracker of the
+current target, word, lane or row. A header is decoded in that cycle, and its range, count and reserved-bit checks
+are registered with it into the decode stage, ahead of its first payload beat, so a refused command writes nothing.
+In the decode stage each payload beat is checked (flip entries, rule rows) and its word goes to the unit's posted
+channel, or, for a commit, into the staging slots (eight node words) or the unit's commit channel. With the last beat
+of a command every commit of it moves to the sequencer as one entry, in the same cycle, and the entry's count of
+posted writes to wait for includes the words dispatched in that cycle, so the command's own posted words land before
+its commits. A fence, and an error completion, take their entry and their completion slot in one cycle. Only a full
+queue, the flip bank, a full completion queue, a held completion or a stop holds a beat.
+
+The sequencer holds up to eight entries. An entry joins the open group once its posted writes have landed and its
+commits have reached their units' commit queues; an entry still on its way to a commit queue neither joins nor closes
+the group. A node command with two or more commits starts a fresh group, so its commits always share one token. A
+flip's entries are written into the inactive bank from a buffer of their own while later commands are decoded; its
+toggle waits in the sequencer for the last of them. A ring reset, a CMD_CONS write or a halt empties only the decode
+stage and the staging slots of the command in progress; handed entries, started flips and staged-and-handed commits
+go on. Fetch keeps up to sixteen bursts of 16 beats in flight into a FIFO of 512 beats, so beats that wait behind a
+stall do not shrink the read window.
 
 A fence closes its group. When its token passes the last memory read (the member table at stage 52), every earlier
 lookup has finished with memory and the completion may be written. Commands after the fence keep executing meanwhile; completions wait

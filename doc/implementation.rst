@@ -170,7 +170,9 @@ proved equal to its RTL by the equivalence check.
      - 0
      - 0 of 42,143 nets, 0
 
-om_kin, om_res, om_ecmp, om_csr and om_upd were laid out again on the RTL of release 1.2. The figures of om_dir,
+om_kin, om_res, om_ecmp, om_csr and om_upd were laid out again on the RTL of release 1.2. The om_upd row is of the release 1.2 command
+decoder. The pipelined decoder of release 1.3, with its staging slots, decode stage and a beat FIFO of twice the
+depth, has not been through synthesis or layout yet, so no figure of it is given. The figures of om_dir,
 om_spt, om_eng and om_mem_level are from release 1.1, whose RTL of those units release 1.2 does not change. In the
 runs of release 1.2, place and route took 1 to 2.6 minutes a unit on 4 threads, on a machine shared with other work,
 the two routing checks 3 to 8 s and an equivalence proof 1 to 16 s. In earlier runs of om_dir, om_spt, om_eng and

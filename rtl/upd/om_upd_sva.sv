@@ -844,6 +844,14 @@ module om_upd_sva #(
   assert property (upd_fence_drained |-> drains < fence_tokens);
   a_cpl_after_drain :
   assert property (aw_fire |-> drains > resolved && pend_wr != pend_rd);
+  // no completion write starts before as many fence tokens have drained
+  logic [31:0] completions_started;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) completions_started <= '0;
+    else if (aw_fire) completions_started <= completions_started + 1;
+  end
+  a_cpl_write_drained :
+  assert property (aw_fire |-> completions_started < drains);
   a_cpl_popped_drained :
   assert property (cpl_pop |-> drains > resolved);
   a_cpl_in_order :
