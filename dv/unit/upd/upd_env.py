@@ -61,6 +61,9 @@ class Knobs:
         self.acl_land_delay = (1, 30)
         self.acl_land_slow = 0.05
         self.acl_land_slow_delay = (100, 300)
+        # levels whose write channel is not ready, and levels whose posted writes do not land
+        self.mem_block_levels = set()
+        self.land_hold_levels = set()
 
 
 class ReadRequest:
@@ -175,6 +178,10 @@ class UpdEnv:
         self.groups = []
         self.member_landings = []
         self.acl_landings = []
+        self.r_beats = []
+        self.b_handshakes = []
+        self.aw_handshakes = []
+        self.cons_trace = []
         self.reads_before_init = 0
         self.halted = 0
         self.halt_code = 0
@@ -363,6 +370,9 @@ class UpdEnv:
         self.reset_done = out["upd_reset_done"]
         self.idle = out["upd_idle"]
         if self.rst_n:
+            self.cons_trace.append((now, self.cmd_cons))
+            if len(self.cons_trace) > 20000:
+                del self.cons_trace[:10000]
             self.counts["command"] += out["upd_cnt_command"]
             self.counts["cpl_event"] += out["upd_cpl_event"]
             self.counts["halt_event"] += out["upd_halt_event"]
@@ -445,6 +455,7 @@ class UpdEnv:
             dut.m_axi_rresp.value = self.r_beat[1]
             dut.m_axi_rlast.value = 1 if self.r_beat[2] else 0
             if out["m_axi_rready"]:
+                self.r_beats.append(now)
                 self.r_beat = None
         else:
             dut.m_axi_rvalid.value = 0
@@ -458,6 +469,7 @@ class UpdEnv:
         dut.m_axi_awready.value = awready
         dut.m_axi_wready.value = wready
         if out["m_axi_awvalid"] and awready:
+            self.aw_handshakes.append(now)
             self.write_addresses.append(int(dut.m_axi_awaddr.value))
         if out["m_axi_wvalid"] and wready:
             self.write_data.append(int(dut.m_axi_wdata.value))
@@ -475,6 +487,7 @@ class UpdEnv:
             dut.m_axi_bvalid.value = 1
             dut.m_axi_bresp.value = self.b_beat
             if out["m_axi_bready"]:
+                self.b_handshakes.append((now, self.b_beat))
                 if self.b_beat == model.RESP_OKAY:
                     self.counts["b_okay"] += 1
                     self.cpl_prod = (self.cpl_prod + 1) % (1 << self.cpl_size)
@@ -538,6 +551,8 @@ class UpdEnv:
 
         # om_mem writes and landing
         mem_ready = 1 if self._rand(knobs.mem_ready) else 0
+        if out["mem_wr_level"] in knobs.mem_block_levels:
+            mem_ready = 0
         dut.mem_wr_ready.value = mem_ready
         if out["mem_wr_valid"] and mem_ready:
             event = self._take("mem", dict(level=out["mem_wr_level"], tile=out["mem_wr_tile"],
@@ -557,7 +572,7 @@ class UpdEnv:
         landed = 0
         for level in range(model.LEVELS):
             queue = self.posted[level]
-            if queue and queue[0][0] <= now:
+            if queue and queue[0][0] <= now and level not in knobs.land_hold_levels:
                 landed |= 1 << level
                 self.unlanded.discard(queue.popleft()[1])
         dut.mem_posted_landed.value = landed
