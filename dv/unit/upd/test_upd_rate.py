@@ -10,8 +10,9 @@ from test_upd import (GEOMETRY, SEED, check, check_counters, random_acl_words, r
                       random_group, random_member, random_root, random_rules, start_env)
 from upd_env import Software
 
-# Cycles from the first beat a command stream leaves the beat FIFO to the dispatch of its last beat, beyond one
-# cycle per beat, as the interface specification states it for the decoder pipeline (section Updates).
+# Cycles from the held fence's start (CMD_CONS leaving it) to the dispatch of the last marker, beyond the cycles of
+# the beats between them. The interface specification (section Command rate) gives the decoder's rate but no fill,
+# so the fill is measured and reported and checked only when given here.
 DECODER_FILL = int(os.environ.get("UPD_DECODER_FILL", "-1"))
 
 # A fence's completion slot is pending from the fence's acceptance until the write response of its completion.
@@ -166,6 +167,18 @@ def mix_stream(rng, beats, lead=FENCE_WINDOW):
     return commands
 
 
+def beat_costs(command):
+    """Decoder cycles of each beat of a command (interface specification, section Command rate): one for the
+    header and for each payload beat, except that a payload beat of k member words takes k cycles."""
+    header = command[0]
+    costs = [1] * len(command)
+    if header & 0xFF == model.OP_MEMBER:
+        words = model.field(header, 32, 9) + 1
+        for beat in range(1, len(command)):
+            costs[beat] = min(model.MEMBER_PER_BEAT, words - model.MEMBER_PER_BEAT * (beat - 1))
+    return costs
+
+
 def event_cycle(env, seq, channel="mem"):
     for name, number, cycle in env.log:
         if name == channel and number == seq:
@@ -202,10 +215,14 @@ async def measure_stream(env, name, commands, rng, hold=True):
     cycles between the markers' dispatches against the beats between them."""
     sw = Software(env, origin_index=env.cmd_cons)
     hold_position = await hold_completions(env, sw, rng) if hold else None
+    costs = [1] * len(sw.stream)
     start = await sw.post(marker(1), doorbell=False)
+    costs += beat_costs(marker(1))
     for command in commands:
         await sw.post(command, doorbell=False)
+        costs += beat_costs(command)
     end = await sw.post(marker(2), doorbell=False)
+    costs += beat_costs(marker(2))
     beats_before = len(env.r_beats)
     sw.ring_doorbell()
     total = len(sw.stream) - (hold_position if hold else start)
@@ -226,40 +243,45 @@ async def measure_stream(env, name, commands, rng, hold=True):
     t_start = event_cycle(env, start_seq)
     t_end = event_cycle(env, end_seq)
     distance = end - start
-    result = dict(name=name, beats=distance, cycles=t_end - t_start, fetched=fetched, release=release)
+    result = dict(name=name, beats=distance, cycles=t_end - t_start, fetched=fetched, release=release,
+                  expected=sum(costs[start + 2:end + 2]))
     if hold:
         index = sw.index_of(hold_position)
         moved = [cycle for cycle, cons in env.cons_trace if cycle > release and cons != index]
         result["started"] = moved[0] if moved else None
         result["from_hold"] = t_end - moved[0] if moved else None
         result["hold_beats"] = end + 1 - hold_position
+        result["hold_expected"] = sum(costs[hold_position + 1:end + 2])
     check(not env.halted, f"{name}: the ring halted on good commands")
     check(env.cmd_cons == sw.prod, f"{name}: CMD_CONS {env.cmd_cons}, expected {sw.prod}")
     return result
 
 
 def report(env, result):
-    line = (f"{result['name']}: {result['beats']} beats between the markers in {result['cycles']} cycles "
-            f"({result['beats'] / max(1, result['cycles']):.3f} beats per cycle), {result['fetched']} beats "
-            f"fetched before the release")
+    line = (f"{result['name']}: {result['beats']} beats between the markers in {result['cycles']} cycles, "
+            f"{result['expected']} specified ({result['beats'] / max(1, result['cycles']):.3f} beats per cycle), "
+            f"{result['fetched']} beats fetched before the release")
     if result.get("started") is not None:
         line += (f"; {result['from_hold']} cycles from the held fence's start to the last marker's dispatch for "
-                 f"{result['hold_beats']} beats, fill {result['from_hold'] - result['hold_beats']}")
+                 f"{result['hold_beats']} beats of {result['hold_expected']} specified cycles, fill "
+                 f"{result['from_hold'] - result['hold_expected']}")
     env.dut._log.info("%s", line)
     return line
 
 
 def rate_failures(result):
-    """The checks of one beat per cycle: the cycles between the markers equal the beats between them, and, where
-    the specification states the decoder's fill, the cycles from the held fence equal the beats plus the fill."""
+    """The checks of one beat per cycle: the cycles between the markers equal the specified cycles of the beats
+    between them, and, where the decoder's fill is given, the cycles from the held fence equal the beats' cycles
+    plus the fill."""
     failures = []
-    if result["cycles"] != result["beats"]:
-        failures.append(f"{result['name']}: {result['cycles']} cycles for {result['beats']} beats")
+    if result["cycles"] != result["expected"]:
+        failures.append(f"{result['name']}: {result['cycles']} cycles for {result['beats']} beats of "
+                        f"{result['expected']} specified cycles")
     if DECODER_FILL >= 0 and result.get("from_hold") is not None:
-        expected = result["hold_beats"] + DECODER_FILL
+        expected = result["hold_expected"] + DECODER_FILL
         if result["from_hold"] != expected:
             failures.append(f"{result['name']}: {result['from_hold']} cycles from the held fence, expected "
-                            f"{result['hold_beats']} beats plus the fill of {DECODER_FILL}")
+                            f"{result['hold_expected']} plus the fill of {DECODER_FILL}")
     return failures
 
 

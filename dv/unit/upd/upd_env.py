@@ -63,6 +63,8 @@ class Knobs:
         self.acl_land_slow_delay = (100, 300)
         # levels whose write channel is not ready, and levels whose posted writes do not land
         self.mem_block_levels = set()
+        # writes each listed level may still take; a level absent from it is unlimited
+        self.mem_level_budget = {}
         self.land_hold_levels = set()
 
 
@@ -553,8 +555,12 @@ class UpdEnv:
         mem_ready = 1 if self._rand(knobs.mem_ready) else 0
         if out["mem_wr_level"] in knobs.mem_block_levels:
             mem_ready = 0
+        if knobs.mem_level_budget.get(out["mem_wr_level"], 1) <= 0:
+            mem_ready = 0
         dut.mem_wr_ready.value = mem_ready
         if out["mem_wr_valid"] and mem_ready:
+            if out["mem_wr_level"] in knobs.mem_level_budget:
+                knobs.mem_level_budget[out["mem_wr_level"]] -= 1
             event = self._take("mem", dict(level=out["mem_wr_level"], tile=out["mem_wr_tile"],
                                            word=out["mem_wr_word"], commit=out["mem_wr_commit"],
                                            data=int(dut.mem_wr_data.value)))

@@ -1,0 +1,409 @@
+"""Directed cases of om_upd with commands back to back in the decoder: ordering of commits behind posted writes,
+fences behind waiting commits, cuts by ring resets and CMD_CONS writes, errors, and a full completion ring."""
+
+import random
+
+import cocotb
+
+import upd_model as model
+from test_upd import (GEOMETRY, SEED, check, check_counters, check_fetch_stopped, expect_halt, member_words,
+                      random_beat, restart, start_env, write_cons)
+from test_upd_rate import all_ready, node_with_commits
+from upd_env import CheckError, Software
+
+
+async def ready_env(dut, seed_offset, cmd_size=8, cpl_size=3):
+    env = await start_env(dut, seed_offset, cmd_size=cmd_size, cpl_size=cpl_size)
+    all_ready(env)
+    sw = Software(env)
+    await sw.post(model.fence_command(0x1))
+    await env.settle()
+    return env
+
+
+def events_at(sw, position):
+    return [event for event in sw.model.events if event.position == position]
+
+
+def done_channels(env):
+    return {(channel, seq) for channel, seq, _ in env.log}
+
+
+def token_taken(env, event):
+    return ("tok", event.seq) in done_channels(env)
+
+
+async def post_all(env, commands, doorbell=True):
+    """A fresh software view at CMD_CONS, with every command posted and one doorbell."""
+    sw = Software(env, origin_index=env.cmd_cons)
+    positions = [await sw.post(command, doorbell=False) for command in commands]
+    if doorbell:
+        sw.ring_doorbell()
+    return sw, positions
+
+
+# ---------------------------------------------------------------- ordering
+
+@cocotb.test()
+async def test_fence_behind_waiting_commit(dut):
+    """Command A posts 64 words at level 7, command B commits a bin record, fence F follows, with level 7 held
+    busy: neither B nor F goes into force, and F completes only after B is in force and drained."""
+    env = await ready_env(dut, 50)
+    rng = random.Random(SEED + 50)
+    for tail in ("none", "commits after the fence"):
+        env.knobs.land_hold_levels = {7}
+        commands = [model.node_command([(7, 1, 0, 64, 0)], [random_beat(rng) for _ in range(64)]),
+                    model.record_command(33, 0x1234 << 64),
+                    model.fence_command(0xAB00)]
+        if tail != "none":
+            commands += [model.entry_command(0, 4, model.spt_entry(1, 3, 0, 9, 5, 6)),
+                         model.node_command([(2, 1, 7, 1, 1)], [random_beat(rng)])]
+        sw, positions = await post_all(env, commands)
+        words = {event.seq for event in events_at(sw, positions[0])}
+        await env.wait_for(lambda: env.cmd_cons == sw.prod and
+                           len([seq for channel, seq, _ in env.log if channel == "mem" and seq in words]) == 64,
+                           5000, "A's words and every command")
+        await env.cycles(400)
+        record = events_at(sw, positions[1])[0]
+        fence = events_at(sw, positions[2])[0]
+        check(not token_taken(env, record), f"{tail}: B went into force with A's words unlanded")
+        check(not token_taken(env, fence), f"{tail}: F's token went before B, which waits for A's words")
+        check(not any(channel == "cpl" and seq == fence.seq for channel, seq, _ in env.log),
+              f"{tail}: F's completion was written with B not in force")
+        env.knobs.land_hold_levels = set()
+        await env.settle()
+        log = {(channel, seq): cycle for channel, seq, cycle in env.log}
+        check(log[("tok", record.seq)] < log[("tok", fence.seq)] < log[("cpl", fence.seq)],
+              f"{tail}: B in force at {log[('tok', record.seq)]}, F's token {log[('tok', fence.seq)]}, "
+              f"F's completion {log[('cpl', fence.seq)]}")
+    check_counters(env)
+
+
+@cocotb.test()
+async def test_commit_behind_full_queue(dut):
+    """A node command commits word 40 at level 2 and posts words 100 and 101 at level 3, whose queue takes word
+    100 and then stays full: the commit waits for word 101 to be accepted and to land. Then a one-beat commit of
+    each kind behind a stalled posted beat of the previous command waits the same way."""
+    env = await ready_env(dut, 51)
+    rng = random.Random(SEED + 51)
+    cases = [("node command's own words",
+              [model.node_command([(2, 3, 40, 1, 1), (3, 5, 100, 2, 0)], [random_beat(rng) for _ in range(3)])])]
+    for name, command in (
+            ("record", model.record_command(17, 0x77 << 64)),
+            ("short-prefix entry", model.entry_command(0, 9, model.spt_entry(1, 1, 0, 12, 3, 4))),
+            ("VRF default", model.entry_command(1, 9, model.vdef_entry(1, 4))),
+            ("reassign", model.reassign_command(5, 2, 1)),
+            ("group entry", model.group_command(3, 8, 4)),
+            ("ACL root entry", model.acl_root_command(5, 1, model.acl_root_entry(3, 2))),
+            ("node commit", model.node_command([(6, 1, 8, 1, 1)], [random_beat(rng)])),
+            ("member commit", model.member_command(20, member_words(1, 2), 1)),
+            ("ACL word commit", model.acl_words_command(4, 3, [random_beat(rng)], 1))):
+        cases.append((f"{name} behind a stalled word",
+                      [model.node_command([(3, 5, 100, 2, 0)], [random_beat(rng) for _ in range(2)]), command]))
+    for name, commands in cases:
+        env.knobs.mem_level_budget = {3: 1}
+        sw, positions = await post_all(env, commands + [model.fence_command(0xCC)])
+        await env.wait_for(lambda: env.knobs.mem_level_budget[3] == 0, 2000, f"{name}: word 100 accepted")
+        await env.cycles(300)
+        commits = [event for position in positions for event in events_at(sw, position)
+                   if model.token_of(event) is not None and event.kind != "fence"]
+        early = [event for event in commits if token_taken(env, event)]
+        check(not early, f"{name}: {early} went into force while word 101 waits for its queue")
+        env.knobs.mem_level_budget = {}
+        await env.settle()
+    check_counters(env)
+
+
+@cocotb.test()
+async def test_flip_behind_posted_writes(dut):
+    """A flip behind posted node words whose level is held: its entries may go to the inactive bank, but its
+    toggle, and the commits behind it, wait for the words to land."""
+    env = await ready_env(dut, 52)
+    rng = random.Random(SEED + 52)
+    for entries in (1, 6, 32):
+        env.knobs.land_hold_levels = {4}
+        flip = model.flip_command([(rng.randrange(GEOMETRY.buckets), rng.getrandbits(14), rng.getrandbits(14))
+                                   for _ in range(entries)])
+        sw, positions = await post_all(env, [
+            model.node_command([(4, 2, 10, 16, 0)], [random_beat(rng) for _ in range(16)]),
+            flip, model.record_command(40, 0x99 << 64), model.fence_command(0xF11F)])
+        await env.wait_for(lambda: env.cmd_cons == sw.prod, 3000, "every command")
+        await env.cycles(400)
+        for position in positions[1:]:
+            for event in events_at(sw, position):
+                check(not token_taken(env, event), f"flip of {entries}: {event} went into force before the "
+                                                   "posted words landed")
+        env.knobs.land_hold_levels = set()
+        await env.settle()
+    check_counters(env)
+
+
+@cocotb.test()
+async def test_full_completion_ring_in_flight(dut):
+    """A full completion ring with fences and commits in flight: commits before the fence that finds four
+    completions pending go into force, the fence and everything behind it wait, and all follow in order once
+    software consumes."""
+    env = await start_env(dut, 53, cmd_size=8, cpl_size=2)
+    rng = random.Random(SEED + 53)
+    env.knobs.read_latency = (1, 40)
+    env.knobs.tok_ready = 0.5
+    env.knobs.land_slow = 0.0
+    env.auto_consume = False
+    commands = []
+    for number in range(8):
+        commands += [node_with_commits(rng), model.record_command(number, (number + 1) << 80),
+                     model.fence_command(0xD0 + number)]
+    commands += [node_with_commits(rng), model.group_command(2, 4, 2)]
+    sw, positions = await post_all(env, commands)
+    waiting = positions[3 * 7 + 2]
+    await env.wait_for(lambda: env.completion_writes >= 3 and env.cmd_cons == sw.index_of(waiting), 20000,
+                       "three completions written and the eighth fence waiting")
+    await env.cycles(800)
+    check(env.completion_writes == 3, f"{env.completion_writes} completions written into a ring of four")
+    check(env.cmd_cons == sw.index_of(waiting), f"CMD_CONS {env.cmd_cons}, expected the eighth fence")
+    fence_seq = events_at(sw, waiting)[0].seq
+    done = done_channels(env)
+    for event in sw.model.events:
+        if event.seq < fence_seq and event.kind != "fence":
+            if model.is_posted(event):
+                check((event.kind, event.seq) in done, f"{event} before the waiting fence was not written")
+            elif event.kind != "error":
+                check(("tok", event.seq) in done, f"{event} before the waiting fence is not in force")
+        if event.seq >= fence_seq:
+            check(not any(seq == event.seq for _, seq in done), f"{event} at or behind the waiting fence was done")
+    env.auto_consume = True
+    await env.settle()
+    cookies = [env.host.read(env.cpl_base + 32 * slot)[0] & 0xFF for slot in range(4)]
+    dut._log.info("completion ring after the release: cookies %s", [hex(c) for c in cookies])
+    check_counters(env)
+
+
+# ---------------------------------------------------------------- errors
+
+def bad_commands(rng):
+    """(name, beats, resps, code, opcode) of failing commands."""
+    member = model.member_command(60, member_words(16, 5))
+    rule_bad = model.rule_rows_command(0, 3, [model.rule_row(src_len=40)])
+    return [
+        ("opcode", [0x0D], None, model.ERR_OPCODE, 0x0D),
+        ("reserved", [model.record_command(1, 1 << 80)[0] | (1 << 30)], None, model.ERR_RESERVED, model.OP_RECORD),
+        ("node level", model.node_command([(8, 0, 0, 2, 0)], [1, 2]), None, model.ERR_LEVEL, model.OP_NODE),
+        ("reassign engine", model.reassign_command(2, 1, 6), None, model.ERR_ENGINE, model.OP_REASSIGN),
+        ("rule row", rule_bad, None, model.ERR_RULE, model.OP_RULES),
+        ("member third beat", member, {2: model.RESP_SLVERR}, model.ERR_SLVERR, model.OP_MEMBER),
+        ("member third payload beat", member, {3: model.RESP_DECERR}, model.ERR_DECERR, model.OP_MEMBER),
+        ("fence header fetch", model.fence_command(9), {0: model.RESP_SLVERR}, model.ERR_SLVERR, 0),
+    ]
+
+
+def good_commands(rng):
+    return [
+        ("node with commits", node_with_commits(rng)),
+        ("record", model.record_command(12, 0x55 << 64)),
+        ("posted members", model.member_command(100, member_words(9, 1))),
+        ("rule rows", model.rule_rows_command(3, 2, [model.rule_row(number=k) for k in range(3)])),
+        ("flip", model.flip_command([(k, k, k) for k in range(13)])),
+        ("fence", model.fence_command(0xEE)),
+        ("ACL words", model.acl_words_command(2, 5, [random_beat(rng) for _ in range(3)])),
+    ]
+
+
+@cocotb.test()
+async def test_error_behind_good(dut):
+    """A failing command directly behind a good one, with good commands directly behind it in the same burst:
+    the good one finishes whole, the failing one writes only what the specification allows (posted member words
+    of the beats before a failed one), and nothing behind it is dispatched."""
+    env = await ready_env(dut, 54, cmd_size=8)
+    rng = random.Random(SEED + 54)
+    for bad_name, bad, resps, code, opcode in bad_commands(rng):
+        for good_name, good in good_commands(rng):
+            name = f"{bad_name} behind {good_name}"
+            sw = Software(env, origin_index=env.cmd_cons)
+            await sw.post(good, doorbell=False)
+            first = await sw.post(bad, resps, doorbell=False)
+            for _ in range(3):
+                await sw.post(node_with_commits(rng), doorbell=False)
+            await sw.post(model.fence_command(0xBAD), doorbell=False)
+            sw.ring_doorbell()
+            await expect_halt(env, code, opcode, sw.index_of(first))
+            check_fetch_stopped(env, sw, first, name)
+            behind = [event.seq for event in sw.model.events if event.position > first]
+            check(not behind, f"{name}: the model holds events behind the failing command")
+            for position in range(first, len(sw.stream)):
+                sw.rewrite(position, sw.stream[position][0])
+            await write_cons(env, sw.index_of(first + len(bad)))
+            await restart(env, sw)
+            await env.settle()
+            check(not env.halted and env.cmd_cons == sw.prod, f"{name}: the ring did not run on after the skip")
+    check_counters(env)
+
+
+# ---------------------------------------------------------------- cuts
+
+async def quiesce(env, quiet=150, limit=20000):
+    """Wait until nothing is written, taken or completed for quiet cycles and no posted write is waiting."""
+    last = len(env.log)
+    still = 0
+    for _ in range(limit):
+        await env.cycles(1)
+        busy = (any(env.posted) or env.mbr_posted or any(env.aclw_posted) or env.rule_posted or env.drains or
+                env.write_responses or env.b_beat is not None)
+        if len(env.log) != last or busy:
+            last = len(env.log)
+            still = 0
+        else:
+            still += 1
+            if still >= quiet:
+                return
+    env.dump_state()
+    raise CheckError(f"the block did not go quiet within {limit} cycles")
+
+
+def needs(event):
+    """Log entries that show an event done: its write on its channel and, for a commit, its token."""
+    if event.kind == "fence":
+        return [("tok", event.seq)]
+    entries = [(event.kind, event.seq)]
+    if model.token_of(event) is not None:
+        entries.append(("tok", event.seq))
+    return entries
+
+
+def check_prefix(env, sw, name):
+    """After a cut: what was done is the commands in ring order up to one, each whole, except that the last may
+    have been cut after some of its posted writes, with none of its commits written or in force. A flip is whole
+    or not started. Returns the last event done (seq), or None."""
+    done = done_channels(env)
+    check(not env.flip_entries, f"{name}: flip entries written and the flip not finished")
+    events = [event for event in sw.model.events if event.kind != "error"]
+    touched = [event for event in events if any(entry in done for entry in needs(event))]
+    if not touched:
+        return None
+    last = max(event.seq for event in touched)
+    command = [event for event in events if event.seq == last][0].position
+    for event in events:
+        if event.position < command:
+            check(all(entry in done for entry in needs(event)),
+                  f"{name}: {event} of an earlier command is not done, a later one is")
+    mine = [event for event in events if event.position == command]
+    if all(entry in done for event in mine for entry in needs(event)):
+        return last
+    commits = [event for event in mine if not model.is_posted(event)]
+    started = [event for event in commits if any(entry in done for entry in needs(event))]
+    check(not started, f"{name}: {started} of a cut command written or in force")
+    check(mine[0].kind in ("mem", "mbr", "aclw", "rule"),
+          f"{name}: {mine[0].kind} command done in part, which only a payload of posted writes may be")
+    flags = [(event.kind, event.seq) in done for event in mine if model.is_posted(event)]
+    check(flags == sorted(flags, reverse=True), f"{name}: the cut command's posted writes are not a prefix")
+    return last
+
+
+async def after_cut(env, sw, name, reset):
+    await quiesce(env)
+    last = check_prefix(env, sw, name)
+    events = [event for event in sw.model.events if event.kind != "error"]
+    done = done_channels(env)
+    env.dut._log.info("%s: %d of %d events done whole, %d in part", name,
+                      sum(all(entry in done for entry in needs(event)) for event in events), len(events),
+                      sum(any(entry in done for entry in needs(event)) and
+                          not all(entry in done for entry in needs(event)) for event in events))
+    env.cut_after(env.seq_base - 1 if last is None else last, strict=False)
+    if reset:
+        env.expect["cpl"].clear()
+        env.cpl_prod = 0
+        env.cpl_phase = 1
+        env.cpl_cons = 0
+    check(env.units_empty(), f"{name}: a unit still holds a commit after the cut")
+    return last
+
+
+async def health(env, name, cookie):
+    """A fence after a cut completes as usual."""
+    sw = Software(env, origin_index=env.cmd_cons)
+    await sw.post(model.fence_command(cookie))
+    await env.settle()
+    check(not env.halted and env.cmd_cons == sw.prod, f"{name}: the ring did not run after the cut")
+
+
+async def cut_in_each_cycle(env, rng, name, build, anchor, offsets, how):
+    """For each offset, post the commands of build, and cut them that many cycles after the anchor command's
+    first beat arrived: by a ring reset, or by clearing RING_EN and writing CMD_CONS to the last command."""
+    for offset in offsets:
+        label = f"{name}, {how} at {offset}"
+        commands = build(rng)
+        base = len(env.r_beats)
+        sw, positions = await post_all(env, commands)
+        await env.wait_for(lambda: len(env.r_beats) > base + positions[anchor], 3000, f"{label}: the anchor beat")
+        arrival = env.r_beats[base + positions[anchor]]
+        while env.cycle < arrival + offset:
+            await env.cycles(1)
+        if how == "ring reset":
+            env.pulse("upd_ring_reset")
+            env.cmd_prod = 0
+            await env.wait_for(lambda: not env.reset_done, 10, f"{label}: RING_RESET_DONE to clear")
+            await env.wait_for(lambda: env.reset_done, 20000, f"{label}: RING_RESET_DONE")
+            await after_cut(env, sw, label, reset=True)
+        else:
+            env.ring_en = 0
+            await env.cycles(1)
+            target = sw.index_of(positions[-1])
+            env.cons_wdata = target
+            env.pulse("upd_cmd_cons_wr")
+            await env.wait_for(lambda: env.cmd_cons == target, 100, f"{label}: CMD_CONS to move")
+            await after_cut(env, sw, label, reset=False)
+            # the last command runs again from the written index
+            sw.model.position = positions[-1]
+            sw.model.halted = False
+            sw.feed()
+            env.ring_en = 1
+            await env.settle()
+        await health(env, label, 0x4EA1 + offset)
+    check_counters(env)
+
+
+def long_flip(rng):
+    entries = [(rng.randrange(GEOMETRY.buckets), rng.getrandbits(14), rng.getrandbits(14))
+               for _ in range(model.FLIP_MAX)]
+    return [model.flip_command(entries), model.record_command(3, 0x31 << 64), model.fence_command(0xF1)]
+
+
+def two_commands(rng):
+    return [model.node_command([(5, 1, 30, 3, 0), (2, 4, 8, 1, 1), (6, 0, 9, 1, 1)],
+                               [random_beat(rng) for _ in range(5)]),
+            model.record_command(21, 0x21 << 64),
+            model.entry_command(1, 77, model.vdef_entry(1, 5)),
+            model.fence_command(0x22)]
+
+
+def fence_between(rng):
+    return [model.record_command(8, 0x8 << 64), model.fence_command(0x36),
+            model.entry_command(0, 2, model.spt_entry(1, 0, 0, 7, 1, 2)), model.fence_command(0x37)]
+
+
+@cocotb.test()
+async def test_flip_cut_each_cycle(dut):
+    """A ring reset, and a CMD_CONS write, in each cycle of a 32-entry flip: a flip whose bank writes have begun
+    finishes with its toggle and copy-back; one not started leaves both banks alone."""
+    env = await ready_env(dut, 55, cmd_size=6)
+    rng = random.Random(SEED + 55)
+    for how in ("ring reset", "CMD_CONS write"):
+        await cut_in_each_cycle(env, rng, "32-entry flip", long_flip, 0, range(0, 90), how)
+
+
+@cocotb.test()
+async def test_two_commands_cut_each_cycle(dut):
+    """A ring reset, and a CMD_CONS write, in each cycle while a node command with two commits and the one-beat
+    commits behind it are in the pipeline."""
+    env = await ready_env(dut, 56, cmd_size=6)
+    rng = random.Random(SEED + 56)
+    for how in ("ring reset", "CMD_CONS write"):
+        await cut_in_each_cycle(env, rng, "node command and record", two_commands, 0, range(0, 40), how)
+
+
+@cocotb.test()
+async def test_fence_cut_each_cycle(dut):
+    """A ring reset in each cycle around a fence, through its token and its drain: the fence completes or has no
+    completion, and no completion waits for a token that never comes."""
+    env = await ready_env(dut, 57, cmd_size=6)
+    rng = random.Random(SEED + 57)
+    await cut_in_each_cycle(env, rng, "fence", fence_between, 1, range(0, 75), "ring reset")
