@@ -22,6 +22,11 @@ FENCE_WINDOW = 128
 
 # a flip's bank is free again after its entries, its toggle and its copy-back
 FLIP_SPACING = 128
+# Beats after a flip that carry no commit and no fence in the mixed stream. The flip's toggle joins a group only
+# once its entries are in the inactive bank, and a fence only after its copy-back, so commands with commits behind
+# it wait to join, and a ninth would stall the decoder as the specification allows (section Command rate).
+FLIP_QUIET = 96
+POSTED_KINDS = ("node", "member_posted", "acl_words", "rule_rows")
 
 KINDS = ("node", "node_commits", "record", "short_prefix", "vrf_default", "reassign", "flip", "group",
          "member_posted", "member_commit", "acl_root", "acl_words", "acl_word_commit", "rule_rows",
@@ -143,8 +148,9 @@ MIX_WEIGHTS = dict(node=6, node_commits=3, record=2, short_prefix=1, vrf_default
 
 
 def mix_stream(rng, beats, lead=FENCE_WINDOW):
-    """A random mix of every kind with at most four fences in any FENCE_WINDOW beats and flips FLIP_SPACING beats
-    apart. The first lead beats hold no fence, because the completions of the hold are still pending then."""
+    """A random mix of every kind with at most four fences in any FENCE_WINDOW beats, flips FLIP_SPACING beats
+    apart and only posted writes in the FLIP_QUIET beats after a flip. The first lead beats hold no fence, because
+    the completions of the hold are still pending then."""
     kinds = list(MIX_WEIGHTS)
     weights = [MIX_WEIGHTS[kind] for kind in kinds]
     commands = []
@@ -156,6 +162,8 @@ def mix_stream(rng, beats, lead=FENCE_WINDOW):
         if kind == "fence" and (total < lead or len([f for f in fences if f > total - FENCE_WINDOW]) >= 4):
             continue
         if kind == "flip" and flips and flips[-1] > total - FLIP_SPACING:
+            continue
+        if kind not in POSTED_KINDS and flips and flips[-1] > total - FLIP_QUIET:
             continue
         command = command_of(kind, rng)
         if kind == "fence":
