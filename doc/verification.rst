@@ -67,7 +67,7 @@ document).
 Rate tests
 ----------
 
-Five top-level rows measure the rate targets under a continuous update stream. In all five every route names an
+Six top-level rows measure the rate targets under a continuous update stream. In all six every route names an
 ECMP group, so every hit is resolved, and a stream of member words (posted blocks and committed single words) and
 group commits runs beside the route stream. The member stream was chosen before any run: two member changes per
 batch of route updates, and eight in ``top_rate75``. Every key is classified against one of six ACLs, an acl-, fw-
@@ -112,6 +112,68 @@ result was classified (counters 0 and 19 agree) and that counters 20 to 22 match
      - As ``top_urpf_rate75``, with random arrivals that ignore the second slot. The wait of each key from its
        first offer to its transfer is measured.
      - The builder's incremental stream
+   * - ``top_rate75_slow_host``
+     - 75% offered load on a 58k table, with host reads that take 400 to 500 cycles
+     - In-place leaf commits alone, with a fence every 32
+
+The update engine's decoder rate is measured by two om_upd unit rows, ``upd_rate_each_kind`` and
+``upd_rate_mix``, with every target ready, posted writes landing in the next cycle and intake taking every token.
+Each stream waits behind a fence that finds four completions pending on a full completion ring, so that the beat
+FIFO holds the whole stream before the decoder takes its first beat. ``upd_rate_each_kind`` runs back-to-back
+commands of each kind (node words with and without commit targets, bin records, short-prefix and VRF-default
+entries, tile reassigns, flips, group entries, posted and committed member words, ACL root entries, posted and
+committed ACL words and rule rows). Flips are 128 beats apart, so that each finds its bank free. ``upd_rate_mix``
+runs three random mixes of all kinds with at most four fences in any 128 beats, flips 128 beats apart and only
+posted writes in the 96 beats after a flip, since commits behind a flip's toggle wait to join a group. A one-word
+posted node write before and after the stream marks it, and the cycles between the two writes must equal the
+cycles that the interface specification gives the beats between them (section Command rate): one per beat, and *k*
+for a payload beat of *k* member words. The specification states no fill for the decoder, so the cycles from the
+held fence's start to the last marker, beyond the beats' own, are reported and not checked. ``upd_rate_fences``
+runs 24 back-to-back fences and checks only the stated wait: a fence that finds four completions pending goes into
+force after the write response of the oldest, the same number of cycles after it every time, and ``CMD_CONS``
+points at it while it waits. ``upd_rate_backpressure`` runs the same streams with random readiness, landing delays,
+host latencies and completion consumption, against the reference model.
+
+The ``upd_pipe_*`` rows hold directed cases of commands back to back in the decoder.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+   * - ``upd_pipe_fence_behind_commit``
+     - A posts 64 words at level 7, B commits a bin record and fence F follows, with level 7 held so that its
+       words do not land. Neither B nor F goes into force while the words wait, and F's token and completion follow
+       B's token.
+   * - ``upd_pipe_commit_behind_full_queue``
+     - A node command commits word 40 at level 2 and posts words 100 and 101 at level 3, whose queue takes word
+       100 and then stays full. Then each kind of one-beat commit, and a committed node, member and ACL word,
+       behind a command whose second posted word waits the same way. No commit goes into force before the word
+       is taken and has landed.
+   * - ``upd_pipe_flip_behind_posted``
+     - Flips of 1, 6 and 32 entries behind posted words whose level is held. The toggle and the commits behind it
+       wait for the words to land.
+   * - ``upd_pipe_cpl_full_in_flight``
+     - Eight node commands with commits, records and fences on a completion ring of four with commits in flight.
+       Everything before the eighth fence goes into force, the eighth fence and the commands behind it wait with
+       ``CMD_CONS`` at the fence, and all follow in order once software consumes.
+   * - ``upd_pipe_error_behind_good``
+     - Each of eight failing commands (unknown opcode, reserved bit, level, engine, a rule row's length, SLVERR
+       on the third beat and DECERR on the third payload beat of a member write, a fence header fetched with
+       SLVERR) directly behind each of seven good kinds, with good commands behind it in the same burst. The good
+       command finishes whole, the failing one writes only the member words of the beats before the failed one,
+       and nothing behind it is dispatched.
+   * - ``upd_pipe_flip_cut``
+     - A ring reset, and a ``CMD_CONS`` write with ``RING_EN`` clear, in each of the 90 cycles from the arrival
+       of a 32-entry flip's header. What is done must be the commands in ring order up to one, each whole, a flip
+       with its toggle or not at all.
+   * - ``upd_pipe_two_commands_cut``
+     - The same, in each of 40 cycles, with a node command of three posted words and two commits and three
+       one-beat commands behind it in the pipeline. Only the node command may be cut, after some of its posted
+       words, and then none of its commits is written or in force.
+   * - ``upd_pipe_fence_cut``
+     - A ring reset in each of the 75 cycles from the arrival of a fence behind a record, through its token and
+       its drain. The fence completes or has no completion, the ring reset finishes, and the next fence completes.
 
 ``top_scrub_posted_stream`` runs a memory level's scrub pass beside a steady posted stream to one tile at 75% load,
 with a planted single-bit error in that tile, and measures the first pass against the specification's bound with
