@@ -67,7 +67,7 @@ document).
 Rate tests
 ----------
 
-Six top-level rows measure the rate targets under a continuous update stream. In all six every route names an
+Seven top-level rows measure the rate targets under a continuous update stream. In all seven every route names an
 ECMP group, so every hit is resolved, and a stream of member words (posted blocks and committed single words) and
 group commits runs beside the route stream. The member stream was chosen before any run: two member changes per
 batch of route updates, and eight in ``top_rate75``. Every key is classified against one of six ACLs, an acl-, fw-
@@ -115,6 +115,9 @@ result was classified (counters 0 and 19 agree) and that counters 20 to 22 match
    * - ``top_rate75_slow_host``
      - 75% offered load on a 58k table, with host reads that take 400 to 500 cycles
      - In-place leaf commits alone, with a fence every 32
+   * - ``top_rate75_slow_host_incremental``
+     - As ``top_rate75_incremental``, with host reads that take 400 to 500 cycles
+     - The builder's incremental stream
 
 The update engine's decoder rate is measured by two om_upd unit rows, ``upd_rate_each_kind`` and
 ``upd_rate_mix``, with every target ready, posted writes landing in the next cycle and intake taking every token.

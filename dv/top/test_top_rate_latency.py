@@ -2,7 +2,8 @@
 
 import cocotb
 
-from test_top_commits import (MEMBER_CHANGES, RATE_LAG, leaf_commit_source, rate_run, rate_table, report_rate)
+from test_top_commits import (MEMBER_CHANGES, RATE_LAG, incremental_source, leaf_commit_source, rate_run, rate_table,
+                              report_rate)
 from tb.env import Top
 
 # A fence every 32 leaf commits: with up to RATE_LAG + 1 batches in flight the ring holds more work than one
@@ -28,5 +29,26 @@ async def rate_commits_slow_host(dut):
     report_rate(top, "slow host", result)
     members.report("slow host", result.cycles, result.offered, result.executed)
     await acls.report("slow host", result.cycles, result.offered, result.executed)
+    await top.report_errors()
+    top.finish()
+
+
+@cocotb.test()
+async def rate_incremental_slow_host(dut):
+    """As top_rate75_incremental, with host reads that take 400 to 500 cycles: the builder's incremental stream of
+    inserts and withdrawals (in-place commits, copy-on-write blocks, records and a fence every 16 changes), group
+    and member changes and an ACL change in every batch, every key classified: no intake stall and at least one
+    node word written every 4 cycles."""
+    top = Top(dut, "rate_incremental_slow_host", 59, cmd_size=13)
+    routes, planner, stream, members, acls = await rate_table(top, RATE_LAG, MEMBER_CHANGES)
+    top.host.read_latency = (400, 500)
+    batches = incremental_source(top, planner, routes, stream, members, acls)
+    result = await rate_run(top, batches, RATE_LAG, members=members, acls=acls)
+    await top.quiesce()
+    top.bench.notes.append(f"slow host incremental: reads take {top.host.read_latency[0]} to "
+                           f"{top.host.read_latency[1]} cycles")
+    report_rate(top, "slow host incremental", result)
+    members.report("slow host incremental", result.cycles, result.offered, result.executed)
+    await acls.report("slow host incremental", result.cycles, result.offered, result.executed)
     await top.report_errors()
     top.finish()
