@@ -49,7 +49,7 @@ geometry, and three of them the place-and-route geometry. The longest rows come 
 under ``make -j``. The classification rows (``top_acl_*``) cover every field at its edges, trees of one to seven node
 levels, blocks of 1 to 16 rules, every format error and malformed ACL command, uncorrectable words in every ACL RAM,
 scrubbing, a route and an ACL change under one token, reset, and random 29k and 58k tables with acl-, fw- and ipc-like
-sets under update streams. The five rate rows (section Rate tests) classify every key, and the netlist table test
+sets under update streams. The seven rate rows (section Rate tests) classify every key, and the netlist table test
 (``top_netlist_table_pnr``) about four fifths of its keys. Every other top-level row sends its keys unclassified,
 with random protocol, ports and ACL number, and checks each result as such.
 
