@@ -1210,8 +1210,10 @@ Updates
 
 Software posts commands on the command ring, a circular array of 2^CMD_SIZE beats of 32 bytes in host memory at
 ``CMD_BASE``. ``CMD_PROD`` is the index of the beat after the last one written by software; writing it rings the
-doorbell. ``CMD_CONS`` is the index of the first beat of the next command to execute. The ring is empty when they are
-equal. The block fetches with INCR bursts of up to 16 beats, ARSIZE 5 (32 bytes), that never cross a 4 KiB boundary
+doorbell. ``CMD_CONS`` is the index of the first beat of the next command to execute. It moves past a command once
+every write of that command has been taken by the unit that owns its RAM, so while writes wait for a full queue it
+can stay behind the commands being decoded, and it can then move over several commands at once. The ring is empty
+when they are equal. The block fetches with INCR bursts of up to 16 beats, ARSIZE 5 (32 bytes), that never cross a 4 KiB boundary
 or the end of the ring, and keeps up to sixteen bursts in flight. It buffers up to 512 fetched beats, and a burst
 is issued only when the buffer has room for every beat in flight. ``CMD_BASE`` must be 4 KiB aligned. ARID and AWID
 are 0, and the other optional AXI4 fields are driven 0.
@@ -1319,9 +1321,13 @@ Command rate
 ~~~~~~~~~~~~
 
 The block decodes one ring beat per cycle, and commands follow each other with no idle cycle between them. A
-command's header takes one cycle, and each payload beat one more. A node word, an ACL word and a rule row are each
-passed on in the cycle in which the beat that completes them is decoded. Member words are passed to the member
-table one word per cycle, so a payload beat of *k* member words takes *k* cycles. The payload beats of a flip are
+command's header takes one cycle, and each payload beat one more. An ACL word and a rule row are each passed to
+om_acl in the cycle in which the beat that completes them is decoded. A node word is passed in that cycle to a buffer
+of four words in front of the memory. The memory takes one word per cycle, commit targets included, and takes the
+writes of each node command, its posted words first and then its commit targets, before those of the next, so after a
+command with *k* commit targets the posted words behind it reach the memory up to *k* − 1 cycles after their beats.
+The decoder waits for them only when the buffer is full. Member words are passed to the member table one word per
+cycle, so a payload beat of *k* member words takes *k* cycles. The payload beats of a flip are
 taken at one beat per cycle and buffered. Once the inactive bank is free the entries are written into it, one per
 cycle, while the commands after the flip are decoded.
 
