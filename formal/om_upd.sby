@@ -19,6 +19,10 @@ om_upd_fetch.v rtl/upd/om_upd_fetch.v
 om_upd_acl.v rtl/upd/om_upd_acl.v
 om_upd_dec.v rtl/upd/om_upd_dec.v
 om_upd_check.v rtl/upd/om_upd_check.v
+om_upd_track.v rtl/upd/om_upd_track.v
+om_upd_stage.v rtl/upd/om_upd_stage.v
+om_upd_chan.v rtl/upd/om_upd_chan.v
+om_upd_flip.v rtl/upd/om_upd_flip.v
 om_upd_seq.v rtl/upd/om_upd_seq.v
 om_upd_cpl.v rtl/upd/om_upd_cpl.v
 om_upd_ctl.v rtl/upd/om_upd_ctl.v
@@ -34,6 +38,10 @@ om_fifo_ram.v
 om_ram_dp.v
 om_ram_dp_bank.v
 om_upd_check.v
+om_upd_track.v
+om_upd_stage.v
+om_upd_chan.v
+om_upd_flip.v
 om_upd_fetch.v
 om_upd_acl.v
 om_upd_dec.v

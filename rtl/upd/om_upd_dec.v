@@ -117,6 +117,7 @@ module om_upd_dec #(
   reg [1:0] state_q;
   reg [19:0] ring_mask_q;
   reg [19:0] cons_q;
+  reg [19:0] shown_q;
   reg cons_pending_q;
   reg [19:0] cons_next_q;
   reg command_q;
@@ -198,6 +199,7 @@ module om_upd_dec #(
   wire stage_room;
   wire stage_commit_fire;
   wire stage_idle;
+  wire stage_quiet;
   wire map_load;
   wire rec_load;
   wire spt_load;
@@ -249,6 +251,7 @@ module om_upd_dec #(
       .stage_room       (stage_room),
       .stage_commit_fire(stage_commit_fire),
       .stage_idle       (stage_idle),
+      .stage_quiet      (stage_quiet),
       .mem_wr_valid     (mem_wr_valid),
       .mem_wr_ready     (mem_wr_ready),
       .mem_wr_level     (mem_wr_level),
@@ -457,8 +460,13 @@ module om_upd_dec #(
   wire done = one_go || flip_go || (d_last && (node_go || (member_go && lane_last) ||
       words_go || row_go));
 
+  // Every write passed on has been taken by its unit. The consumer index that software reads
+  // moves only then, so a command behind it has had all its writes taken.
+  wire caught_up = stage_quiet && chan_idle && !acl_busy && flip_idle;
+
   // a completion that failed to write halts the ring before the next command starts
-  wire hold_halt = !dec_stop && cpl_hold && (state_q == ST_RUN ? !command_q : 1'b1);
+  wire hold_halt = !dec_stop && cpl_hold &&
+      (state_q == ST_RUN ? !command_q && caught_up && !cons_pending_q : 1'b1);
 
   // The error completion waits until no read burst is outstanding, so it is written only after
   // every beat fetched for the ring so far has arrived and been discarded.
@@ -518,6 +526,7 @@ module om_upd_dec #(
       state_q          <= ST_RUN;
       ring_mask_q      <= 20'd0;
       cons_q           <= 20'd0;
+      shown_q          <= 20'd0;
       cons_pending_q   <= 1'b0;
       cons_next_q      <= 20'd0;
       command_q        <= 1'b0;
@@ -562,6 +571,9 @@ module om_upd_dec #(
         err_opcode_q <= error_opcode;
       end
 
+      if (dec_load) shown_q <= dec_load_index;
+      else if (caught_up) shown_q <= cons_q;
+
       if (dec_load) begin
         cons_q  <= dec_load_index;
         state_q <= ST_RUN;
@@ -590,7 +602,7 @@ module om_upd_dec #(
     end
   end
 
-  assign dec_cmd_cons = cons_q;
+  assign dec_cmd_cons = shown_q;
   assign dec_idle = state_q == ST_RUN && !d_valid && !command_q && stage_idle && chan_idle &&
       flip_idle && !acl_busy;
 

@@ -192,14 +192,15 @@ module om_upd_seq (
   wire head_kind_ok = head_flip ? dir_flip_staged : head_fence ? fence_ok : 1'b1;
   wire head_ready = head_valid_q && head_landed && head_delivered && head_kind_ok;
   wire group_open = group_q != 0;
-  // the commits of a node command with two or more start a fresh group
-  wire head_conflict = (group_q & head_ram) != 0 || (head_multi_q && group_open);
-  wire head_join = head_ready && !closed_q && !head_conflict;
+  wire offer = group_open;
+  wire take = offer && upd_tok_ready;
+  // The commits of a node command with two or more start a fresh group. A commit that joins in
+  // the cycle the group is taken starts the next group, so the group leaving does not hold it.
+  wire head_conflict = !take && ((group_q & head_ram) != 0 || (head_multi_q && group_open));
+  wire head_join = head_ready && (!closed_q || take) && !head_conflict;
   // A commit on its way to its unit's commit queue is not yet on offer, so it does not close the
   // group.
   wire close_now = group_open && head_valid_q && head_delivered && !head_join;
-  wire offer = group_open;
-  wire take = offer && upd_tok_ready;
   wire queue_pop = queue_count_q != 0 && (!head_valid_q || head_join);
   wire [ENTRY_BITS-1:0] queue_head = queue_q[queue_rd_q];
 

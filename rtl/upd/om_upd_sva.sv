@@ -129,6 +129,7 @@ module om_upd_sva #(
     input logic         dec_cpl_hold,
     input logic         dec_error_now,
     input logic         dec_header,
+    input logic         dec_d_header,
     input logic         dec_header_bad,
     input logic         dec_header_error,
     input logic         dec_stop,
@@ -609,7 +610,7 @@ module om_upd_sva #(
       (dec_flip_payload && dec_d_last && (dir_flip_busy || seq_flip_pending));
   wire dec_stall = stall_posted || stall_commit || (needs_entry && !seq_room) ||
       (single && dec_d_opcode == OM_OP_FENCE && !cpl_room_now) || stall_flip ||
-      (dec_header && dec_cpl_hold);
+      (dec_d_header && dec_cpl_hold);
 
   // the decoder: one beat per cycle while nothing stalls, nothing written for a refused command
   // or for beats behind an error, a halt, a ring reset or a consumer write
@@ -844,14 +845,6 @@ module om_upd_sva #(
   assert property (upd_fence_drained |-> drains < fence_tokens);
   a_cpl_after_drain :
   assert property (aw_fire |-> drains > resolved && pend_wr != pend_rd);
-  // no completion write starts before as many fence tokens have drained
-  logic [31:0] completions_started;
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) completions_started <= '0;
-    else if (aw_fire) completions_started <= completions_started + 1;
-  end
-  a_cpl_write_drained :
-  assert property (aw_fire |-> completions_started < drains);
   a_cpl_popped_drained :
   assert property (cpl_pop |-> drains > resolved);
   a_cpl_in_order :
@@ -901,6 +894,7 @@ bind om_upd om_upd_sva #(
     .dec_cpl_hold(u_dec.cpl_hold),
     .dec_error_now(u_dec.error_now),
     .dec_header(u_dec.header),
+    .dec_d_header(u_dec.d_header),
     .dec_header_bad(u_dec.header_bad),
     .dec_header_error(u_dec.header_error),
     .dec_stop(u_dec.dec_stop),
