@@ -387,6 +387,11 @@ module om_upd_sva #(
   end
 
   logic [MASK_BITS-1:0] shadow_mask[0:SHADOW-1];
+  logic [6:0] tok_entries;
+  logic tok_whole;
+  logic tok_landed;
+  logic tok_fence_last;
+  logic [MASK_BITS-1:0] tok_union;
   logic [31:0] shadow_snap[0:SHADOW-1][0:COUNTERS-1];
   logic [6:0] shadow_wr;
   logic [6:0] shadow_rd;
@@ -438,11 +443,6 @@ module om_upd_sva #(
   end
 
   // the run of oldest entries whose commits make up the group on the port
-  logic [6:0] tok_entries;
-  logic tok_whole;
-  logic tok_landed;
-  logic tok_fence_last;
-  logic [MASK_BITS-1:0] tok_union;
   always_comb begin
     tok_entries = '0;
     tok_union   = '0;
