@@ -28,7 +28,8 @@ FLIP_SPACING = 128
 FLIP_QUIET = 96
 POSTED_KINDS = ("node", "member_posted", "acl_words", "rule_rows")
 
-KINDS = ("node", "node_commits", "record", "short_prefix", "vrf_default", "reassign", "flip", "group",
+KINDS = ("node", "node_commits", "node_one_commit", "node_two_commits", "node_four_commits", "node_commit_and_word",
+         "record", "short_prefix", "vrf_default", "reassign", "flip", "group",
          "member_posted", "member_commit", "acl_root", "acl_words", "acl_word_commit", "rule_rows",
          "rule_row_commit")
 
@@ -84,11 +85,20 @@ def flip(rng):
                                for _ in range(rng.randint(1, model.FLIP_MAX))])
 
 
+# node commands of one fixed shape each: (level, commit flag) of their one-word targets
+SHAPES = dict(node_one_commit=[(3, 1)], node_two_commits=[(2, 1), (5, 1)],
+              node_four_commits=[(0, 1), (2, 1), (4, 1), (6, 1)], node_commit_and_word=[(1, 1), (6, 0)])
+
+
 def command_of(kind, rng):
     if kind == "node":
         return node_posted(rng)
     if kind == "node_commits":
         return node_with_commits(rng)
+    if kind in SHAPES:
+        targets = [(level, rng.randrange(GEOMETRY.tiles), rng.randrange(GEOMETRY.words - 1), 1, commit)
+                   for level, commit in SHAPES[kind]]
+        return model.node_command(targets, [random_beat(rng) for _ in targets])
     if kind == "record":
         return model.record_command(rng.randrange(GEOMETRY.records), rng.getrandbits(192) & ~((1 << 33) - 1))
     if kind == "short_prefix":
@@ -251,8 +261,20 @@ async def measure_stream(env, name, commands, rng, hold=True):
     t_start = event_cycle(env, start_seq)
     t_end = event_cycle(env, end_seq)
     distance = end - start
+    tokens = sorted({cycle for channel, _, cycle in env.log if channel == "tok" and t_start <= cycle <= t_end})
+    gaps = [later - earlier for earlier, later in zip(tokens, tokens[1:])]
+    channels = {}
+    for channel, _, cycle in env.log:
+        if channel not in ("tok", "cpl") and t_start <= cycle <= t_end:
+            channels.setdefault(channel, []).append(cycle)
+    for channel, cycles in sorted(channels.items()):
+        spacing = sorted(later - earlier for earlier, later in zip(cycles, cycles[1:]))
+        env.dut._log.info("%s: %s writes %d between the markers, spacing least %s median %s", name, channel,
+                          len(cycles), spacing[0] if spacing else None,
+                          spacing[len(spacing) // 2] if spacing else None)
     result = dict(name=name, beats=distance, cycles=t_end - t_start, fetched=fetched, release=release,
-                  expected=sum(costs[start + 2:end + 2]))
+                  expected=sum(costs[start + 2:end + 2]), tokens=len(tokens),
+                  token_gap=min(gaps) if gaps else None)
     if hold:
         index = sw.index_of(hold_position)
         moved = [cycle for cycle, cons in env.cons_trace if cycle > release and cons != index]
@@ -268,7 +290,8 @@ async def measure_stream(env, name, commands, rng, hold=True):
 def report(env, result):
     line = (f"{result['name']}: {result['beats']} beats between the markers in {result['cycles']} cycles, "
             f"{result['expected']} specified ({result['beats'] / max(1, result['cycles']):.3f} beats per cycle), "
-            f"{result['fetched']} beats fetched before the release")
+            f"{result['fetched']} beats fetched before the release, {result['tokens']} tokens between the markers "
+            f"at least {result['token_gap']} cycles apart")
     if result.get("started") is not None:
         line += (f"; {result['from_hold']} cycles from the held fence's start to the last marker's dispatch for "
                  f"{result['hold_beats']} beats of {result['hold_expected']} specified cycles, fill "
