@@ -407,3 +407,39 @@ async def test_fence_cut_each_cycle(dut):
     env = await ready_env(dut, 57, cmd_size=6)
     rng = random.Random(SEED + 57)
     await cut_in_each_cycle(env, rng, "fence", fence_between, 1, range(0, 75), "ring reset")
+
+
+@cocotb.test()
+async def test_four_commit_commands_backpressure(dut):
+    """Back-to-back node commands of four one-word commit targets each (levels 0, 2, 4 and 6), under each pairing
+    of slow intake and a slow memory write channel: every commit is written and goes into force, one group per
+    command, and the ring drains."""
+    env = await ready_env(dut, 58, cmd_size=8)
+    rng = random.Random(SEED + 58)
+    # intake takes no token for 1,000 cycles, then every one
+    for count in (8, 9, 10, 16):
+        commands = [model.node_command([(level, rng.randrange(GEOMETRY.tiles), rng.randrange(GEOMETRY.words), 1, 1)
+                                        for level in (0, 2, 4, 6)], [random_beat(rng) for _ in range(4)])
+                    for _ in range(count)]
+        env.tok_hold = env.cycle + 1000
+        sw, positions = await post_all(env, commands + [model.fence_command(0x4B)])
+        try:
+            await env.settle(limit=20000)
+        except CheckError as error:
+            raise CheckError(f"{count} commands, intake held for 1,000 cycles: {error}") from None
+        dut._log.info("%d commands of four commits in force after intake was held", count)
+    for tok_ready in (1.0, 0.5, 0.1):
+        for mem_ready in (1.0, 0.5, 0.2):
+            env.knobs.tok_ready = tok_ready
+            env.knobs.mem_ready = mem_ready
+            commands = [model.node_command([(level, rng.randrange(GEOMETRY.tiles), rng.randrange(GEOMETRY.words), 1, 1)
+                                            for level in (0, 2, 4, 6)], [random_beat(rng) for _ in range(4)])
+                        for _ in range(40)]
+            sw, positions = await post_all(env, commands + [model.fence_command(0x4C)])
+            try:
+                await env.settle(limit=20000)
+            except CheckError as error:
+                raise CheckError(f"intake ready {tok_ready}, memory ready {mem_ready}: {error}") from None
+            dut._log.info("intake ready %.1f, memory ready %.1f: 40 commands of four commits in force", tok_ready,
+                          mem_ready)
+    check_counters(env)

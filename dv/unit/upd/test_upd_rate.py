@@ -29,7 +29,7 @@ FLIP_QUIET = 96
 POSTED_KINDS = ("node", "member_posted", "acl_words", "rule_rows")
 
 KINDS = ("node", "node_commits", "node_one_commit", "node_two_commits", "node_four_commits", "node_commit_and_word",
-         "record", "short_prefix", "vrf_default", "reassign", "flip", "group",
+         "node_four_commits_and_words", "node_words_and_commit", "record", "short_prefix", "vrf_default", "reassign", "flip", "group",
          "member_posted", "member_commit", "acl_root", "acl_words", "acl_word_commit", "rule_rows",
          "rule_row_commit")
 
@@ -54,6 +54,7 @@ def all_ready(env):
     knobs.stage_delay = (0, 0)
     knobs.copy_delay = (0, 0)
     env.consume_delay = (0, 0)
+    env.posted_may_pass_commits = True
 
 
 def marker(number):
@@ -85,9 +86,12 @@ def flip(rng):
                                for _ in range(rng.randint(1, model.FLIP_MAX))])
 
 
-# node commands of one fixed shape each: (level, commit flag) of their one-word targets
-SHAPES = dict(node_one_commit=[(3, 1)], node_two_commits=[(2, 1), (5, 1)],
-              node_four_commits=[(0, 1), (2, 1), (4, 1), (6, 1)], node_commit_and_word=[(1, 1), (6, 0)])
+# node commands of one fixed shape each: (level, word count, commit flag) of their targets
+SHAPES = dict(node_one_commit=[(3, 1, 1)], node_two_commits=[(2, 1, 1), (5, 1, 1)],
+              node_four_commits=[(0, 1, 1), (2, 1, 1), (4, 1, 1), (6, 1, 1)],
+              node_commit_and_word=[(1, 1, 1), (6, 1, 0)],
+              node_four_commits_and_words=[(0, 1, 1), (2, 1, 1), (4, 1, 1), (6, 1, 1), (7, 8, 0)],
+              node_words_and_commit=[(5, 6, 0), (3, 1, 1)])
 
 
 def command_of(kind, rng):
@@ -96,9 +100,9 @@ def command_of(kind, rng):
     if kind == "node_commits":
         return node_with_commits(rng)
     if kind in SHAPES:
-        targets = [(level, rng.randrange(GEOMETRY.tiles), rng.randrange(GEOMETRY.words - 1), 1, commit)
-                   for level, commit in SHAPES[kind]]
-        return model.node_command(targets, [random_beat(rng) for _ in targets])
+        targets = [(level, rng.randrange(GEOMETRY.tiles), rng.randrange(GEOMETRY.words - count), count, commit)
+                   for level, count, commit in SHAPES[kind]]
+        return model.node_command(targets, [random_beat(rng) for _ in range(sum(t[3] for t in targets))])
     if kind == "record":
         return model.record_command(rng.randrange(GEOMETRY.records), rng.getrandbits(192) & ~((1 << 33) - 1))
     if kind == "short_prefix":
@@ -261,6 +265,7 @@ async def measure_stream(env, name, commands, rng, hold=True):
     t_start = event_cycle(env, start_seq)
     t_end = event_cycle(env, end_seq)
     distance = end - start
+    first_late(env, sw, costs, start, t_start, name)
     tokens = sorted({cycle for channel, _, cycle in env.log if channel == "tok" and t_start <= cycle <= t_end})
     gaps = [later - earlier for earlier, later in zip(tokens, tokens[1:])]
     channels = {}
@@ -285,6 +290,32 @@ async def measure_stream(env, name, commands, rng, hold=True):
     check(not env.halted, f"{name}: the ring halted on good commands")
     check(env.cmd_cons == sw.prod, f"{name}: CMD_CONS {env.cmd_cons}, expected {sw.prod}")
     return result
+
+
+def first_late(env, sw, costs, start, t_start, name):
+    """Log the first posted node word dispatched later than one cycle per specified beat cost after the start
+    marker, with the writes and tokens of the cycles before it."""
+    when = {(channel, seq): cycle for channel, seq, cycle in env.log}
+    for position in sw.model.command_positions:
+        header = sw.stream[position][0]
+        if position <= start or header & 0xFF != model.OP_NODE:
+            continue
+        posted = iter(sorted(event.seq for event in sw.model.events
+                             if event.position == position and event.kind == "mem" and not event.commit))
+        beat = position + 1
+        for target in model.node_targets(header)[:model.field(header, 8, 4)]:
+            for _ in range(target.count):
+                if not target.commit:
+                    seq = next(posted)
+                    expected = t_start + sum(costs[start + 2:beat + 1])
+                    actual = when.get(("mem", seq))
+                    if actual is not None and actual > expected:
+                        recent = [entry for entry in env.log if expected - 8 <= entry[2] <= actual]
+                        env.dut._log.info("%s: the word of beat %d (command at %d) went at cycle %d, %d cycles late; "
+                                          "writes and tokens before it: %s", name, beat, position, actual,
+                                          actual - expected, recent)
+                        return
+                beat += 1
 
 
 def report(env, result):
@@ -401,6 +432,7 @@ async def test_rate_backpressure(dut):
     """The same streams with random target backpressure, landing delays and host latencies: every write lands
     once, in order per target, and commits and completions follow the specification."""
     env = await start_env(dut, 43, cmd_size=10, cpl_size=3)
+    env.posted_may_pass_commits = True
     rng = random.Random(SEED + 43)
     for run, kind in enumerate(KINDS + ("fence", "mix", "mix", "mix")):
         knobs = env.knobs

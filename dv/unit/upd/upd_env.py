@@ -120,6 +120,9 @@ class UpdEnv:
         self.cons_wdata = 0
         self.pulses = set()
         self.auto_consume = True
+        # Channel order: a commit never goes ahead of an earlier posted write; with this set, a posted write may go
+        # ahead of earlier commits that are still held.
+        self.posted_may_pass_commits = False
         self.consume_delay = (0, 30)
         self.consume_at = None
 
@@ -741,7 +744,15 @@ class UpdEnv:
         queue = self.expect[channel]
         if not queue:
             raise CheckError(f"cycle {self.cycle}: unexpected {channel} write {seen}")
-        event = queue.popleft()
+        index = 0
+        if self.posted_may_pass_commits and seen.get("commit") == 0:
+            # a posted write may go ahead of held commits on a shared channel, never of earlier posted writes
+            while index < len(queue) and queue[index].commit:
+                index += 1
+            if index == len(queue):
+                raise CheckError(f"cycle {self.cycle}: unexpected posted {channel} write {seen}")
+        event = queue[index]
+        del queue[index]
         expected = {name: getattr(event, name) for name in seen}
         if expected != seen:
             raise CheckError(f"cycle {self.cycle}: {channel} write {seen}, expected {event}")
