@@ -434,7 +434,12 @@ async def test_rate_backpressure(dut):
     env = await start_env(dut, 43, cmd_size=10, cpl_size=3)
     env.posted_may_pass_commits = True
     rng = random.Random(SEED + 43)
+    # a diagnostic switch: the named kinds are left out to see the rest, and the test then fails as incomplete
+    skip = [kind for kind in os.environ.get("UPD_RATE_SKIP", "").split(",") if kind]
     for run, kind in enumerate(KINDS + ("fence", "mix", "mix", "mix")):
+        if kind in skip:
+            dut._log.warning("backpressure run %d (%s) left out by UPD_RATE_SKIP", run, kind)
+            continue
         knobs = env.knobs
         knobs.read_latency = rng.choice(((1, 4), (1, 40), (1, 500)))
         knobs.tok_ready = rng.choice((0.1, 0.5, 0.9))
@@ -468,3 +473,4 @@ async def test_rate_backpressure(dut):
     check(env.counts["member_landed"] == env.counts["member_posted"] and
           env.counts["acl_landed"] == env.counts["acl_posted"], "posted member or ACL writes not landed")
     check_counters(env)
+    check(not skip, f"runs of {skip} were left out")
