@@ -137,6 +137,11 @@ force after the write response of the oldest, the same number of cycles after it
 points at it while it waits. ``upd_rate_backpressure`` runs the same streams with random readiness, landing delays,
 host latencies and completion consumption, against the reference model.
 
+In these rows and the ``upd_pipe_*`` rows below, a posted write may go ahead of earlier commits that are still
+held on a write channel that both share, since the specification orders posted writes per RAM and commits by their
+tokens, and passes a node word on in the cycle its beat is decoded. A commit never goes ahead of an earlier posted
+write. The older om_upd rows keep one order per channel.
+
 The ``upd_pipe_*`` rows hold directed cases of commands back to back in the decoder.
 
 .. list-table::
@@ -177,6 +182,10 @@ The ``upd_pipe_*`` rows hold directed cases of commands back to back in the deco
    * - ``upd_pipe_fence_cut``
      - A ring reset in each of the 75 cycles from the arrival of a fence behind a record, through its token and
        its drain. The fence completes or has no completion, the ring reset finishes, and the next fence completes.
+   * - ``upd_pipe_four_commits_backpressure``
+     - Back-to-back node commands of four one-word commit targets (levels 0, 2, 4 and 6): 8, 9, 10 and 16 of them
+       while intake takes no token for 1,000 cycles, then 40 of them under each pairing of intake readiness (1,
+       0.5, 0.1) and memory write readiness (1, 0.5, 0.2). Every commit goes into force and the ring drains.
 
 ``top_scrub_posted_stream`` runs a memory level's scrub pass beside a steady posted stream to one tile at 75% load,
 with a planted single-bit error in that tile, and measures the first pass against the specification's bound with
