@@ -28,7 +28,8 @@ FLIP_SPACING = 128
 FLIP_QUIET = 96
 POSTED_KINDS = ("node", "member_posted", "acl_words", "rule_rows")
 
-KINDS = ("node", "node_commits", "record", "short_prefix", "vrf_default", "reassign", "flip", "group",
+KINDS = ("node", "node_commits", "node_one_commit", "node_two_commits", "node_four_commits", "node_commit_and_word",
+         "node_four_commits_and_words", "node_words_and_commit", "record", "short_prefix", "vrf_default", "reassign", "flip", "group",
          "member_posted", "member_commit", "acl_root", "acl_words", "acl_word_commit", "rule_rows",
          "rule_row_commit")
 
@@ -53,6 +54,7 @@ def all_ready(env):
     knobs.stage_delay = (0, 0)
     knobs.copy_delay = (0, 0)
     env.consume_delay = (0, 0)
+    env.posted_may_pass_commits = True
 
 
 def marker(number):
@@ -84,11 +86,23 @@ def flip(rng):
                                for _ in range(rng.randint(1, model.FLIP_MAX))])
 
 
+# node commands of one fixed shape each: (level, word count, commit flag) of their targets
+SHAPES = dict(node_one_commit=[(3, 1, 1)], node_two_commits=[(2, 1, 1), (5, 1, 1)],
+              node_four_commits=[(0, 1, 1), (2, 1, 1), (4, 1, 1), (6, 1, 1)],
+              node_commit_and_word=[(1, 1, 1), (6, 1, 0)],
+              node_four_commits_and_words=[(0, 1, 1), (2, 1, 1), (4, 1, 1), (6, 1, 1), (7, 8, 0)],
+              node_words_and_commit=[(5, 6, 0), (3, 1, 1)])
+
+
 def command_of(kind, rng):
     if kind == "node":
         return node_posted(rng)
     if kind == "node_commits":
         return node_with_commits(rng)
+    if kind in SHAPES:
+        targets = [(level, rng.randrange(GEOMETRY.tiles), rng.randrange(GEOMETRY.words - count), count, commit)
+                   for level, count, commit in SHAPES[kind]]
+        return model.node_command(targets, [random_beat(rng) for _ in range(sum(t[3] for t in targets))])
     if kind == "record":
         return model.record_command(rng.randrange(GEOMETRY.records), rng.getrandbits(192) & ~((1 << 33) - 1))
     if kind == "short_prefix":
@@ -251,8 +265,21 @@ async def measure_stream(env, name, commands, rng, hold=True):
     t_start = event_cycle(env, start_seq)
     t_end = event_cycle(env, end_seq)
     distance = end - start
+    first_late(env, sw, costs, start, t_start, name)
+    tokens = sorted({cycle for channel, _, cycle in env.log if channel == "tok" and t_start <= cycle <= t_end})
+    gaps = [later - earlier for earlier, later in zip(tokens, tokens[1:])]
+    channels = {}
+    for channel, _, cycle in env.log:
+        if channel not in ("tok", "cpl") and t_start <= cycle <= t_end:
+            channels.setdefault(channel, []).append(cycle)
+    for channel, cycles in sorted(channels.items()):
+        spacing = sorted(later - earlier for earlier, later in zip(cycles, cycles[1:]))
+        env.dut._log.info("%s: %s writes %d between the markers, spacing least %s median %s", name, channel,
+                          len(cycles), spacing[0] if spacing else None,
+                          spacing[len(spacing) // 2] if spacing else None)
     result = dict(name=name, beats=distance, cycles=t_end - t_start, fetched=fetched, release=release,
-                  expected=sum(costs[start + 2:end + 2]))
+                  expected=sum(costs[start + 2:end + 2]), tokens=len(tokens),
+                  token_gap=min(gaps) if gaps else None)
     if hold:
         index = sw.index_of(hold_position)
         moved = [cycle for cycle, cons in env.cons_trace if cycle > release and cons != index]
@@ -265,10 +292,37 @@ async def measure_stream(env, name, commands, rng, hold=True):
     return result
 
 
+def first_late(env, sw, costs, start, t_start, name):
+    """Log the first posted node word dispatched later than one cycle per specified beat cost after the start
+    marker, with the writes and tokens of the cycles before it."""
+    when = {(channel, seq): cycle for channel, seq, cycle in env.log}
+    for position in sw.model.command_positions:
+        header = sw.stream[position][0]
+        if position <= start or header & 0xFF != model.OP_NODE:
+            continue
+        posted = iter(sorted(event.seq for event in sw.model.events
+                             if event.position == position and event.kind == "mem" and not event.commit))
+        beat = position + 1
+        for target in model.node_targets(header)[:model.field(header, 8, 4)]:
+            for _ in range(target.count):
+                if not target.commit:
+                    seq = next(posted)
+                    expected = t_start + sum(costs[start + 2:beat + 1])
+                    actual = when.get(("mem", seq))
+                    if actual is not None and actual > expected:
+                        recent = [entry for entry in env.log if expected - 8 <= entry[2] <= actual]
+                        env.dut._log.info("%s: the word of beat %d (command at %d) went at cycle %d, %d cycles late; "
+                                          "writes and tokens before it: %s", name, beat, position, actual,
+                                          actual - expected, recent)
+                        return
+                beat += 1
+
+
 def report(env, result):
     line = (f"{result['name']}: {result['beats']} beats between the markers in {result['cycles']} cycles, "
             f"{result['expected']} specified ({result['beats'] / max(1, result['cycles']):.3f} beats per cycle), "
-            f"{result['fetched']} beats fetched before the release")
+            f"{result['fetched']} beats fetched before the release, {result['tokens']} tokens between the markers "
+            f"at least {result['token_gap']} cycles apart")
     if result.get("started") is not None:
         line += (f"; {result['from_hold']} cycles from the held fence's start to the last marker's dispatch for "
                  f"{result['hold_beats']} beats of {result['hold_expected']} specified cycles, fill "
@@ -378,8 +432,14 @@ async def test_rate_backpressure(dut):
     """The same streams with random target backpressure, landing delays and host latencies: every write lands
     once, in order per target, and commits and completions follow the specification."""
     env = await start_env(dut, 43, cmd_size=10, cpl_size=3)
+    env.posted_may_pass_commits = True
     rng = random.Random(SEED + 43)
+    # a diagnostic switch: the named kinds are left out to see the rest, and the test then fails as incomplete
+    skip = [kind for kind in os.environ.get("UPD_RATE_SKIP", "").split(",") if kind]
     for run, kind in enumerate(KINDS + ("fence", "mix", "mix", "mix")):
+        if kind in skip:
+            dut._log.warning("backpressure run %d (%s) left out by UPD_RATE_SKIP", run, kind)
+            continue
         knobs = env.knobs
         knobs.read_latency = rng.choice(((1, 4), (1, 40), (1, 500)))
         knobs.tok_ready = rng.choice((0.1, 0.5, 0.9))
@@ -413,3 +473,4 @@ async def test_rate_backpressure(dut):
     check(env.counts["member_landed"] == env.counts["member_posted"] and
           env.counts["acl_landed"] == env.counts["acl_posted"], "posted member or ACL writes not landed")
     check_counters(env)
+    check(not skip, f"runs of {skip} were left out")
