@@ -394,7 +394,8 @@ module om_upd_pipe_formal (
   localparam MASK_BITS = OM_TOK_MASK_BITS;
   localparam CLASSES = 31;
   localparam COUNTERS = 18;
-  localparam SHADOW = 16;
+  localparam SHADOW = 32;
+  localparam ENTRIES_MAX = 20;
 
   logic started = 1'b0;
   always_ff @(posedge clk) started <= 1'b1;
@@ -487,11 +488,11 @@ module om_upd_pipe_formal (
   // one shadow entry per push, its posted snapshot taken in the next cycle
   logic [MASK_BITS-1:0] shadow_mask[0:SHADOW-1];
   logic [7:0] shadow_snap[0:SHADOW-1][0:COUNTERS-1];
-  logic [4:0] shadow_wr;
-  logic [4:0] shadow_rd;
+  logic [5:0] shadow_wr;
+  logic [5:0] shadow_rd;
   logic snap_due;
-  logic [4:0] snap_slot;
-  logic [4:0] tok_entries;
+  logic [5:0] snap_slot;
+  logic [5:0] tok_entries;
   logic tok_whole;
   logic tok_landed;
   logic tok_fence_last;
@@ -525,11 +526,11 @@ module om_upd_pipe_formal (
       snap_slot <= shadow_wr;
       if (snap_due) begin
         for (level = 0; level < COUNTERS; level = level + 1)
-        shadow_snap[snap_slot[3:0]][level] <= posted_seen[level];
+        shadow_snap[snap_slot[4:0]][level] <= posted_seen[level];
       end
       if (seq_push) begin
-        shadow_mask[shadow_wr[3:0]] <= seq_push_mask;
-        shadow_wr <= shadow_wr + 5'd1;
+        shadow_mask[shadow_wr[4:0]] <= seq_push_mask;
+        shadow_wr <= shadow_wr + 6'd1;
       end
       if (tok_fire) shadow_rd <= shadow_rd + tok_entries;
     end
@@ -539,23 +540,23 @@ module om_upd_pipe_formal (
     tok_entries = '0;
     tok_union   = '0;
     tok_whole   = 1'b0;
-    for (k = 0; k < 8; k = k + 1) begin
-      if (!tok_whole && 5'(k) < shadow_wr - shadow_rd) begin
-        tok_union = tok_union | shadow_mask[4'(shadow_rd+5'(k))];
+    for (k = 0; k < ENTRIES_MAX; k = k + 1) begin
+      if (!tok_whole && 6'(k) < shadow_wr - shadow_rd) begin
+        tok_union = tok_union | shadow_mask[5'(shadow_rd+6'(k))];
         if (tok_union == upd_tok_mask) begin
           tok_whole   = 1'b1;
-          tok_entries = 5'(k + 1);
+          tok_entries = 6'(k + 1);
         end
       end
     end
     tok_landed = 1'b1;
     tok_fence_last = 1'b1;
-    for (k = 0; k < 8; k = k + 1) begin
-      if (5'(k) < tok_entries) begin
+    for (k = 0; k < ENTRIES_MAX; k = k + 1) begin
+      if (6'(k) < tok_entries) begin
         for (level = 0; level < COUNTERS; level = level + 1) begin
-          if (posted_landed[level] < shadow_snap[4'(shadow_rd+5'(k))][level]) tok_landed = 1'b0;
+          if (posted_landed[level] < shadow_snap[5'(shadow_rd+6'(k))][level]) tok_landed = 1'b0;
         end
-        if (shadow_mask[4'(shadow_rd+5'(k))][OM_TOK_FENCE_BIT] && 5'(k + 1) != tok_entries)
+        if (shadow_mask[5'(shadow_rd+6'(k))][OM_TOK_FENCE_BIT] && 6'(k + 1) != tok_entries)
           tok_fence_last = 1'b0;
       end
     end

@@ -37,7 +37,9 @@ module om_upd_seq (
   localparam QUEUE_DEPTH = 1 << QUEUE_BITS;
   localparam MASK_BITS = OM_TOK_MASK_BITS;
   localparam CHANNELS = 9;
-  localparam HAND_BITS = 6;
+  // A channel's commits can run ahead of the head entry by as many as its unit's commit queues
+  // hold (128 node words over eight levels), and behind it by the staging slots.
+  localparam HAND_BITS = 9;
   localparam ENTRY_BITS = MASK_BITS + 1 + HAND_BITS + SNAP_BITS;
 
   // The short-prefix and VRF-default entries share one commit queue in om_spt, which retires one

@@ -354,7 +354,7 @@ module om_upd_sva #(
   localparam ACL_COUNTER = OM_LEVELS + 1;
   localparam RULE_COUNTER = ACL_COUNTER + OM_LEVELS;
   localparam COUNTERS = RULE_COUNTER + 1;
-  localparam ENTRIES_MAX = 12;
+  localparam ENTRIES_MAX = 40;
 
   wire         mem_fire = mem_wr_valid && mem_wr_ready;
   wire         tok_fire = upd_tok_valid && upd_tok_ready;
