@@ -121,6 +121,7 @@ module om_upd_sva #(
     input logic         dec_d_valid,
     input logic         dec_d_last,
     input logic         dec_d_commit,
+    input logic [  2:0] dec_d_level,
     input logic [  7:0] dec_d_opcode,
     input logic [  1:0] dec_d_phase,
     input logic         dec_advance,
@@ -356,22 +357,39 @@ module om_upd_sva #(
   localparam COUNTERS = RULE_COUNTER + 1;
   localparam ENTRIES_MAX = 40;
 
-  wire         mem_fire = mem_wr_valid && mem_wr_ready;
-  wire         tok_fire = upd_tok_valid && upd_tok_ready;
-  wire         aw_fire = m_axi_awvalid && m_axi_awready;
-  wire         w_fire = m_axi_wvalid && m_axi_wready;
-  wire         flip_fire = dir_flip_wr_valid && dir_flip_wr_ready;
-  wire         grp_fire = ecmp_grp_wr_valid && ecmp_grp_wr_ready;
-  wire         mbr_fire = ecmp_mbr_wr_valid && ecmp_mbr_wr_ready;
-  wire         root_fire = acl_root_wr_valid && acl_root_wr_ready;
-  wire         word_fire = acl_word_wr_valid && acl_word_wr_ready;
-  wire         rule_fire = acl_rule_wr_valid && acl_rule_wr_ready;
+  wire                 mem_fire = mem_wr_valid && mem_wr_ready;
+  wire                 tok_fire = upd_tok_valid && upd_tok_ready;
+  wire                 aw_fire = m_axi_awvalid && m_axi_awready;
+  wire                 w_fire = m_axi_wvalid && m_axi_wready;
+  wire                 flip_fire = dir_flip_wr_valid && dir_flip_wr_ready;
+  wire                 grp_fire = ecmp_grp_wr_valid && ecmp_grp_wr_ready;
+  wire                 mbr_fire = ecmp_mbr_wr_valid && ecmp_mbr_wr_ready;
+  wire                 root_fire = acl_root_wr_valid && acl_root_wr_ready;
+  wire                 word_fire = acl_word_wr_valid && acl_word_wr_ready;
+  wire                 rule_fire = acl_rule_wr_valid && acl_rule_wr_ready;
 
-  // posted writes taken by their units and landed, per memory level, member table, ACL level and
-  // rule RAM, and the posted word held in each channel
-  logic [31:0] posted_taken                                       [0:COUNTERS-1];
-  logic [31:0] posted_landed                                      [0:COUNTERS-1];
-  logic [31:0] posted_seen                                        [0:COUNTERS-1];
+  // posted writes dispatched by the decoder, taken by their units and landed, per memory level,
+  // member table, ACL level and rule RAM
+  logic [        31:0] posted_sent                                        [0:COUNTERS-1];
+  logic [        31:0] posted_taken                                       [0:COUNTERS-1];
+  logic [        31:0] posted_landed                                      [0:COUNTERS-1];
+  logic [        31:0] posted_snap                                        [0:COUNTERS-1];
+  logic [COUNTERS-1:0] sent_now;
+  always_comb begin
+    sent_now = '0;
+    for (int level = 0; level < OM_LEVELS; level++) begin
+      sent_now[level] = dec_stage_post && dec_d_level == 3'(level);
+      sent_now[ACL_COUNTER+level] = dec_loads[6] && !dec_d_commit && dec_d_level == 3'(level);
+    end
+    sent_now[MEMBER_COUNTER] = dec_loads[4] && !dec_d_commit;
+    sent_now[RULE_COUNTER]   = dec_loads[7] && !dec_d_commit;
+    for (int level = 0; level < COUNTERS; level++)
+    posted_snap[level] = posted_sent[level] + 32'(sent_now[level]);
+  end
+
+  // the same snapshot from the ports alone, taken a cycle after the push: the words taken by then
+  // and the word held in each channel, as the proof of the update engine counts it
+  logic [31:0] posted_seen[0:COUNTERS-1];
   always_comb begin
     for (int level = 0; level < COUNTERS; level++) posted_seen[level] = posted_taken[level];
     for (int level = 0; level < OM_LEVELS; level++) begin
@@ -385,24 +403,26 @@ module om_upd_sva #(
     if (acl_rule_wr_valid && !acl_rule_wr_commit)
       posted_seen[RULE_COUNTER] = posted_taken[RULE_COUNTER] + 1;
   end
+  logic [31:0] seen_snap[0:SHADOW-1][0:COUNTERS-1];
+  logic snap_due;
+  logic [6:0] snap_slot;
 
   logic [MASK_BITS-1:0] shadow_mask[0:SHADOW-1];
   logic [6:0] tok_entries;
   logic tok_whole;
   logic tok_landed;
+  logic tok_seen_landed;
   logic tok_fence_last;
   logic [MASK_BITS-1:0] tok_union;
   logic [31:0] shadow_snap[0:SHADOW-1][0:COUNTERS-1];
   logic [6:0] shadow_wr;
   logic [6:0] shadow_rd;
-  logic snap_due;
-  logic [6:0] snap_slot;
 
-  // A word dispatched in the cycle of the push is in its channel one cycle later, so the snapshot
-  // of the posted writes before an entry is taken then.
+  // An entry waits for every posted word dispatched up to its own cycle, that cycle's included.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int level = 0; level < COUNTERS; level++) begin
+        posted_sent[level]   <= '0;
         posted_taken[level]  <= '0;
         posted_landed[level] <= '0;
       end
@@ -411,6 +431,14 @@ module om_upd_sva #(
       snap_due  <= 1'b0;
       snap_slot <= '0;
     end else begin
+      snap_due  <= seq_push;
+      snap_slot <= shadow_wr;
+      if (snap_due) begin
+        for (int level = 0; level < COUNTERS; level++) begin
+          seen_snap[snap_slot[5:0]][level] <= posted_seen[level];
+        end
+      end
+      for (int level = 0; level < COUNTERS; level++) posted_sent[level] <= posted_snap[level];
       for (int level = 0; level < OM_LEVELS; level++) begin
         if (mem_fire && !mem_wr_commit && mem_wr_level == 3'(level))
           posted_taken[level] <= posted_taken[level] + 1;
@@ -428,14 +456,11 @@ module om_upd_sva #(
           posted_landed[ACL_COUNTER+level] <= posted_landed[ACL_COUNTER+level] + 1;
       end
 
-      snap_due  <= seq_push;
-      snap_slot <= shadow_wr;
-      if (snap_due) begin
-        for (int level = 0; level < COUNTERS; level++)
-        shadow_snap[snap_slot[5:0]][level] <= posted_seen[level];
-      end
       if (seq_push) begin
         shadow_mask[shadow_wr[5:0]] <= seq_push_mask;
+        for (int level = 0; level < COUNTERS; level++) begin
+          shadow_snap[shadow_wr[5:0]][level] <= posted_snap[level];
+        end
         shadow_wr <= shadow_wr + 7'd1;
       end
       if (tok_fire) shadow_rd <= shadow_rd + tok_entries;
@@ -457,11 +482,13 @@ module om_upd_sva #(
       end
     end
     tok_landed = 1'b1;
+    tok_seen_landed = 1'b1;
     tok_fence_last = 1'b1;
     for (int k = 0; k < ENTRIES_MAX; k++) begin
       if (7'(k) < tok_entries) begin
         for (int level = 0; level < COUNTERS; level++) begin
           if (posted_landed[level] < shadow_snap[6'(shadow_rd+7'(k))][level]) tok_landed = 1'b0;
+          if (posted_landed[level] < seen_snap[6'(shadow_rd+7'(k))][level]) tok_seen_landed = 1'b0;
         end
         if (shadow_mask[6'(shadow_rd+7'(k))][OM_TOK_FENCE_BIT] && 7'(k + 1) != tok_entries)
           tok_fence_last = 1'b0;
@@ -472,7 +499,20 @@ module om_upd_sva #(
   a_tok_order :
   assert property (tok_fire |-> tok_whole);
   a_tok_after_posted :
-  assert property (tok_fire |-> tok_landed && !(snap_due && snap_slot - shadow_rd < tok_entries));
+  assert property (tok_fire |-> tok_landed);
+  a_tok_after_seen :
+  assert property (tok_fire |-> tok_seen_landed && !(snap_due && snap_slot - shadow_rd < tok_entries));
+  logic posted_counts_ok;
+  always_comb begin
+    posted_counts_ok = 1'b1;
+    for (int level = 0; level < COUNTERS; level++) begin
+      if (posted_landed[level] > posted_taken[level] || posted_taken[level] > posted_sent[level])
+        posted_counts_ok = 1'b0;
+    end
+  end
+  // a unit takes only posted words the decoder dispatched, and lands only those it took
+  a_posted_counts :
+  assert property (posted_counts_ok);
   a_tok_fence_last :
   assert property (tok_fire |-> tok_fence_last);
   a_shadow_room :
@@ -886,6 +926,7 @@ bind om_upd om_upd_sva #(
     .dec_d_valid(u_dec.d_valid),
     .dec_d_last(u_dec.d_last),
     .dec_d_commit(u_dec.d_commit),
+    .dec_d_level(u_dec.d_level),
     .dec_d_opcode(u_dec.d_opcode),
     .dec_d_phase(u_dec.d_phase),
     .dec_advance(u_dec.advance),
