@@ -1,3 +1,8 @@
+[tasks]
+ports
+commits
+decode
+
 [options]
 mode bmc
 depth 24
@@ -6,7 +11,9 @@ depth 24
 smtbmc bitwuzla
 
 [script]
-read_slang -DFORMAL -I include -f upd.f om_upd_formal.sv --top om_upd_formal
+ports: read_slang -DFORMAL -I include -f upd.f om_upd_formal.sv --top om_upd_formal
+commits: read_slang -DFORMAL -DOM_UPD_PIPE -DOM_UPD_PIPE_COMMITS -I include -f upd.f om_upd_formal.sv --top om_upd_formal
+decode: read_slang -DFORMAL -DOM_UPD_PIPE -DOM_UPD_PIPE_DECODE -I include -f upd.f om_upd_formal.sv --top om_upd_formal
 prep -top om_upd_formal
 
 [files]
