@@ -1,3 +1,8 @@
+[tasks]
+ports
+commits
+decode
+
 [options]
 mode bmc
 depth 24
@@ -6,7 +11,9 @@ depth 24
 smtbmc bitwuzla
 
 [script]
-read_slang -DFORMAL -I include -f upd.f om_upd_formal.sv --top om_upd_formal
+ports: read_slang -DFORMAL -I include -f upd.f om_upd_formal.sv --top om_upd_formal
+commits: read_slang -DFORMAL -DOM_UPD_PIPE -DOM_UPD_PIPE_COMMITS -I include -f upd.f om_upd_formal.sv --top om_upd_formal
+decode: read_slang -DFORMAL -DOM_UPD_PIPE -DOM_UPD_PIPE_DECODE -I include -f upd.f om_upd_formal.sv --top om_upd_formal
 prep -top om_upd_formal
 
 [files]
@@ -19,6 +26,10 @@ om_upd_fetch.v rtl/upd/om_upd_fetch.v
 om_upd_acl.v rtl/upd/om_upd_acl.v
 om_upd_dec.v rtl/upd/om_upd_dec.v
 om_upd_check.v rtl/upd/om_upd_check.v
+om_upd_track.v rtl/upd/om_upd_track.v
+om_upd_stage.v rtl/upd/om_upd_stage.v
+om_upd_chan.v rtl/upd/om_upd_chan.v
+om_upd_flip.v rtl/upd/om_upd_flip.v
 om_upd_seq.v rtl/upd/om_upd_seq.v
 om_upd_cpl.v rtl/upd/om_upd_cpl.v
 om_upd_ctl.v rtl/upd/om_upd_ctl.v
@@ -34,6 +45,10 @@ om_fifo_ram.v
 om_ram_dp.v
 om_ram_dp_bank.v
 om_upd_check.v
+om_upd_track.v
+om_upd_stage.v
+om_upd_chan.v
+om_upd_flip.v
 om_upd_fetch.v
 om_upd_acl.v
 om_upd_dec.v
