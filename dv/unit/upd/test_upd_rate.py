@@ -20,6 +20,10 @@ DECODER_FILL = int(os.environ.get("UPD_DECODER_FILL", "-1"))
 # drain (53 cycles after its token) and its completion write with every target ready.
 FENCE_WINDOW = 128
 
+# Channels on which a posted write may go ahead of held commits: the specification orders node words and commit
+# targets on their way to the memory (section Command rate), but not member words, ACL words or rule rows.
+PASSING_CHANNELS = {"mbr", "aclw", "rule"}
+
 # a flip's bank is free again after its entries, its toggle and its copy-back
 FLIP_SPACING = 128
 # Beats after a flip that carry no commit and no fence in the mixed stream. The flip's toggle joins a group only
@@ -54,7 +58,7 @@ def all_ready(env):
     knobs.stage_delay = (0, 0)
     knobs.copy_delay = (0, 0)
     env.consume_delay = (0, 0)
-    env.posted_may_pass_commits = True
+    env.posted_may_pass_commits = PASSING_CHANNELS
 
 
 def marker(number):
@@ -243,6 +247,12 @@ async def measure_stream(env, name, commands, rng, hold=True):
     for command in commands:
         await sw.post(command, doorbell=False)
         costs += beat_costs(command)
+    # Node words behind a command with k commit targets may reach the memory up to k - 1 cycles after their beats
+    # (section Command rate), so beats without node words let the memory catch up before the last marker.
+    for number in range(2):
+        pad = model.acl_words_command(0, number, [0xACE0 + number])
+        await sw.post(pad, doorbell=False)
+        costs += beat_costs(pad)
     end = await sw.post(marker(2), doorbell=False)
     costs += beat_costs(marker(2))
     beats_before = len(env.r_beats)
@@ -432,7 +442,7 @@ async def test_rate_backpressure(dut):
     """The same streams with random target backpressure, landing delays and host latencies: every write lands
     once, in order per target, and commits and completions follow the specification."""
     env = await start_env(dut, 43, cmd_size=10, cpl_size=3)
-    env.posted_may_pass_commits = True
+    env.posted_may_pass_commits = PASSING_CHANNELS
     rng = random.Random(SEED + 43)
     # a diagnostic switch: the named kinds are left out to see the rest, and the test then fails as incomplete
     skip = [kind for kind in os.environ.get("UPD_RATE_SKIP", "").split(",") if kind]

@@ -120,9 +120,9 @@ class UpdEnv:
         self.cons_wdata = 0
         self.pulses = set()
         self.auto_consume = True
-        # Channel order: a commit never goes ahead of an earlier posted write; with this set, a posted write may go
-        # ahead of earlier commits that are still held.
-        self.posted_may_pass_commits = False
+        # Channel order: a commit never goes ahead of an earlier posted write; on the channels named here, a posted
+        # write may go ahead of earlier commits that are still held.
+        self.posted_may_pass_commits = set()
         self.consume_delay = (0, 30)
         self.consume_at = None
 
@@ -745,7 +745,7 @@ class UpdEnv:
         if not queue:
             raise CheckError(f"cycle {self.cycle}: unexpected {channel} write {seen}")
         index = 0
-        if self.posted_may_pass_commits and seen.get("commit") == 0:
+        if channel in self.posted_may_pass_commits and seen.get("commit") == 0:
             # a posted write may go ahead of held commits on a shared channel, never of earlier posted writes
             while index < len(queue) and queue[index].commit:
                 index += 1
