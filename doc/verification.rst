@@ -130,17 +130,19 @@ runs three random mixes of all kinds with at most four fences in any 128 beats, 
 posted writes in the 96 beats after a flip, since commits behind a flip's toggle wait to join a group. A one-word
 posted node write before and after the stream marks it, and the cycles between the two writes must equal the
 cycles that the interface specification gives the beats between them (section Command rate): one per beat, and *k*
-for a payload beat of *k* member words. The specification states no fill for the decoder, so the cycles from the
+for a payload beat of *k* member words. Two one-word ACL writes go before the last marker, so that node words held
+behind commit targets on their way to the memory have caught up when it is written. The specification states no fill for the decoder, so the cycles from the
 held fence's start to the last marker, beyond the beats' own, are reported and not checked. ``upd_rate_fences``
 runs 24 back-to-back fences and checks only the stated wait: a fence that finds four completions pending goes into
 force after the write response of the oldest, the same number of cycles after it every time, and ``CMD_CONS``
 points at it while it waits. ``upd_rate_backpressure`` runs the same streams with random readiness, landing delays,
 host latencies and completion consumption, against the reference model.
 
-In these rows and the ``upd_pipe_*`` rows below, a posted write may go ahead of earlier commits that are still
-held on a write channel that both share, since the specification orders posted writes per RAM and commits by their
-tokens, and passes a node word on in the cycle its beat is decoded. A commit never goes ahead of an earlier posted
-write. The older om_upd rows keep one order per channel.
+In these rows and the ``upd_pipe_*`` rows below, a posted member word, ACL word or rule row may go ahead of earlier
+commits that are still held on the write channel that both share, since the specification orders posted writes per
+RAM and commits by their tokens. A commit never goes ahead of an earlier posted write, and node words and commit
+targets reach the memory in the order that the specification gives. The older om_upd rows keep one order per
+channel.
 
 The ``upd_pipe_*`` rows hold directed cases of commands back to back in the decoder.
 
