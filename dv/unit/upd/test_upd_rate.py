@@ -6,7 +6,7 @@ import random
 import cocotb
 
 import upd_model as model
-from test_upd import (GEOMETRY, SEED, check, check_counters, random_acl_words, random_beat, random_command,
+from test_upd import (GEOMETRY, SEED, check, check_counters, random_acl_words, random_beat,
                       random_group, random_member, random_root, random_rules, start_env)
 from upd_env import Software
 
@@ -33,8 +33,8 @@ FLIP_QUIET = 96
 POSTED_KINDS = ("node", "member_posted", "acl_words", "rule_rows")
 
 KINDS = ("node", "node_commits", "node_one_commit", "node_two_commits", "node_four_commits", "node_commit_and_word",
-         "node_four_commits_and_words", "node_words_and_commit", "record", "short_prefix", "vrf_default", "reassign", "flip", "group",
-         "member_posted", "member_commit", "acl_root", "acl_words", "acl_word_commit", "rule_rows",
+         "node_four_commits_and_words", "node_words_and_commit", "record", "short_prefix", "vrf_default", "reassign",
+         "flip", "group", "member_posted", "member_commit", "acl_root", "acl_words", "acl_word_commit", "rule_rows",
          "rule_row_commit")
 
 
