@@ -136,7 +136,8 @@ held fence's start to the last marker, beyond the beats' own, are reported and n
 runs 24 back-to-back fences and checks only the stated wait: a fence that finds four completions pending goes into
 force after the write response of the oldest, the same number of cycles after it every time, and ``CMD_CONS``
 points at it while it waits. ``upd_rate_backpressure`` runs the same streams with random readiness, landing delays,
-host latencies and completion consumption, against the reference model.
+host latencies and completion consumption, against the reference model. The environment variable ``UPD_RATE_SKIP`` (a
+comma-separated list of kinds) leaves kinds out of that row for diagnosis, and the row then fails as incomplete.
 
 In these rows and the ``upd_pipe_*`` rows below, a posted member word, ACL word or rule row may go ahead of earlier
 commits that are still held on the write channel that both share, since the specification orders posted writes per
