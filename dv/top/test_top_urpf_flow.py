@@ -624,6 +624,8 @@ async def hard_reset_between_halves(dut):
     top.sink.stall_chance = 0.0
     inside = [route for route in routes if route.length > 0]
     picks = [inside[rng.randrange(len(inside))] for _ in range(4)]
+    same_family = [route for route in inside if route.family == picks[0].family]
+    picks[1] = same_family[rng.randrange(len(same_family))]
     first = Lookup(*keys_in(picks[0], rng, 1)[0], source=keys_in(picks[1], rng, 1)[0][2], allow_default=True)
     after_first = [Lookup(*keys_in(picks[2], rng, 1)[0]),
                    Lookup(*keys_in(picks[3], rng, 1)[0], source=picks[3].prefix, allow_default=False)]
