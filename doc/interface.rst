@@ -1581,7 +1581,9 @@ Requests that meet
 Completions
 ~~~~~~~~~~~
 
-The completion ring holds 2^CPL_SIZE records of 32 bytes at ``CPL_BASE``. The block writes a record at index
+The completion ring holds 2^CPL_SIZE records of 32 bytes at ``CPL_BASE``. It must not overlap the command ring,
+because the block writes its records without regard to command beats not yet fetched. Both bases are 0 after reset,
+so software sets one of them before it sets ``CTRL.RING_EN``. The block writes a record at index
 ``CPL_PROD`` and then advances it; software advances ``CPL_CONS`` as it consumes. The ring is full when
 ``CPL_PROD`` + 1 equals ``CPL_CONS`` modulo the size, and the block then waits before writing. The phase bit is 1 in
 records written in the first pass through the ring and is inverted in each later pass. Only the records below

@@ -382,6 +382,12 @@ class Ring:
             self.bench.fail(f"host memory write at {address:#x} outside the completion ring")
         slot = (address - self.cpl_base) // RECORD_BYTES
         bench = self.bench
+        # rings that share host memory: a record over a beat not yet fetched corrupts that command
+        if self.cmd_base <= address < self.cmd_base + BEAT_BYTES * self.cmd_beats:
+            found = self.slots.get((address - self.cmd_base) // BEAT_BYTES)
+            if found is not None and found[1] not in found[0].fetched:
+                bench.fail(f"completion slot {slot} written over beat {found[1]} of {found[0].describe()} before it "
+                           "was fetched: the completion ring overlaps the command ring")
         record = Completion(value, edge, slot)
         if self.host.write_errors.get(address):
             # an error response keeps the completion pending, and a restart writes it again to the same slot

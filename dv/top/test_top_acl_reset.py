@@ -15,13 +15,17 @@ from tb.tables import IPV4, IPV6, Fib, route
 
 from acl_helpers import TCP, bring_up, keys_for, lookups, run, small_routes, v4, vrfs_of
 
+# the completion ring after the reset, one page above the command ring at its reset base
+COMPLETION_BASE = 0x1000
+
 
 @cocotb.test()
 async def reset_in_classified_traffic(dut):
     """Classified keys at full rate and ACL changes under way when rst_n falls. During the sweep ACL_CTRL is set
     and ACL commands are posted; a classified key waits from the first cycle after the reset. It transfers once
     the sweep is done and answers no match, since every root entry is empty after the sweep; the commands posted
-    during the sweep then load ACLs that later keys answer from."""
+    during the sweep then load ACLs that later keys answer from. Both ring bases reset to 0, so the completion ring
+    is moved off the command ring during the sweep, before any completion can be written."""
     top = Top(dut, "reset_in_classified_traffic", 441)
     bench = top.bench
     rng = top.rng
@@ -68,7 +72,7 @@ async def reset_in_classified_traffic(dut):
     await bench.cycles(1)
     ring.table_reset(empty)
     top.acl_cleared(empty)
-    ring.restart_software(0, 4, 0, 2)
+    ring.restart_software(0, 4, COMPLETION_BASE, 2)
     top.keys.source = None
     top.keys.queue.clear()
     first = [AclLookup(0, IPV4, v4("10.1.2.3"), number=1, acl_source=v4("198.51.100.7"), protocol=TCP,
@@ -80,6 +84,7 @@ async def reset_in_classified_traffic(dut):
     released = bench.reset_edge
     # ACL_CTRL in the first cycle the register port takes a write, while the sweep runs
     enable = top.csr.start_write(defs.OM_REG_ACL_CTRL, 1 << defs.OM_ACL_CTRL_ENABLE)
+    completion_base = top.csr.start_write(defs.OM_REG_CPL_BASE_LO, COMPLETION_BASE)
     lookup_enable = top.csr.start_write(defs.OM_REG_CTRL, LOOKUP_EN | RING_EN)
     top.ctrl = LOOKUP_EN | RING_EN
     loaded_acls = {(1, IPV4): generate_acl("fw", IPV4, 20, top.seed + 2)}
@@ -89,7 +94,7 @@ async def reset_in_classified_traffic(dut):
     while not (await top.status()) >> defs.OM_STATUS_INIT_DONE & 1:
         if bench.edge - released > 9000:
             bench.fail("STATUS.INIT_DONE still 0 9000 cycles after reset")
-    bench.check(enable.done and enable.response == 0 and lookup_enable.done and lookup_enable.response == 0,
+    bench.check(all(access.done and access.response == 0 for access in (enable, completion_base, lookup_enable)),
                 "a register write during the sweep was not answered OKAY")
     await posting
     await run(top, [], "after the reset")
