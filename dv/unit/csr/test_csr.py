@@ -67,6 +67,7 @@ class CsrBench:
         self.count_source = None
         self.pass_source = None
         self.slow_responses = True
+        self.read_cycle = None
 
     # one clock cycle
     async def tick(self):
@@ -238,6 +239,7 @@ class CsrBench:
             sample = await self.tick()
             if sample["arready"]:
                 dut.s_axil_arvalid.value = 0
+                self.read_cycle = self.cycle - 1
                 break
         else:
             raise AssertionError(f"read of {offset:#05x} not accepted in {TIMEOUT} cycles")
@@ -756,6 +758,55 @@ async def counters(dut):
     bench.count_source = None
     bench.model.counters[0] &= (1 << 64) - 1
     await bench.read_counter(0)
+
+
+async def read_pair_near_carry(bench, index, carried, delay):
+    """Set every counter to the top of its low half, report one event of each counter in carried in one cycle,
+    and read counter index as LO then HI, LO accepted delay cycles after the event. Returns the value that
+    counter index was set to and the 64-bit value of the pair."""
+    rng = bench.rng
+    for counter in range(regs.COUNTERS):
+        value = rng.getrandbits(32) << 32 | 0xFFFFFFFF
+        bench.set_counter(counter, value)
+        bench.model.counters[counter] = value
+    start_value = bench.model.counters[index]
+
+    # one event of each carried counter, all in the next cycle
+    strobes = iter([sum(1 << counter for counter in carried if COUNT_MASK >> counter & 1)])
+    passes = iter([1 if regs.CNT_SCRUB_PASSES in carried else 0])
+    bench.count_source = lambda: next(strobes, 0)
+    bench.pass_source = lambda: next(passes, 0)
+    kinds = ((regs.CNT_CORRECTED, regs.KIND_CORRECTED), (regs.CNT_UNCORRECTABLE, regs.KIND_UNCORRECTABLE))
+    bench.next_events = {"errors": [error_event(rng, ram, kind) for ram, (counter, kind) in enumerate(kinds)
+                                    if counter in carried]}
+    event_cycle = bench.cycle
+
+    await bench.idle(delay)
+    low, _ = await bench.read(regs.COUNTER_BASE + 8 * index)
+    assert bench.read_cycle == event_cycle + delay, \
+        f"LO of counter {index} accepted {bench.read_cycle - event_cycle} cycles after the event, not {delay}"
+    high, _ = await bench.read(regs.COUNTER_BASE + 8 * index + 4)
+    bench.count_source = None
+    bench.pass_source = None
+    await bench.idle(3)
+    return start_value, high << 32 | low
+
+
+@cocotb.test()
+async def counter_pairs_at_carry(dut):
+    """LO accepted in each cycle around a carry out of its low half, for every counter: the pair is the value
+    from two cycles after the event, whether the counter itself or every other counter carries."""
+    bench = await start(dut, 20)
+    await bench.idle(2)
+    for index in range(regs.COUNTERS):
+        others = set(range(regs.COUNTERS)) - {index}
+        for delay in range(5):
+            for carried, step in (({index}, 1), (others, 0)):
+                start_value, pair = await read_pair_near_carry(bench, index, carried, delay)
+                expected = start_value + step if delay >= 2 else start_value
+                assert pair == expected, \
+                    f"counter {index}, LO read {delay} cycles after the event of counters {sorted(carried)}: " \
+                    f"{pair:#018x}, expected {expected:#018x}"
 
 
 @cocotb.test()
