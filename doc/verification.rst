@@ -377,10 +377,11 @@ waived, each with its reason in the status column. A waiver that rests on an equ
 A row whose status begins with ``equivalent`` is proved equivalent by its own eqy proof and is not a waiver. It
 must survive, and its proof must be present and pass on every run, or the target fails.
 
-In the current table 67 rows are drawn and four are hand-placed for the posted-write and fence-drain tests. Of the
+In the current table 65 rows are drawn and three are hand-placed for the posted-write and fence-drain tests. Of the
 drawn rows, 10 lie over om_ecmp and the lines that ECMP changed in om_res, om_upd and om_csr, 12 over the lines that
 uRPF, the scrub age and om_csr's counter read map changed, and 18 over om_acl and the lines that the ACL work changed
-in om_upd, om_csr, om_res, om_kin and om_top. Fifteen rows have left the table because their lines were rewritten.
+in om_upd, om_csr, om_res, om_kin and om_top. Eighteen rows have left the table because their lines were rewritten,
+among them H01, whose line in the update engine's sequencer took a further term when the decoder became a pipeline.
 No row is waived. M07, M36 and M68 are proved equivalent, and ``make mutants`` runs their proofs on every run.
 
 Two rows of the first draw over the ACL work, M68 and M70, are not the rows that ``dv/mutants/draw.py`` gives for
@@ -388,9 +389,11 @@ that draw, so the draw was made again over om_acl and every line that the ACL wo
 were added to the table before any of them ran. The changed lines of om_mem are two data lines, which a draw of half
 control rows cannot take, and those of om_dir, om_spt and om_ecmp are port declarations, so these units drew no row.
 
-The last run of the ACL rows, M62 to M64 and the three proofs (``dv/mutants/run.py`` with these rows, as ``make
-mutants`` runs them) killed all 20 and proved M07, M36 and M68 equivalent, each of which survived its test. A full
-``make mutants`` over every row was not run with it.
+The last full ``make mutants`` killed 65 rows and proved M07, M36 and M68 equivalent, each of which
+survived its test. It found the lines of M23, M59 and H01 gone, and these rows then left the table. M50, which takes
+a counter's pending carry from the other counter group, had survived the run before. The counter tests read LO at
+random times, and only by chance in the one cycle in which a carry is still on its way to the high half, so the
+``csr_unit`` row now also reads every counter's LO in each cycle around a carry.
 
 Proofs
 ------
