@@ -45,16 +45,24 @@ of the two. The target fails when the slack by the estimate is negative or nothi
      - Measured
    * - Worst setup slack by ideal clocks, before buffering
      - not negative
-     - +141 ps
+     - −250 ps
    * - Worst setup slack by the layout estimate
      - not negative
-     - +129 ps
+     - +22 ps
    * - Cells
      - no target
-     - 1,069,927
+     - 1,404,878
 
-The worst paths, and how they moved between syntheses, are listed among the known issues. The full geometry has not
-been through place and route.
+The figures are from ``make synth`` on the RTL with the pipelined update decoder of release 1.3, which took 3 minutes
+on 4 threads. By ideal clocks the worst path starts at the scrub hold flag of om_acl's rule table
+(``table_scrub_held_q``) and ends at the row-select registers of rule bank 13's read muxes. It passes an inverter
+with a fan-out of 455 and the bank's unbuffered write decision (about 1,020 ps) in 13 cells. The next worst paths
+(−90 ps) run from ``stage_valid_q`` of om_csr's error log into its log entries. By the estimate the worst path runs
+from the same ``stage_valid_q`` to the lost-entry count of the error log (+22 ps), and the next from om_csr's scrub
+register into the posted queue of memory level 4 (+29 ps). om_acl's RTL is the same as in the synthesis before
+release 1.3, which gave −69 ps and +28 ps, so the move comes from synthesis alone. The worst paths, and how they
+moved between syntheses, are listed among the known issues. The full geometry has not been through place and
+route.
 
 Place and route
 ---------------
@@ -62,7 +70,7 @@ Place and route
 ``make pnr`` takes the place-and-route geometry of ``om_top`` (two 256-word tiles per level, RAM wrappers on the
 ASAP7 fakeram and fakeregfile macros) through synthesis and the stock OpenROAD flow at 400 MHz. It is timed at the
 slow (WC) and fast (BC) corners with separate minimum and maximum delays on every port. After synthesis this build
-has 1,118,312 cells, so it is laid out unit by unit from one configuration (``syn/pnr/config.mk``) and the constraints
+has 1,141,480 cells, so it is laid out unit by unit from one configuration (``syn/pnr/config.mk``) and the constraints
 of ``syn/om_top.sdc``. The units are om_kin, om_dir, om_spt, om_eng (one of four engines), om_mem_level (one of
 eight levels), om_res, om_ecmp, om_upd and om_csr. The glue of ``om_top``, and of ``om_mem`` around its levels, is
 not laid out. ``make pnr-UNIT`` runs one unit, and ``make pnr`` runs every unit and then ``make pnr-gate``
@@ -162,17 +170,19 @@ proved equal to its RTL by the equivalence check.
      - 0
      - 0 of 19,242 nets, 0
    * - om_upd
-     - 40,896 (10)
-     - 8,291
-     - 48%
-     - +652 ps
-     - +27.4 ps
+     - 69,145 (20)
+     - 14,823
+     - 47%
+     - +721 ps
+     - +29.8 ps
      - 0
-     - 0 of 42,143 nets, 0
+     - 0 of 71,070 nets, 0
 
-om_kin, om_res, om_ecmp, om_csr and om_upd were laid out again on the RTL of release 1.2. The om_upd row is of the release 1.2 command
-decoder. The pipelined decoder of release 1.3, with its staging slots, decode stage and a beat FIFO of twice the
-depth, has not been through synthesis or layout yet, so no figure of it is given. The figures of om_dir,
+om_kin, om_res, om_ecmp and om_csr were laid out again on the RTL of release 1.2. The om_upd row is of the pipelined
+decoder of release 1.3, with its staging slots and a fetch FIFO of 512 beats, laid out by ``make pnr-om_upd``. Its
+FIFO doubles the register file macros to 20 fakeregfile_128x64. Synthesis took 4 s, place and route 90 s on 4
+threads, the two routing checks 5 s and the equivalence proof 9 s. Its worst setup path at WC runs from the input
+port ``mem_map_wr_ready`` to the decoder's tracked word (``word_q``). The figures of om_dir,
 om_spt, om_eng and om_mem_level are from release 1.1, whose RTL of those units release 1.2 does not change. In the
 runs of release 1.2, place and route took 1 to 2.6 minutes a unit on 4 threads, on a machine shared with other work,
 the two routing checks 3 to 8 s and an equivalence proof 1 to 16 s. In earlier runs of om_dir, om_spt, om_eng and
@@ -215,12 +225,14 @@ rounds) is part of ``make test``, on the RTL at the same geometry (``top_netlist
      - Figures
    * - Synthesis of ``om_top``
      - done
-     - 1,118,312 cells, 277 s
+     - 1,141,480 cells, 108 s on 4 threads
    * - Reset test
      - pass
-     - every control output known in reset and after it
+     - every control output known in reset and after it, 4 s
    * - Table test
      - pass
-     - 18,737 answers checked (12,486 keys, about half of them with uRPF, 3,542 results resolved through ECMP
-       groups and 302 empty-group results) and 9,985 ACL answers (5,219 matches, 4,766 no match, 2,501 keys not
-       classified) over 25,117 cycles, 212 s with its model build
+     - 18,460 answers checked (12,313 keys, 6,147 of them with uRPF, 3,542 results resolved through ECMP
+       groups and 316 empty-group results) and 9,798 ACL answers (5,344 matches, 4,454 no match, 2,515 keys not
+       classified) over 24,641 cycles, 82 s with its model build on 3 jobs
+
+The figures are from ``make pnr-gate`` on the RTL with the pipelined update decoder of release 1.3.
