@@ -1,7 +1,7 @@
 Omegna-LPM known issues
 =======================
 
-Tests that fail on the current RTL are listed in ``dv/known_issues.txt`` (four rate rows, see below). Features not
+Tests that fail on the current RTL are listed in ``dv/known_issues.txt`` (two rate rows, see below). Features not
 yet built, targets not yet measured, and weaknesses found:
 
 - ``.ci/run`` misses its time targets. Held to two cores (``taskset -c 0,1``) on a clean clone with an empty home
@@ -82,29 +82,16 @@ yet built, targets not yet measured, and weaknesses found:
   syntheses +47 to +236 ps in om_mem and om_leaf. After two rounds of cuts in release 1.0 (om_csr's counters, error
   log pop and overflow count, then its LOG_OVERFLOW cause and om_res's choice of the best engine) paths within a
   tenth of the period are listed rather than cut again. The full geometry has not been placed and routed.
-- The node-word rate has little room beside a member stream, and the block's command handling, not its free
-  write slots, sets it. The rate rows now keep the ring fed (up to nine batches in flight, no cycle of the measured
-  window without an unread command), and their node-word figures barely moved (before classification and the ACL
-  stream were added, ``top_urpf_rate75`` 0.260 against the target of 0.25, the others 0.27 to 0.51). The update
-  engine takes about a cycle per beat plus about 2 cycles
-  per command, about 4 more for a command with one commit, 7 more with four, and about 19 per fence, the same at
-  0% and 75% key load, which predicts the measured batch times; many small node commands therefore hold the rows
-  near 0.26 to 0.29. Member and group commands cost command time, not write slots: a trial outside the suite with
-  four member changes per batch gave 0.238 node words per cycle, below the target. The rate rows run the member
-  stream chosen before any run (two member changes per batch of route updates, eight in ``top_rate75``).
-- Four of the five rate rows miss the node-word target now that every key is classified and one ACL change goes
-  into every batch of their update streams (verification document, section Rate tests). ``top_rate75_incremental``
-  gives 0.200 node words per cycle, ``top_rate75_leaf_commits`` 0.184, ``top_urpf_rate75`` 0.204 and
-  ``top_urpf_rate75_random`` 0.196, where the same rows without classification and the ACL stream gave 0.260 to
-  0.301 on the same RTL. ``top_rate75`` keeps 0.509, and no row stalled its key port. In the four rows the ACL stream
-  offers 0.11 to 0.13 rule rows per cycle (a rule row is 1.5 beats of a command) and about 0.011 ACL words per cycle.
-  The update engine's command handling, not the free cycles of the ACL RAMs, takes the difference. Two trials of
-  ``top_rate75_incremental`` outside the suite gave 0.216 node words per cycle with the same ACL stream and no key
-  classified, so that no lookup read an ACL RAM, and 0.274 with every key classified and no ACL stream. By the cost
-  per beat and per command in the item above, the ACL stream's commands take roughly a fifth of the update engine's
-  cycles, about the drop measured. The ACL stream was chosen before any run and was not made lighter to meet the
-  target.
-  The four rows are listed in ``dv/known_issues.txt``.
+- The two rate rows with a slow host miss the node-word target, bound by the ring fetch. With host reads taking 400
+  to 500 cycles, sixteen read bursts in flight bring 0.522 beats per cycle, and the command ring held an unread beat in
+  every cycle of the window. The leaf-commit stream with its ACL changes takes 3.6 beats per node word and the
+  incremental stream 2.9, so ``top_rate75_slow_host`` lands 0.146 node words per cycle and
+  ``top_rate75_slow_host_incremental`` 0.179, against 0.25. At that latency the target needs about 32 bursts in
+  flight (a beat FIFO of twice the depth), which the plan does not give. Neither row stalled its key port. Both rows
+  are listed in ``dv/known_issues.txt``. The five rate rows at the host's usual latency pass with the pipelined
+  command decoder (``top_rate75`` 0.585, ``top_rate75_incremental`` 0.273, ``top_rate75_leaf_commits`` 0.311,
+  ``top_urpf_rate75`` 0.344 and ``top_urpf_rate75_random`` 0.317 node words per cycle), where the one-command-at-a-time
+  decoder gave 0.184 to 0.204 in the four slower rows.
 - The scrubbers of om_dir, om_spt and om_ecmp no longer close their unit's commit port for good when scrubbing is
   turned off while an aged access waits (``record_port_after_scrub_turned_off``,
   ``entry_port_after_scrub_turned_off``, ``commit_ports_after_scrub_turned_off`` failed on the earlier RTL). Once

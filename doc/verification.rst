@@ -60,8 +60,8 @@ test even where cocotb reported a pass. A bound checker that reaches the end of 
 low also fails it. Each test leaves a verdict, and the summary prints ``N passed, N failed``.
 
 A test that fails on the current RTL is listed in ``dv/known_issues.txt`` with its reason and stays in the test list.
-A listed test may fail without failing ``make test``, but the summary still counts it as failed. The list holds four
-of the rate rows, which miss the node-word target with every key classified and an ACL update stream (known issues
+A listed test may fail without failing ``make test``, but the summary still counts it as failed. The list holds the two
+rate rows with a slow host, which miss the node-word target because the ring fetch bounds them (known issues
 document).
 
 Rate tests
