@@ -1,0 +1,549 @@
+"""Commands back to back in the update engine's decoder, at the top level: a fence and a commit behind posted
+words that wait, flips and node commands cut by a ring reset or a CMD_CONS write in each cycle, a malformed command
+or a failed member beat directly behind good commands, and a flip behind posted words."""
+
+import cocotb
+
+from model.omodel import commands as cmd
+from model.omodel import image
+from model.omodel.hashing import hash_key, mix, slot_of
+from model.secded import encode
+
+from tb import defs
+from tb.backdoor import Backdoor
+from tb.env import LOOKUP_EN, RING_EN, RING_RESET, Top
+from tb.hostmem import BEAT_BYTES
+from tb.stream import Lookup
+from tb.tables import IPV6, Planner, generate_table, keys_in, route
+
+from test_top_ordering import (BUSY_BUBBLE, AnswerWatch, hold_consumer, leaf_changes, planned_commits,
+                               route_of, wait_status)
+from test_top_updates import bin_keys, bring_up
+
+FLIP_ENTRIES = 32
+# posted words of command A, all in the level-7 tile that the keys read
+LEVEL7_RUN = 64
+# cycles that the record behind A must wait at the least for the test to show a hold
+HOLD_LEAST = 200
+# a fence's token passes the last memory read this many cycles after it enters
+TOKEN_DRAIN = defs.OM_STAGE_LAST_READ + 1
+
+
+class CommandArrival:
+    """Edge at which each watched ring index came back from host memory."""
+
+    def __init__(self, top):
+        self.ring = top.ring
+        self.watched = {}
+        self.arrived = {}
+        top.host.read_hooks.append(self._read)
+
+    def watch(self, entry, beat=0):
+        index = (entry.index + beat) % self.ring.cmd_beats
+        self.watched[self.ring.cmd_base + BEAT_BYTES * index] = (entry, beat)
+        self.arrived.pop((id(entry), beat), None)
+
+    def _read(self, address, edge, response):
+        found = self.watched.pop(address, None)
+        if found is not None:
+            self.arrived[(id(found[0]), found[1])] = edge
+
+    def edge_of(self, entry, beat=0):
+        return self.arrived.get((id(entry), beat))
+
+
+async def cut(top, how, at):
+    """Clear RING_EN and then, accepted at edge at or just after it, write RING_RESET or CMD_CONS (to the ring's
+    producer index, so that nothing is fetched again). Returns the edge at which the writes were started and the
+    edge that accepted the cutting write."""
+    bench = top.bench
+    csr = top.csr
+    if at > bench.edge:
+        await bench.cycles(at - bench.edge)
+    started = bench.edge
+    top.ctrl = LOOKUP_EN
+    stop = csr.start_write(defs.OM_REG_CTRL, LOOKUP_EN)
+    if how == "ring reset":
+        access = csr.start_write(defs.OM_REG_CTRL, LOOKUP_EN | RING_RESET)
+    else:
+        access = csr.start_write(defs.OM_REG_CMD_CONS, top.ring.prod)
+    await stop.event.wait()
+    top.host.reads_forbidden = "CTRL.RING_EN is 0"
+    await access.event.wait()
+    bench.check(access.response == 0, f"{how}: the cutting write was answered {access.response}")
+    return started, access.accepted
+
+
+async def resume(top, how, what):
+    """After a cut: wait until the ring is idle (RING_RESET_DONE after a ring reset), and start it again where
+    software left it, at index 0 after a ring reset."""
+    bench = top.bench
+    ring = top.ring
+    csr = top.csr
+    if how == "ring reset":
+        await wait_status(top, defs.OM_STATUS_RING_RESET_DONE, 1, 5000, what)
+        done_seen = bench.edge
+        late = [record for record in ring.completions if record.edge > done_seen]
+        bench.check(not late, f"{what}: a completion written after RING_RESET_DONE was read")
+        bench.check(top.host.outstanding() == 0, f"{what}: RING_RESET_DONE with transfers outstanding")
+        cons = await csr.read(defs.OM_REG_CMD_CONS)
+        cpl_prod = await csr.read(defs.OM_REG_CPL_PROD)
+        bench.check(cons == 0 and cpl_prod == 0, f"{what}: CMD_CONS {cons} and CPL_PROD {cpl_prod} after the reset")
+        ring.restart_software()
+        await csr.write(defs.OM_REG_CPL_CONS, 0)
+        await csr.write(defs.OM_REG_INT_STATUS, (1 << defs.OM_INT_CAUSES) - 1)
+        await ring.doorbell()
+    else:
+        await wait_status(top, defs.OM_STATUS_RING_IDLE, 1, 5000, what)
+        cons = await csr.read(defs.OM_REG_CMD_CONS)
+        bench.check(cons == ring.prod, f"{what}: CMD_CONS {cons} after it was written with {ring.prod}")
+        # a fence that was not started never completes
+        ring.abandon()
+        ring.cons = ring.prod
+    top.host.reads_forbidden = None
+    await top.set_ctrl(LOOKUP_EN | RING_EN)
+    await wait_status(top, defs.OM_STATUS_RING_IDLE, 1, 5000, what)
+
+
+async def healthy(top, what):
+    """A fence posted after the cuts completes."""
+    entries = await top.ring.post([cmd.fence(top.rng.getrandbits(64), version=top.versions.latest, note=what)])
+    await top.ring.wait_done(entries[0], 5000)
+
+
+class Sweep:
+    """Cuts accepted in every cycle of a window after an anchor edge. The register port's handshake takes a few
+    cycles, so the lead from the requested edge to the accepting edge is learnt and each offset is tried again,
+    up to five times, until a cut lands on it."""
+
+    def __init__(self, first, last):
+        self.wanted = list(range(first, last + 1))
+        self.hit = {}
+        self.lead = 0
+        self.tries = {}
+
+    def next_offset(self):
+        for offset in self.wanted:
+            if offset not in self.hit and self.tries.get(offset, 0) < 5:
+                return offset
+        return None
+
+    def request(self, anchor, offset):
+        self.tries[offset] = self.tries.get(offset, 0) + 1
+        return anchor + offset - self.lead
+
+    def landed(self, anchor, started, accepted):
+        self.lead = accepted - started
+        self.hit.setdefault(accepted - anchor, 0)
+        self.hit[accepted - anchor] += 1
+        return accepted - anchor
+
+    def missing(self):
+        return [offset for offset in self.wanted if offset not in self.hit]
+
+
+async def consume(top):
+    """Software advances CPL_CONS over every completion written."""
+    ring = top.ring
+    await top.csr.write(defs.OM_REG_CPL_CONS, ring.cpl_cons)
+    ring.cpl_cons_written = ring.cpl_cons
+
+
+def quiet_register_port(top):
+    """Register writes without random skew, and CPL_CONS written as soon as a completion is seen, so that the
+    cutting write is accepted a fixed number of cycles after it is started."""
+    top.csr.skew = 0
+    top.ring.cpl_lag = (0, 0)
+
+
+class FlipSet:
+    """FLIP_ENTRIES buckets in use, each with a second displacement pair whose slots hold the same records as the
+    first. Flipping between the two pairs changes no answer, so a flip may be repeated in either direction, and the
+    stored banks show whether a cut flip was performed whole."""
+
+    def __init__(self, fib, rng):
+        directory = fib.directory
+        self.fib = fib
+        self.buckets = []
+        self.pairs = {}
+        self.records = []
+        used = sorted(bucket for bucket, members in directory.members.items() if members)
+        rng.shuffle(used)
+        for bucket in used:
+            keys = directory.members[bucket]
+            second = directory.find(keys)
+            if second is None or second == directory.displacement[bucket]:
+                continue
+            if any(key not in fib.bins for key in keys):
+                continue
+            for key in keys:
+                _, h1, h2 = mix(key)
+                slot = slot_of(h1, h2, second[0], second[1], directory.record_bits)
+                # the second slots stay taken, since both pairs stay in use
+                directory._take(slot)
+                directory.owner[slot] = key
+                self.records.append((slot, fib.record_image(fib.bins[key])))
+            self.pairs[bucket] = [directory.displacement.get(bucket, (0, 0)), second]
+            self.buckets.append(bucket)
+            if len(self.buckets) == FLIP_ENTRIES:
+                break
+        self.current = 0
+
+    def record_commands(self, version):
+        return [cmd.record_write(slot, record, version=version, note="record at the second slot")
+                for slot, record in self.records]
+
+    def flip_command(self, version):
+        target = 1 - self.current
+        return cmd.flip([(bucket, *self.pairs[bucket][target]) for bucket in self.buckets], version=version,
+                        note=f"flip of {len(self.buckets)} buckets to their pair {target}")
+
+    def bin_keys(self, rng, per_bin):
+        keys = []
+        for bucket in self.buckets:
+            for key in self.fib.directory.members[bucket]:
+                keys += bin_keys(self.fib, self.fib.bins[key], rng, per_bin)
+        return keys
+
+
+class DisplacementBanks:
+    """Both displacement banks, read by the backdoor, each bucket's codeword at the bucket's address."""
+
+    def __init__(self, top):
+        self.banks = Backdoor(top.bench.dut, top.log).displacement_banks
+        top.bench.check(sorted(self.banks) == [0, 1], f"found displacement banks {sorted(self.banks)}")
+
+    def pair_index(self, flips, bucket):
+        """Index (0 or 1) of the pair of the FlipSet that each bank holds for the bucket, or the raw codewords."""
+        stored = [self.banks[bank][bucket].value.to_unsigned() for bank in (0, 1)]
+        codes = [encode(image.displacement_entry(*pair)) for pair in flips.pairs[bucket]]
+        return tuple(codes.index(value) if value in codes else hex(value) for value in stored)
+
+    def state(self, flips):
+        """"old" or "new" when both banks hold that pair of the FlipSet for every bucket, else None."""
+        seen = {self.pair_index(flips, bucket) for bucket in flips.buckets}
+        for name, index in (("old", flips.current), ("new", 1 - flips.current)):
+            if seen == {(index, index)}:
+                return name
+        return None
+
+    async def settled(self, bench, flips, limit):
+        """Cycles until both banks agree on one pair for every bucket, or None after limit cycles."""
+        start = bench.edge
+        while self.state(flips) is None:
+            if bench.edge - start >= limit:
+                return None
+            await bench.cycles(1)
+        return bench.edge - start
+
+    def check_whole(self, bench, flips, what):
+        """Both banks hold one pair for every bucket of the flip, the old or the new; returns True for the new."""
+        seen = {bucket: self.pair_index(flips, bucket) for bucket in flips.buckets}
+        states = set(seen.values())
+        old, new = (flips.current,) * 2, (1 - flips.current,) * 2
+        if states <= {old} or states <= {new}:
+            return states == {new}
+        mixed = {bucket: state for bucket, state in seen.items() if state not in (old, new)}
+        bench.error(f"{what}: the banks differ from a flip done whole or not at all; pair index per bank "
+                    f"{dict(list(mixed.items())[:6])}, {len(mixed)} buckets differ, "
+                    f"{sum(1 for state in seen.values() if state == new)} hold the new pair in both banks")
+        return None
+
+
+async def flip_cut_case(dut, how, seed_offset):
+    top = Top(dut, f"flip_cut_{how.replace(' ', '_')}", seed_offset, cmd_size=8)
+    bench = top.bench
+    rng = top.rng
+    ring = top.ring
+    routes = generate_table(ipv6=1500, ipv4=500, vrfs=2, seed=top.seed)
+    fib = await bring_up(top, routes)
+    flips = FlipSet(fib, rng)
+    bench.check(len(flips.buckets) == FLIP_ENTRIES, f"only {len(flips.buckets)} buckets could be re-displaced")
+    await ring.run_batches([cmd.Batch(commands=flips.record_commands(top.versions.latest) +
+                                      [cmd.fence(rng.getrandbits(64), version=top.versions.latest)])])
+    banks = DisplacementBanks(top)
+    bench.check(banks.check_whole(bench, flips, "after the load") is False,
+                "after the load the banks do not hold the loaded pairs at the buckets' addresses")
+    keys = flips.bin_keys(rng, 4)
+    top.keys.rate = 0.3
+    top.keys.source = lambda: Lookup(*keys[rng.randrange(len(keys))])
+    # reads slower than the doorbell's register write, so that the first cuts are not held behind it
+    top.host.read_latency = (8, 12)
+    quiet_register_port(top)
+    arrival = CommandArrival(top)
+
+    # The flip is done once its fence's token has entered, at least TOKEN_DRAIN cycles before the fence's
+    # completion, so the window ends a little after that in a run without a cut.
+    entries = await ring.post([flips.flip_command(top.versions.latest),
+                               cmd.fence(rng.getrandbits(64), version=top.versions.latest)])
+    arrival.watch(entries[0])
+    await ring.wait_done(entries[-1], 5000)
+    span = entries[-1].done_edge - arrival.edge_of(entries[0])
+    bench.check(banks.check_whole(bench, flips, "the uncut flip") is True, "the uncut flip was not performed")
+    flips.current ^= 1
+
+    sweep = Sweep(0, span - TOKEN_DRAIN + 8)
+    outcomes = {}
+    busy = []
+    while True:
+        offset = sweep.next_offset()
+        if offset is None:
+            break
+        entries = await ring.post([flips.flip_command(top.versions.latest),
+                                   cmd.fence(rng.getrandbits(64), version=top.versions.latest)])
+        arrival.watch(entries[0])
+        await bench.until(lambda: arrival.edge_of(entries[0]) is not None, 2000, f"{how}: the flip's header")
+        header = arrival.edge_of(entries[0])
+        requested = sweep.request(header, offset)
+        started, accepted = await cut(top, how, requested)
+        landed = sweep.landed(header, started, accepted)
+        what = f"{how} accepted {landed} cycles after the flip's header"
+        await resume(top, how, what)
+        # A flip that has begun writes its copy-back on its own time, and the ring may read idle before it is
+        # done. The banks must agree within the span of a whole flip.
+        late = await banks.settled(bench, flips, span)
+        if late:
+            busy.append((landed, late))
+        done = banks.check_whole(bench, flips, what)
+        if done:
+            flips.current ^= 1
+        outcomes[landed] = done
+    await healthy(top, f"after the {how}s")
+    missing = [offset for offset in sweep.missing() if offset >= min(sweep.hit)]
+    bench.check(not missing, f"no cut was accepted {missing} cycles after the flip's header")
+    whole = sorted(offset for offset, done in outcomes.items() if done)
+    untouched = sorted(offset for offset, done in outcomes.items() if done is False)
+    bench.check(whole and untouched, f"cuts left the flip whole at {whole} and untouched at {untouched} cycles, the "
+                                     "window does not reach both outcomes")
+    bench.notes.append(f"{how}: cuts accepted {min(sweep.hit)} to {max(sweep.hit)} cycles after the flip's header "
+                       f"(its fence completed {span} cycles after it when not cut), {len(sweep.hit)} offsets in "
+                       f"{sum(sweep.tries.values())} tries; flip untouched at {untouched[:3]}..{untouched[-3:]}, "
+                       f"whole at {whole[:3]}..{whole[-3:]}")
+    if busy:
+        bench.notes.append(f"{how}: after {len(busy)} cuts ({busy[0][0]} to {busy[-1][0]} cycles after the header) "
+                           f"STATUS read RING_IDLE 1 while the banks still differed, for up to "
+                           f"{max(late for _, late in busy)} more cycles, the flip's copy-back still being written")
+    await top.quiesce()
+    await top.report_errors()
+    top.finish()
+
+
+@cocotb.test()
+async def flip_cut_by_ring_reset(dut):
+    """A ring reset accepted in each cycle from the arrival of a 32-entry flip's header to past its fence's
+    completion, under lookups of the flip's buckets: both displacement banks then hold the old pairs or the new
+    pairs for every bucket, never a mix, and the ring runs on."""
+    await flip_cut_case(dut, "ring reset", 801)
+
+
+@cocotb.test()
+async def flip_cut_by_cons_write(dut):
+    """The same with RING_EN cleared and CMD_CONS written past the flip in each cycle."""
+    await flip_cut_case(dut, "CMD_CONS write", 802)
+
+
+def free_runs_in(fib, level, tile, count):
+    """Up to count free words of one tile, as (first word, length) runs in word order."""
+    used = fib.memory.used[level][tile]
+    runs = []
+    for word in range(fib.geometry.tile_words):
+        if used[word] or count == 0:
+            continue
+        if runs and runs[-1][0] + runs[-1][1] == word:
+            runs[-1][1] += 1
+        else:
+            runs.append([word, 1])
+        count -= 1
+    return runs
+
+
+@cocotb.test()
+async def fence_behind_waiting_record(dut):
+    """Command A posts 64 words at level 7 into the tile that every key reads there, the last of them a copy of the
+    keys' leaf with one result changed; command B commits the bin record that links the copy; fence F follows.
+    The copy first holds other data, and once F completes software writes other data into the old leaf, so a
+    record in force before A's words land, or a completion written before B is in force, gives a wrong answer.
+    B must be seen before F's completion is written."""
+    top = Top(dut, "fence_behind_waiting_record", 803)
+    bench = top.bench
+    rng = top.rng
+    ring = top.ring
+    base = generate_table(ipv6=300, ipv4=100, vrfs=1, seed=top.seed, defaults=False)
+    leaf_routes = [route(0, IPV6, f"2a00:1234:{0x5600 + number:x}::/48", 0x4800 + number) for number in range(4)]
+    fib = await bring_up(top, base + leaf_routes, bubble=BUSY_BUBBLE, placement="deep")
+    width = fib.shape.width[IPV6]
+    item = fib.bins[hash_key(0, IPV6, leaf_routes[0].prefix >> (128 - width))]
+    engine = next(number for number in range(4) if item.roots[number] is not None)
+    tree = item.trees[engine]
+    kind, level, packing, slot, _ = item.roots[engine]
+    bench.check(kind == image.ROOT_LEAF and level == 7 and packing == 1 and len(tree.words) == 1,
+                f"the /48 leaf has root {item.roots[engine]}, the test needs one full-word leaf at level 7")
+    top.keys.rate = 1.0
+    top.host.read_latency = (1, 4)
+    top.host.arready_chance = 1.0
+    ring.cpl_lag = (0, 0)
+    keys = [key for item_route in leaf_routes for key in keys_in(item_route, rng, 20)]
+
+    holds = []
+    for round_number in range(3):
+        old = item.roots[engine][4]
+        tile, old_word = image.pointer_fields(old)
+        runs = free_runs_in(fib, level, tile, LEVEL7_RUN)[:7]
+        words = sum(length for _, length in runs)
+        bench.check(words >= 32, f"round {round_number}: only {words} free words in level {level} tile {tile}")
+        copy_first, copy_length = runs[-1]
+        copy = copy_first + copy_length - 1
+        runs[-1][1] -= 1
+        padding = [(level, tile, first, [rng.getrandbits(256) for _ in range(length)], False)
+                   for first, length in runs if length]
+        fib.memory.used[level][tile][copy] = 1
+
+        # other data in the copy's word first
+        stale = [cmd.node_write([(level, tile, copy, [rng.getrandbits(256)], False)], version=top.versions.latest,
+                                note="stale data"), cmd.fence(rng.getrandbits(64), version=top.versions.latest)]
+        await ring.run_batches([cmd.Batch(commands=stale)])
+
+        # A: the run ending in the changed copy, B: the record to the copy, F: the fence
+        position = rng.randrange(len(tree.entries))
+        value, length, result = tree.entries[position]
+        changed = route_of(fib, item, tree.entries[position])
+        new_result = (result + 1 + rng.randrange((1 << 20) - 1)) & 0xFFFFF
+        tree.entries[position] = (value, length, new_result)
+        data = image.leaf_first_word(tree.entries[:tree.words[0]], tree.offset, tree.width)
+        new_route = changed._replace(result=new_result)
+        version = top.versions.commit([(True, new_route)])
+        fib.routes[new_route.ident] = new_route
+        item.roots[engine] = (kind, level, packing, slot, image.pointer(tile, copy))
+        fib.words[(level, image.pointer(tile, copy))] = data
+        commands = [cmd.node_write(padding + [(level, tile, copy, [data], False)], version=version,
+                                   note="A: posted run at level 7"),
+                    cmd.record_write(item.slot, fib.record_image(item), version=version, note="B: record to the copy"),
+                    cmd.fence(rng.getrandbits(64), version=version, note="F")]
+        watch = AnswerWatch(top)
+        shown = watch.watch_changes([(True, new_route)], version)
+        bench.check(shown == [0], f"round {round_number}: no key shows the change of {new_route}")
+        watch.look_up(extra=keys)
+        await bench.cycles(100)
+        entries = await ring.post(commands)
+        await ring.wait_done(entries[-1])
+        completed = entries[-1].done_edge
+
+        # software reuses the old leaf at once
+        fib.memory.free(level, old, 1)
+        fib.words.pop((level, old), None)
+        reuse = await ring.post([cmd.node_write([(level, tile, old_word, [rng.getrandbits(256)], False)],
+                                                version=version, note="old leaf reused"),
+                                 cmd.fence(rng.getrandbits(64), version=version)])
+        await ring.wait_done(reuse[-1])
+        await bench.cycles(100)
+        first = watch.first.get(0)
+        fetched = entries[1].fetched_edge
+        bench.check(first is not None and first < completed,
+                    f"round {round_number}: F's completion written at edge {completed}, the change of B first seen "
+                    f"by a key sent at edge {first}")
+        if first is not None:
+            holds.append((first - fetched, completed - first))
+            bench.check(first - fetched >= HOLD_LEAST,
+                        f"round {round_number}: B was seen {first - fetched} cycles after its fetch, so the words of "
+                        "A did not wait at level 7 and the case was not made")
+        watch.close()
+    bench.notes.append(f"B first seen (cycles after its fetch, and before F's completion): {holds}")
+    await top.quiesce()
+    await top.report_errors()
+    top.finish()
+
+
+@cocotb.test()
+async def fence_cut_by_ring_reset(dut):
+    """A ring reset accepted in each cycle from the arrival of a fence behind an in-place commit through its token
+    and its drain, under lookups of the commit's keys. RING_RESET_DONE always comes, no completion is written after
+    it, a completion written for the fence means its commit is in force, and once software posts both again the
+    fence completes."""
+    top = Top(dut, "fence_cut_by_ring_reset", 804, cmd_size=8)
+    bench = top.bench
+    rng = top.rng
+    ring = top.ring
+    routes = generate_table(ipv6=1500, ipv4=500, vrfs=2, seed=top.seed)
+    fib = await bring_up(top, routes, bubble=4)
+    planner = Planner(fib)
+    top.keys.rate = 0.5
+    top.host.read_latency = (8, 12)
+    quiet_register_port(top)
+    arrival = CommandArrival(top)
+    # Software consumes completions itself, between the cuts, so that no CPL_CONS write meets a cutting write.
+    # Each ring reset empties the completion ring again.
+    await hold_consumer(top)
+
+    # The fence's beats are held in host memory until a chosen edge, so that the reset can also be accepted
+    # before they arrive. The cycles from the release to the header, and from the cut's start to its acceptance,
+    # are learnt as the sweep goes.
+    sweep = Sweep(-4, TOKEN_DRAIN + 20)
+    arrive, lead = 2, 4
+    completed = []
+    dropped = []
+    while True:
+        offset = sweep.next_offset()
+        if offset is None:
+            break
+        # an in-place commit whose change keys show
+        for _ in range(20):
+            updates = leaf_changes(fib, rng, 1)
+            first = top.versions.latest + 1
+            commands = planned_commits(planner, top.versions, updates)
+            commands.append(cmd.fence(rng.getrandbits(64), version=first, note="fence under the ring reset"))
+            watch = AnswerWatch(top)
+            if watch.watch_changes(updates, first):
+                break
+            watch.close()
+            await ring.wait_done((await ring.post(commands))[-1])
+            await consume(top)
+        else:
+            bench.fail("none of 20 changes shows at a key")
+        watch.look_up()
+        top.host.rvalid_chance = 0.0
+        entries = await ring.post(commands)
+        arrival.watch(entries[-1])
+        await bench.until(lambda: top.host.bursts and bench.edge > top.host.bursts[-1][3], 2000,
+                          "the read burst of the commit and the fence")
+        sweep.tries[offset] = sweep.tries.get(offset, 0) + 1
+        gap = offset - lead + arrive
+        if gap < 0:
+            cutting = cocotb.start_soon(cut(top, "ring reset", bench.edge))
+            await bench.cycles(-gap)
+            release = bench.edge
+            top.host.rvalid_chance = 1.0
+            started, accepted = await cutting
+        else:
+            release = bench.edge
+            top.host.rvalid_chance = 1.0
+            started, accepted = await cut(top, "ring reset", release + gap)
+        await bench.until(lambda: arrival.edge_of(entries[-1]) is not None, 2000, "the fence's header")
+        header = arrival.edge_of(entries[-1])
+        arrive, lead = header - release, accepted - started
+        landed = accepted - header
+        sweep.hit[landed] = sweep.hit.get(landed, 0) + 1
+        what = f"ring reset accepted {landed} cycles after the fence's header"
+        await resume(top, "ring reset", what)
+        if entries[-1].done:
+            completed.append(landed)
+        else:
+            dropped.append(landed)
+        # software posts both again, which is harmless where they were done
+        entries = await ring.post(commands, replay=True)
+        await ring.wait_done(entries[-1], 5000)
+        await watch.sweep()
+        bench.check(0 in watch.first, f"{what}: the commit was not seen after it was posted again")
+        watch.close()
+    await consume(top)
+    await healthy(top, "after the ring resets")
+    missing = [offset for offset in sweep.missing() if offset >= min(sweep.hit)]
+    bench.check(not missing, f"no ring reset was accepted {missing} cycles after the fence's header")
+    bench.check(completed and dropped, f"the fence completed under resets accepted {sorted(set(completed))} and had no "
+                                       f"completion under {sorted(set(dropped))} cycles after its header, the window "
+                                       "does not reach both outcomes")
+    bench.notes.append(f"ring resets accepted {min(sweep.hit)} to {max(sweep.hit)} cycles after the fence's header, "
+                       f"{len(sweep.hit)} offsets in {sum(sweep.tries.values())} tries; the fence had no completion "
+                       f"under resets at {sorted(set(dropped))} and completed under the rest")
+    await top.quiesce()
+    await top.report_errors()
+    top.finish()
