@@ -14,10 +14,10 @@ from tb.backdoor import Backdoor
 from tb.env import LOOKUP_EN, RING_EN, RING_RESET, Top
 from tb.hostmem import BEAT_BYTES
 from tb.stream import Lookup
-from tb.tables import IPV6, Planner, generate_table, keys_in, route
+from tb.tables import IPV6, Planner, generate_table, keys_in, plan, route
 
-from test_top_ordering import (BUSY_BUBBLE, AnswerWatch, hold_consumer, leaf_changes, planned_commits,
-                               route_of, wait_status)
+from test_top_ordering import (BUSY_BUBBLE, AnswerWatch, commit_fields, free_words, hold_consumer, leaf_changes,
+                               planned_commits, route_of, wait_status)
 from test_top_updates import bin_keys, bring_up
 
 FLIP_ENTRIES = 32
@@ -547,3 +547,130 @@ async def fence_cut_by_ring_reset(dut):
     await top.quiesce()
     await top.report_errors()
     top.finish()
+
+
+# posted words at the head of the cut node command, so that its payload is still arriving through the window
+CUT_POSTED = 20
+CUT_WINDOW = 45
+
+
+def two_commands(top, fib, planner, rng, padding):
+    """A node command of CUT_POSTED posted words and two in-place leaf commits at distinct levels, a VRF-default
+    entry behind it, and a fence: changes 0 and 1 in the node command, change 2 in the entry."""
+    versions = top.versions
+    updates = leaf_changes(fib, rng, 2)
+    first = versions.latest + 1
+    commits = planned_commits(planner, versions, updates)
+    level, tile, word = padding[0]
+    targets = [(level, tile, word, [rng.getrandbits(256) for _ in range(CUT_POSTED)], False)]
+    targets += [(at_level, at_tile, at_word, [data], True) for at_level, at_tile, at_word, data in commit_fields(commits)]
+    node = cmd.node_write(targets, version=versions.latest, note="posted words and two commits")
+    node.versions = [command.version for command in commits]
+    defaults = [item for item in fib.routes.values() if item.length == 0]
+    default = defaults[rng.randrange(len(defaults))]
+    change = (True, default._replace(result=rng.randrange(1 << 20)))
+    entry = [command for batch in plan(planner, versions, [change]) for command in batch.commands
+             if command.opcode != cmd.OP_FENCE]
+    if len(entry) != 1 or entry[0].opcode != cmd.OP_ENTRY:
+        raise RuntimeError(f"a VRF-default change gave {[command.note for command in entry]}")
+    commands = [node, entry[0], cmd.fence(rng.getrandbits(64), version=versions.latest, note="closing fence")]
+    return commands, updates + [change], first
+
+
+async def two_commands_cut(dut, how, seed_offset):
+    top = Top(dut, f"two_commands_cut_{how.replace(' ', '_')}", seed_offset, cmd_size=8)
+    bench = top.bench
+    rng = top.rng
+    ring = top.ring
+    routes = generate_table(ipv6=1500, ipv4=500, vrfs=2, seed=top.seed)
+    fib = await bring_up(top, routes, bubble=4)
+    planner = Planner(fib)
+    padding = free_words(fib, CUT_POSTED, rng, set())
+    top.keys.rate = 0.5
+    top.host.read_latency = (8, 12)
+    quiet_register_port(top)
+    arrival = CommandArrival(top)
+    if how == "ring reset":
+        await hold_consumer(top)
+
+    sweep = Sweep(0, CUT_WINDOW)
+    outcomes = {}
+    while True:
+        offset = sweep.next_offset()
+        if offset is None:
+            break
+        for _ in range(20):
+            commands, updates, first = two_commands(top, fib, planner, rng, padding)
+            watch = AnswerWatch(top)
+            shown = watch.watch_changes(updates, first, per_change=8)
+            if 2 in shown and (0 in shown or 1 in shown):
+                break
+            watch.close()
+            await ring.wait_done((await ring.post(commands))[-1])
+            if how == "ring reset":
+                await consume(top)
+        else:
+            bench.fail("none of 20 command pairs shows at keys")
+        watch.look_up()
+        entries = await ring.post(commands)
+        arrival.watch(entries[0])
+        await bench.until(lambda: arrival.edge_of(entries[0]) is not None, 2000, "the node command's header")
+        header = arrival.edge_of(entries[0])
+        started, accepted = await cut(top, how, sweep.request(header, offset))
+        landed = sweep.landed(header, started, accepted)
+        what = f"{how} accepted {landed} cycles after the node command's header"
+        await resume(top, how, what)
+        await watch.sweep()
+
+        # what is done is a prefix of the commands, the node command's two commits together
+        seen = tuple(sorted(name for name in watch.first if name in shown))
+        node_seen = [name for name in (0, 1) if name in shown and name in seen]
+        whole_node = entries[0].fetched_edge is not None
+        bench.check(len(node_seen) in (0, len([name for name in (0, 1) if name in shown])),
+                    f"{what}: only changes {node_seen} of the node command's two commits were seen")
+        bench.check(2 not in seen or node_seen or not [name for name in (0, 1) if name in shown],
+                    f"{what}: the VRF default behind the node command was seen without the node command's commits")
+        bench.check(whole_node or not node_seen,
+                    f"{what}: the node command's commits were seen though the command was never fetched whole")
+        outcomes[landed] = "none" if not seen else "node" if 2 not in seen else "both"
+
+        # software posts the commands again, which is harmless where they were done
+        entries = await ring.post(commands, replay=True)
+        await ring.wait_done(entries[-1], 5000)
+        if how == "ring reset":
+            await consume(top)
+        await watch.sweep()
+        missing = [name for name in shown if name not in watch.first]
+        bench.check(not missing, f"{what}: changes {missing} not seen after the commands were posted again")
+        watch.close()
+    if how == "ring reset":
+        await consume(top)
+    await healthy(top, f"after the {how}s")
+    missing = [offset for offset in sweep.missing() if offset >= min(sweep.hit)]
+    bench.check(not missing, f"no cut was accepted {missing} cycles after the node command's header")
+    kinds = {}
+    for landed, outcome in sorted(outcomes.items()):
+        kinds.setdefault(outcome, []).append(landed)
+    bench.check(len(kinds) >= 2, f"every cut gave the outcome {list(kinds)}")
+    bench.notes.append(f"{how}: cuts accepted {min(sweep.hit)} to {max(sweep.hit)} cycles after the node command's "
+                       f"header; changes seen before the commands were posted again, by offset: "
+                       + "; ".join(f"{outcome} at {offsets[0]}..{offsets[-1]} ({len(offsets)})"
+                                   for outcome, offsets in kinds.items()))
+    await top.quiesce()
+    await top.report_errors()
+    top.finish()
+
+
+@cocotb.test()
+async def two_commands_cut_by_ring_reset(dut):
+    """A ring reset accepted in each cycle while a node command of posted words and two in-place commits, and a
+    VRF-default entry behind it, are in the decoder: the changes seen are a prefix of the commands, the node
+    command's two commits together and only if it was fetched whole, and all are seen once software posts the
+    commands again."""
+    await two_commands_cut(dut, "ring reset", 805)
+
+
+@cocotb.test()
+async def two_commands_cut_by_cons_write(dut):
+    """The same with RING_EN cleared and CMD_CONS written past the commands."""
+    await two_commands_cut(dut, "CMD_CONS write", 806)
