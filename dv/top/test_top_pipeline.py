@@ -12,10 +12,11 @@ from model.secded import encode
 from tb import defs
 from tb.backdoor import Backdoor
 from tb.env import LOOKUP_EN, RING_EN, RING_RESET, Top
-from tb.hostmem import BEAT_BYTES
+from tb.hostmem import BEAT_BYTES, DECERR, SLVERR
 from tb.stream import Lookup
 from tb.tables import IPV6, Planner, generate_table, keys_in, plan, route
 
+from ecmp_helpers import EcmpBackdoor, bad_command, member_beats, member_word, raw_command
 from test_top_ordering import (BUSY_BUBBLE, AnswerWatch, commit_fields, free_words, hold_consumer, leaf_changes,
                                planned_commits, route_of, wait_status)
 from test_top_updates import bin_keys, bring_up
@@ -161,15 +162,15 @@ class FlipSet:
     first. Flipping between the two pairs changes no answer, so a flip may be repeated in either direction, and the
     stored banks show whether a cut flip was performed whole."""
 
-    def __init__(self, fib, rng):
+    def __init__(self, fib, rng, first=None):
         directory = fib.directory
         self.fib = fib
         self.buckets = []
         self.pairs = {}
         self.records = []
-        used = sorted(bucket for bucket, members in directory.members.items() if members)
+        used = sorted(bucket for bucket, members in directory.members.items() if members and bucket != first)
         rng.shuffle(used)
-        for bucket in used:
+        for bucket in ([first] if first is not None else []) + used:
             keys = directory.members[bucket]
             second = directory.find(keys)
             if second is None or second == directory.displacement[bucket]:
@@ -357,6 +358,98 @@ def free_runs_in(fib, level, tile, count):
     return runs
 
 
+class DeepLeaf:
+    """A table whose four /48 routes share one full-word leaf at level 7, the root of their bin, and the changes
+    that software makes to it: a copy of the leaf with one result changed, at the end of a run of posted words in
+    the leaf's tile, which every key of the leaf reads."""
+
+    def __init__(self, top, fib, leaf_routes):
+        self.top = top
+        self.fib = fib
+        width = fib.shape.width[IPV6]
+        self.item = fib.bins[hash_key(0, IPV6, leaf_routes[0].prefix >> (128 - width))]
+        self.engine = next(number for number in range(4) if self.item.roots[number] is not None)
+        self.tree = self.item.trees[self.engine]
+        kind, level, packing, _, _ = self.item.roots[self.engine]
+        top.bench.check(kind == image.ROOT_LEAF and level == 7 and packing == 1 and len(self.tree.words) == 1,
+                        f"the /48 leaf has root {self.item.roots[self.engine]}, the test needs one full-word leaf at "
+                        "level 7")
+        self.keys = [key for item in leaf_routes for key in keys_in(item, top.rng, 20)]
+
+    @staticmethod
+    async def bring_up(top):
+        base = generate_table(ipv6=300, ipv4=100, vrfs=1, seed=top.seed, defaults=False)
+        leaf_routes = [route(0, IPV6, f"2a00:1234:{0x5600 + number:x}::/48", 0x4800 + number) for number in range(4)]
+        fib = await bring_up(top, base + leaf_routes, bubble=BUSY_BUBBLE, placement="deep")
+        return DeepLeaf(top, fib, leaf_routes)
+
+    async def changed_copy(self, what):
+        """Write other data into the word of the next copy, then make the copy: returns the posted node command
+        (a run of padding in the leaf's tile ending in the copy), the changed route, its version and the copy's
+        pointer. The bin's root points at the copy in the builder's view from here on."""
+        top = self.top
+        bench = top.bench
+        rng = top.rng
+        fib = self.fib
+        tree = self.tree
+        kind, level, packing, slot, old = self.item.roots[self.engine]
+        tile, _ = image.pointer_fields(old)
+        runs = free_runs_in(fib, level, tile, LEVEL7_RUN)[:7]
+        words = sum(length for _, length in runs)
+        bench.check(words >= 32, f"{what}: only {words} free words in level {level} tile {tile}")
+        copy_first, copy_length = runs[-1]
+        copy = copy_first + copy_length - 1
+        runs[-1][1] -= 1
+        padding = [(level, tile, first, [rng.getrandbits(256) for _ in range(length)], False)
+                   for first, length in runs if length]
+        fib.memory.used[level][tile][copy] = 1
+        stale = [cmd.node_write([(level, tile, copy, [rng.getrandbits(256)], False)], version=top.versions.latest,
+                                note="stale data"), cmd.fence(rng.getrandbits(64), version=top.versions.latest)]
+        await top.ring.run_batches([cmd.Batch(commands=stale)])
+
+        position = rng.randrange(len(tree.entries))
+        value, length, result = tree.entries[position]
+        changed = route_of(fib, self.item, tree.entries[position])
+        new_result = (result + 1 + rng.randrange((1 << 20) - 1)) & 0xFFFFF
+        tree.entries[position] = (value, length, new_result)
+        data = image.leaf_first_word(tree.entries[:tree.words[0]], tree.offset, tree.width)
+        new_route = changed._replace(result=new_result)
+        version = top.versions.commit([(True, new_route)])
+        fib.routes[new_route.ident] = new_route
+        pointer = image.pointer(tile, copy)
+        self.item.roots[self.engine] = (kind, level, packing, slot, pointer)
+        fib.words[(level, pointer)] = data
+        posted = cmd.node_write(padding + [(level, tile, copy, [data], False)], version=version,
+                                note="posted run at level 7 ending in the copy")
+        return posted, new_route, version, old
+
+    async def reuse(self, old, version):
+        """Software writes other data into the old leaf at once."""
+        top = self.top
+        level = 7
+        tile, word = image.pointer_fields(old)
+        self.fib.memory.free(level, old, 1)
+        self.fib.words.pop((level, old), None)
+        entries = await top.ring.post([cmd.node_write([(level, tile, word, [top.rng.getrandbits(256)], False)],
+                                                      version=version, note="old leaf reused"),
+                                       cmd.fence(top.rng.getrandbits(64), version=version)])
+        await top.ring.wait_done(entries[-1])
+
+
+def check_hold(bench, what, watch, linked, completed, holds):
+    """The change first seen after the linking command waited at least HOLD_LEAST cycles, and before the
+    completion of the fence behind it."""
+    first = watch.first.get(0)
+    bench.check(first is not None and first < completed,
+                f"{what}: the fence's completion written at edge {completed}, the change first seen by a key sent "
+                f"at edge {first}")
+    if first is not None:
+        holds.append((first - linked.fetched_edge, completed - first))
+        bench.check(first - linked.fetched_edge >= HOLD_LEAST,
+                    f"{what}: the change was seen {first - linked.fetched_edge} cycles after the command linking it "
+                    "was fetched, so the posted words did not wait at level 7 and the case was not made")
+
+
 @cocotb.test()
 async def fence_behind_waiting_record(dut):
     """Command A posts 64 words at level 7 into the tile that every key reads there, the last of them a copy of the
@@ -368,86 +461,93 @@ async def fence_behind_waiting_record(dut):
     bench = top.bench
     rng = top.rng
     ring = top.ring
-    base = generate_table(ipv6=300, ipv4=100, vrfs=1, seed=top.seed, defaults=False)
-    leaf_routes = [route(0, IPV6, f"2a00:1234:{0x5600 + number:x}::/48", 0x4800 + number) for number in range(4)]
-    fib = await bring_up(top, base + leaf_routes, bubble=BUSY_BUBBLE, placement="deep")
-    width = fib.shape.width[IPV6]
-    item = fib.bins[hash_key(0, IPV6, leaf_routes[0].prefix >> (128 - width))]
-    engine = next(number for number in range(4) if item.roots[number] is not None)
-    tree = item.trees[engine]
-    kind, level, packing, slot, _ = item.roots[engine]
-    bench.check(kind == image.ROOT_LEAF and level == 7 and packing == 1 and len(tree.words) == 1,
-                f"the /48 leaf has root {item.roots[engine]}, the test needs one full-word leaf at level 7")
+    leaf = await DeepLeaf.bring_up(top)
     top.keys.rate = 1.0
     top.host.read_latency = (1, 4)
     top.host.arready_chance = 1.0
     ring.cpl_lag = (0, 0)
-    keys = [key for item_route in leaf_routes for key in keys_in(item_route, rng, 20)]
 
     holds = []
     for round_number in range(3):
-        old = item.roots[engine][4]
-        tile, old_word = image.pointer_fields(old)
-        runs = free_runs_in(fib, level, tile, LEVEL7_RUN)[:7]
-        words = sum(length for _, length in runs)
-        bench.check(words >= 32, f"round {round_number}: only {words} free words in level {level} tile {tile}")
-        copy_first, copy_length = runs[-1]
-        copy = copy_first + copy_length - 1
-        runs[-1][1] -= 1
-        padding = [(level, tile, first, [rng.getrandbits(256) for _ in range(length)], False)
-                   for first, length in runs if length]
-        fib.memory.used[level][tile][copy] = 1
-
-        # other data in the copy's word first
-        stale = [cmd.node_write([(level, tile, copy, [rng.getrandbits(256)], False)], version=top.versions.latest,
-                                note="stale data"), cmd.fence(rng.getrandbits(64), version=top.versions.latest)]
-        await ring.run_batches([cmd.Batch(commands=stale)])
-
-        # A: the run ending in the changed copy, B: the record to the copy, F: the fence
-        position = rng.randrange(len(tree.entries))
-        value, length, result = tree.entries[position]
-        changed = route_of(fib, item, tree.entries[position])
-        new_result = (result + 1 + rng.randrange((1 << 20) - 1)) & 0xFFFFF
-        tree.entries[position] = (value, length, new_result)
-        data = image.leaf_first_word(tree.entries[:tree.words[0]], tree.offset, tree.width)
-        new_route = changed._replace(result=new_result)
-        version = top.versions.commit([(True, new_route)])
-        fib.routes[new_route.ident] = new_route
-        item.roots[engine] = (kind, level, packing, slot, image.pointer(tile, copy))
-        fib.words[(level, image.pointer(tile, copy))] = data
-        commands = [cmd.node_write(padding + [(level, tile, copy, [data], False)], version=version,
-                                   note="A: posted run at level 7"),
-                    cmd.record_write(item.slot, fib.record_image(item), version=version, note="B: record to the copy"),
+        what = f"round {round_number}"
+        posted, new_route, version, old = await leaf.changed_copy(what)
+        commands = [posted,
+                    cmd.record_write(leaf.item.slot, leaf.fib.record_image(leaf.item), version=version,
+                                     note="B: record to the copy"),
                     cmd.fence(rng.getrandbits(64), version=version, note="F")]
         watch = AnswerWatch(top)
         shown = watch.watch_changes([(True, new_route)], version)
-        bench.check(shown == [0], f"round {round_number}: no key shows the change of {new_route}")
-        watch.look_up(extra=keys)
+        bench.check(shown == [0], f"{what}: no key shows the change of {new_route}")
+        watch.look_up(extra=leaf.keys)
         await bench.cycles(100)
         entries = await ring.post(commands)
         await ring.wait_done(entries[-1])
-        completed = entries[-1].done_edge
-
-        # software reuses the old leaf at once
-        fib.memory.free(level, old, 1)
-        fib.words.pop((level, old), None)
-        reuse = await ring.post([cmd.node_write([(level, tile, old_word, [rng.getrandbits(256)], False)],
-                                                version=version, note="old leaf reused"),
-                                 cmd.fence(rng.getrandbits(64), version=version)])
-        await ring.wait_done(reuse[-1])
+        await leaf.reuse(old, version)
         await bench.cycles(100)
-        first = watch.first.get(0)
-        fetched = entries[1].fetched_edge
-        bench.check(first is not None and first < completed,
-                    f"round {round_number}: F's completion written at edge {completed}, the change of B first seen "
-                    f"by a key sent at edge {first}")
-        if first is not None:
-            holds.append((first - fetched, completed - first))
-            bench.check(first - fetched >= HOLD_LEAST,
-                        f"round {round_number}: B was seen {first - fetched} cycles after its fetch, so the words of "
-                        "A did not wait at level 7 and the case was not made")
+        check_hold(bench, what, watch, entries[1], entries[-1].done_edge, holds)
         watch.close()
     bench.notes.append(f"B first seen (cycles after its fetch, and before F's completion): {holds}")
+    await top.quiesce()
+    await top.report_errors()
+    top.finish()
+
+
+@cocotb.test()
+async def flip_behind_posted_words(dut):
+    """Flips of 1, 6 and up to 32 entries, each re-displacing the bucket of the keys' bin, behind a run of 64
+    posted words at level 7 in the tile that every key reads there, the last of them a copy of the keys' leaf with
+    one result changed. The bin's record at its slot under the new pair already points at the copy, so the flip's
+    toggle links it: a toggle in force before the copy lands gives a wrong answer, and so does a completion of the
+    fence behind it written before the toggle, once software writes other data into the old leaf."""
+    top = Top(dut, "flip_behind_posted_words", 808)
+    bench = top.bench
+    rng = top.rng
+    ring = top.ring
+    leaf = await DeepLeaf.bring_up(top)
+    fib = leaf.fib
+    top.keys.rate = 1.0
+    top.host.read_latency = (1, 4)
+    top.host.arready_chance = 1.0
+    ring.cpl_lag = (0, 0)
+    directory = fib.directory
+    bucket = directory.bucket_of(leaf.item.key)
+    flips = FlipSet(fib, rng, first=bucket)
+    bench.check(flips.buckets[:1] == [bucket] and len(flips.buckets) >= 24,
+                f"buckets {flips.buckets[:4]} ({len(flips.buckets)}) re-displaced, the test needs the leaf's bucket "
+                f"{bucket} first and at least 24 in all")
+    await ring.run_batches([cmd.Batch(commands=flips.record_commands(top.versions.latest) +
+                                      [cmd.fence(rng.getrandbits(64), version=top.versions.latest)])])
+    current = dict.fromkeys(flips.buckets, 0)
+    _, h1, h2 = mix(leaf.item.key)
+
+    holds = []
+    for count in (1, 6, len(flips.buckets)):
+        what = f"flip of {count}"
+        posted, new_route, version, old = await leaf.changed_copy(what)
+        chosen = flips.buckets[:count]
+        target = {number: 1 - current[number] for number in chosen}
+        slot = slot_of(h1, h2, *flips.pairs[bucket][target[bucket]], directory.record_bits)
+        # the record of the bin at its slot under the new pair, not yet reachable, goes first
+        record = [cmd.record_write(slot, fib.record_image(leaf.item), version=version - 1,
+                                   note="record at the slot of the new pair"),
+                  cmd.fence(rng.getrandbits(64), version=version - 1)]
+        await ring.run_batches([cmd.Batch(commands=record)])
+        flip = cmd.flip([(number, *flips.pairs[number][target[number]]) for number in chosen], version=version,
+                        note=f"flip of {count}")
+        watch = AnswerWatch(top)
+        shown = watch.watch_changes([(True, new_route)], version)
+        bench.check(shown == [0], f"{what}: no key shows the change of {new_route}")
+        watch.look_up(extra=leaf.keys)
+        await bench.cycles(100)
+        entries = await ring.post([posted, flip, cmd.fence(rng.getrandbits(64), version=version)])
+        await ring.wait_done(entries[-1])
+        current.update(target)
+        await leaf.reuse(old, version)
+        await bench.cycles(100)
+        check_hold(bench, what, watch, entries[1], entries[-1].done_edge, holds)
+        watch.close()
+    bench.notes.append(f"the flip's change first seen (cycles after its fetch, and before the fence's completion): "
+                       f"{holds}")
     await top.quiesce()
     await top.report_errors()
     top.finish()
@@ -674,3 +774,132 @@ async def two_commands_cut_by_ring_reset(dut):
 async def two_commands_cut_by_cons_write(dut):
     """The same with RING_EN cleared and CMD_CONS written past the commands."""
     await two_commands_cut(dut, "CMD_CONS write", 806)
+
+
+# member words of the failing member commands, four to a beat, in words that no group covers
+BAD_MEMBER_FIRST = 200
+BAD_MEMBER_WORDS = 16
+
+
+def bad_cases(top):
+    """(name, beats, fetch errors by beat, code, words of the member command written before the failing beat)."""
+    record = cmd.record_write(5, 0x77 << 64).beats[0]
+    node = cmd.node_write([(8, 0, 0, [1, 2], False)]).beats
+    words = [member_word(0xB0000 + number, 0xB1000 + number) for number in range(BAD_MEMBER_WORDS)]
+    member = member_beats(BAD_MEMBER_FIRST, words)
+    return [
+        ("unknown opcode", [0x0D], None, defs.OM_ERR_OPCODE, 0),
+        ("record header with a reserved bit", [record | (1 << 30)], None, defs.OM_ERR_RESERVED, 0),
+        ("node target at level 8", node, None, defs.OM_ERR_LEVEL, 0),
+        ("member write with SLVERR on its third beat", member, {2: SLVERR}, defs.OM_ERR_SLVERR, 4),
+        ("member write with DECERR on its third payload beat", member, {3: DECERR}, defs.OM_ERR_DECERR, 8),
+    ]
+
+
+def good_command(top, fib, planner, rng, kind, updates):
+    """One good command of a kind, its route changes added to updates."""
+    versions = top.versions
+    if kind == "in-place commit":
+        change = leaf_changes(fib, rng, 1)
+        updates += change
+        return planned_commits(planner, versions, change)[0]
+    if kind == "VRF default":
+        defaults = [item for item in fib.routes.values() if item.length == 0]
+        change = [(True, defaults[rng.randrange(len(defaults))]._replace(result=rng.randrange(1 << 20)))]
+        updates += change
+        return [command for batch in plan(planner, versions, change) for command in batch.commands
+                if command.opcode != cmd.OP_FENCE][0]
+    if kind == "posted member words":
+        return raw_command(member_beats(BAD_MEMBER_FIRST + BAD_MEMBER_WORDS, [rng.getrandbits(40) for _ in range(9)]),
+                           versions.latest, "posted member words")
+    return cmd.fence(rng.getrandbits(64), version=versions.latest, note="fence")
+
+
+@cocotb.test()
+async def error_behind_good(dut):
+    """Each failing command (unknown opcode, reserved bit, level 8, SLVERR on the third beat and DECERR on the
+    third payload beat of a member write) directly behind each good kind (an in-place commit, a VRF-default entry,
+    posted member words, a fence), in one burst with an in-place commit and a fence behind it. The good command is
+    seen, the ring halts at the failing one with its code, the member write leaves written only the words of the
+    beats before the failed one, nothing behind it is seen until a restart past it, and then all of it is."""
+    top = Top(dut, "error_behind_good", 807, cmd_size=8)
+    bench = top.bench
+    rng = top.rng
+    ring = top.ring
+    routes = generate_table(ipv6=1500, ipv4=500, vrfs=2, seed=top.seed)
+    fib = await bring_up(top, routes, bubble=4)
+    planner = Planner(fib)
+    top.keys.rate = 0.5
+    top.host.read_latency = (1, 4)
+    top.host.arready_chance = 1.0
+
+    # the member RAM, learnt from a known word, and the failing command's words cleared
+    before = [member_word(0xA0000 + number, 0xA1000 + number) for number in range(BAD_MEMBER_WORDS)]
+    entries = await ring.post([raw_command(member_beats(BAD_MEMBER_FIRST, before), top.versions.latest, "known words"),
+                               cmd.fence(rng.getrandbits(64), version=top.versions.latest)])
+    await ring.wait_done(entries[-1])
+    members = EcmpBackdoor(dut, top.log)
+    members.learn("member", BAD_MEMBER_FIRST, before[0])
+
+    cases = 0
+    for name, beats, errors, code, written in bad_cases(top):
+        for kind in ("in-place commit", "VRF default", "posted member words", "fence"):
+            what = f"{name} behind {kind}"
+            for _ in range(20):
+                updates = []
+                first = top.versions.latest + 1
+                good = good_command(top, fib, planner, rng, kind, updates)
+                behind = planned_commits(planner, top.versions, leaf_changes(fib, rng, 1))[0]
+                updates += [(True, top.versions.changed[behind.version][0])]
+                watch = AnswerWatch(top)
+                shown = watch.watch_changes(updates, first, per_change=8)
+                if len(shown) == len(updates):
+                    break
+                watch.close()
+                await ring.run_batches([cmd.Batch(commands=[good, behind, cmd.fence(rng.getrandbits(64),
+                                                                                      version=top.versions.latest)])])
+            else:
+                bench.fail(f"{what}: none of 20 changes shows at keys")
+            late = len(updates) - 1
+            watch.look_up()
+            bad = bad_command(beats, code, top.versions.latest, name)
+            index = (ring.prod + len(good.beats)) % ring.cmd_beats
+            injected = []
+            for beat, response in (errors or {}).items():
+                address = ring.cmd_base + BEAT_BYTES * ((index + beat) % ring.cmd_beats)
+                top.host.read_errors[address] = response
+                injected.append(address)
+            entries = await ring.post([good, bad, behind, cmd.fence(rng.getrandbits(64), version=top.versions.latest)])
+            await top.expect_halt(entries[1], code, what)
+            for address in injected:
+                top.host.read_errors.pop(address)
+            await watch.sweep()
+            bench.check(all(number in watch.first for number in range(late)),
+                        f"{what}: the good command's change was not seen at the halt")
+            bench.check(late not in watch.first, f"{what}: the commit behind the failing command was seen before the "
+                                                 "restart")
+            if beats[0] & 0xFF == cmd.OP_MEMBER:
+                stored = [members.intact("member", BAD_MEMBER_FIRST + number,
+                                         member_word(0xB0000 + number, 0xB1000 + number))
+                          for number in range(BAD_MEMBER_WORDS)]
+                bench.check(stored == [number < written for number in range(BAD_MEMBER_WORDS)],
+                            f"{what}: words {[number for number, new in enumerate(stored) if new]} of the failing "
+                            f"member write were written, expected the {written} of the beats before the failed one")
+            await top.restart((index + len(beats)) % ring.cmd_beats, what)
+            # the halt dropped the fence behind from software's list of completions to come, and the restart runs it
+            ring.waiting.append(entries[-1])
+            await ring.wait_done(entries[-1])
+            await watch.sweep()
+            bench.check(late in watch.first, f"{what}: the commit behind the failing command was not seen after the "
+                                             "restart")
+            watch.close()
+            if beats[0] & 0xFF == cmd.OP_MEMBER:
+                entries = await ring.post([raw_command(member_beats(BAD_MEMBER_FIRST, before), top.versions.latest,
+                                                       "known words again"),
+                                           cmd.fence(rng.getrandbits(64), version=top.versions.latest)])
+                await ring.wait_done(entries[-1])
+            cases += 1
+    bench.notes.append(f"{cases} failing commands directly behind good ones")
+    await top.quiesce()
+    await top.report_errors()
+    top.finish()
