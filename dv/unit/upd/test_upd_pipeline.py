@@ -443,3 +443,100 @@ async def test_four_commit_commands_backpressure(dut):
             dut._log.info("intake ready %.1f, memory ready %.1f: 40 commands of four commits in force", tok_ready,
                           mem_ready)
     check_counters(env)
+
+
+# ---------------------------------------------------------------- read window
+
+FETCH_BURSTS = 16
+FETCH_BEATS = 16
+BEAT_BUFFER = 512
+WINDOW_LATENCY = 500
+# Beats that the decoder may hold past CMD_CONS: eight commands with commits waiting to join a group, of two beats
+# each, and the beat it stalls on.
+HELD_PAST_CONS = 17
+
+
+def stalling_stream(kind, rng, beats):
+    """Commands of about beats beats that stall the decoder early: posted node words behind a level queue that
+    takes nothing, one-commit node commands behind an intake that takes no token, or fences behind a full
+    completion ring."""
+    commands = []
+    total = 0
+    while total < beats:
+        if kind == "posted queue":
+            targets = [(level, rng.randrange(GEOMETRY.tiles), 0, 8, 0) for level in range(model.LEVELS)]
+            command = model.node_command(targets, [random_beat(rng) for _ in range(64)])
+        elif kind == "commits":
+            command = model.node_command([(rng.randrange(model.LEVELS), rng.randrange(GEOMETRY.tiles),
+                                           rng.randrange(GEOMETRY.words), 1, 1)], [random_beat(rng)])
+        else:
+            command = model.fence_command(0xF00 + len(commands))
+        commands.append(command)
+        total += len(command)
+    return commands
+
+
+@cocotb.test()
+async def test_window_behind_stall(dut):
+    """At a host latency of 500 cycles, the decoder stalled behind a full posted queue, behind commits that wait
+    for their token and behind fences that find four completions pending: the block keeps sixteen bursts in flight
+    until the beats waiting in its buffer and those in flight fill 512, never issues a burst without room for every
+    beat in flight, and everything runs once the stall ends."""
+    env = await start_env(dut, 59, cmd_size=11, cpl_size=2)
+    all_ready(env)
+    env.knobs.read_latency = (WINDOW_LATENCY, WINDOW_LATENCY)
+    sw = Software(env)
+    await sw.post(model.fence_command(0x1))
+    await env.settle()
+    rng = random.Random(SEED + 59)
+    for kind in ("posted queue", "commits", "fences"):
+        if kind == "posted queue":
+            env.knobs.mem_ready = 0.0
+        elif kind == "commits":
+            env.tok_hold = env.cycle + 100_000
+        else:
+            env.auto_consume = False
+        sw = Software(env, origin_index=env.cmd_cons)
+        for command in stalling_stream(kind, rng, 900):
+            await sw.post(command, doorbell=False)
+        fetched_before = len(env.r_beats)
+        sw.ring_doorbell()
+
+        # every cycle: the bursts in flight and the beats fetched, until no burst has been issued for two latencies
+        samples = []
+        last_ar = env.cycle
+        issued = len(env.ar_requests)
+        while env.cycle - last_ar < 2 * WINDOW_LATENCY:
+            await env.cycles(1)
+            if len(env.ar_requests) != issued:
+                issued = len(env.ar_requests)
+                last_ar = env.cycle
+            flight = sum(burst[1] - burst[2] for burst in env.read_bursts)
+            samples.append((env.cycle, len(env.read_bursts), flight, len(env.r_beats) - fetched_before))
+        full = [number for number, (_, bursts, _, _) in enumerate(samples) if bursts == FETCH_BURSTS]
+        check(full, f"{kind}: never {FETCH_BURSTS} bursts in flight")
+        most = max(bursts for _, bursts, _, _ in samples)
+        check(most <= FETCH_BURSTS, f"{kind}: {most} bursts in flight")
+        # while fewer than half the buffer's beats have arrived, the window stays whole: a burst that ends is
+        # replaced within two cycles
+        thin = [(cycle, bursts, fetched) for cycle, bursts, _, fetched in samples[full[0]:]
+                if fetched + FETCH_BURSTS * FETCH_BEATS + FETCH_BEATS <= BEAT_BUFFER and bursts < FETCH_BURSTS - 1]
+        check(not thin, f"{kind}: the read window shrank while the buffer had room, (cycle, bursts, beats fetched) "
+                        f"{thin[:4]}")
+        # the buffer fills to within a burst, and holds no more than it can, the beats before CMD_CONS being taken
+        fetched = samples[-1][3]
+        taken = (env.cmd_cons - sw.index_of(0)) % sw.ring_beats
+        check(BEAT_BUFFER - FETCH_BEATS - 8 <= fetched - taken <= BEAT_BUFFER + HELD_PAST_CONS,
+              f"{kind}: {fetched} beats fetched behind the stall, {taken} of them before CMD_CONS, the buffer holds "
+              f"{BEAT_BUFFER}")
+        env.dut._log.info("%s: %d beats fetched behind the stall, %d before CMD_CONS, %d bursts in flight at most, "
+                          "the window whole until %d beats had arrived", kind, fetched, taken, most,
+                          max((f for _, b, _, f in samples[full[0]:] if b >= FETCH_BURSTS - 1), default=0))
+
+        # the stall ends and everything runs
+        env.knobs.mem_ready = 1.0
+        env.tok_hold = 0
+        env.auto_consume = True
+        await env.settle(limit=100_000)
+        check(env.cmd_cons == sw.prod and not env.halted, f"{kind}: CMD_CONS {env.cmd_cons}, expected {sw.prod}")
+    check_counters(env)
