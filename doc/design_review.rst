@@ -12,7 +12,11 @@ requirements, the plan and the specification of release 1.0, which added R-34 to
 member resolution was reviewed the same way, by a reader given the requirements, the plan and the specification of
 release 1.1, which added R-38 to R-42. The plan of five-tuple ACL classification was reviewed the same way, by a
 reader given the requirements, the plan and the specification of release 1.2, which added R-43 to R-47. That reader
-also recomputed the stage budget, the ACL memory and the fence drain point and found them sound. The last column
+also recomputed the stage budget, the ACL memory and the fence drain point and found them sound. The plan of the
+update engine's decoder at one beat per cycle was reviewed the same way, by a reader given the requirements, the
+plan and the specification of release 1.2, which added R-48 to R-52. That reader found a posted write ahead of an
+in-place commit, a payload error after earlier beats were written, a full commit queue and a flip behind posted
+writes sound once these fixes were made. The last column
 names the test or run that covers each finding, or says that none does yet.
 
 .. list-table::
@@ -425,3 +429,63 @@ names the test or run that covers each finding, or says that none does yet.
      - ``top_acl_tree`` (a node with sixteen distinct children over two fields), ``make model-test``
        (``test_node_word_fits_sixteen_references_of_fourteen_bits``), the elaboration guard in the ACL include
        file.
+   * - R-48
+     - Command A posts 64 words at level 7, command B commits the bin record that links them and waits for them to
+       land, and fence F follows. A fence that entered only the completion logic sent its token ahead of B, so its
+       completion was written while B was not in force. Software then freed and rewrote the words that B unlinks,
+       and lookups still on the old record returned a wrong next hop. With the fence's two entries made in two
+       stages, a ring reset between them left a completion waiting for a token that never comes.
+     - high
+     - A fence or an error completion takes its place behind every earlier commit and its slot in the queue of
+       pending completions in the same cycle, and waits, not started, while either is full (interface
+       specification, section Completions).
+     - ``upd_pipe_fence_behind_commit``, ``top_pipe_fence_behind_record`` (the A, B, F sequence with the keys
+       reading A's tile at level 7, and the old leaf rewritten as soon as F completes), ``upd_pipe_fence_cut`` and
+       ``top_pipe_fence_cut`` (a ring reset in each cycle from the fence's arrival through its drain).
+   * - R-49
+     - A node command commits parent word 40 at level 2 in place and posts new children at level 3, words 100 and
+       101. Word 101's beat was checked but waited for a full level-3 queue, and the commit entry, handed on when the
+       last beat was checked, counted only word 100. Its token entered once word 100 landed, and lookups followed
+       the new parent into word 101, which still held a freed leaf.
+     - high
+     - The commits of a command move on as one entry only once every beat of the command has been taken by its
+       queue, and the entry's count of posted writes to wait for includes the words dispatched in that cycle
+       (interface specification, section Versions, and architecture document, section Updates).
+     - ``upd_pipe_commit_behind_full_queue`` (that command with the level-3 queue held full, and each kind of
+       one-beat commit behind a stalled posted beat), ``top_posted_behind_commit`` (commit targets ahead of their
+       new child behind full level queues), ``top_pipe_fence_behind_record`` (a record behind the stalled last beat
+       of a posted run), ``top_pipe_flip_behind_posted``.
+   * - R-50
+     - A 32-entry flip had written 10 entries into the inactive bank when a ring reset was accepted. Emptying the
+       pipeline dropped the rest, the toggle and the copy-back, so the banks differed in 10 buckets, the next flip
+       toggled with them, and keys of those buckets failed the key check and answered from the short-prefix table
+       or the VRF default.
+     - high
+     - A ring reset or a CMD_CONS write empties only the decode stage and the staging of the command in progress. A
+       flip whose entry writes have begun finishes with its toggle and copy-back, and commits already passed to the
+       commit groups go into force (interface specification, section Ring reset).
+     - ``upd_pipe_flip_cut``, ``top_pipe_flip_cut_reset`` and ``top_pipe_flip_cut_cons`` (a cut in each cycle of a
+       32-entry flip, both banks read after each), ``upd_pipe_two_commands_cut``,
+       ``top_pipe_two_commands_cut_reset`` and ``top_pipe_two_commands_cut_cons`` (a cut in each cycle of a node
+       command with two commits and a VRF-default entry behind it).
+   * - R-51
+     - Sixteen bursts of 16 beats at a host latency of 500 cycles deliver 0.50 beats per cycle against about 0.4
+       needed. With bursts issued only into free places of a beat FIFO of 256, beats waiting behind a full posted
+       queue, a commit waiting for its token or a fence behind four pending completions held window space, and
+       stalls in more than a fifth of cycles missed the node-word target.
+     - medium
+     - The beat FIFO holds 512 beats, and a burst is issued while it has room for every beat in flight, so 256 beats
+       can wait without shrinking the window (interface specification, section Updates).
+     - ``upd_pipe_window_behind_stall`` (the three stalls at a latency of 500 cycles); ``top_rate75_slow_host`` and
+       ``top_rate75_slow_host_incremental``, which still miss the target at 0.146 and 0.179 node words per cycle,
+       fetch-bound at 0.52 beats per cycle with an ACL change in every batch (known issues document).
+   * - R-52
+     - Six fences back to back with every target ready: the first completion waits about 53 cycles for its token
+       to pass the drain point, so the fifth fence finds four completions pending and waits, and the decoder cannot
+       take one beat per cycle.
+     - medium
+     - The rate is stated per command kind, and a fence that finds four completions pending waits for the oldest
+       as the stated exception (interface specification, section Command rate).
+     - ``upd_rate_each_kind`` and ``upd_rate_mix`` (mixes of at most four fences in any 128 beats),
+       ``upd_rate_fences`` (back-to-back fences, the wait for a completion slot and nothing else),
+       ``upd_rate_backpressure``.

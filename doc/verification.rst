@@ -189,6 +189,47 @@ The ``upd_pipe_*`` rows hold directed cases of commands back to back in the deco
      - Back-to-back node commands of four one-word commit targets (levels 0, 2, 4 and 6): 8, 9, 10 and 16 of them
        while intake takes no token for 1,000 cycles, then 40 of them under each pairing of intake readiness (1,
        0.5, 0.1) and memory write readiness (1, 0.5, 0.2). Every commit goes into force and the ring drains.
+   * - ``upd_pipe_window_behind_stall``
+     - A stream of 900 beats at a host latency of 500 cycles behind a posted queue that takes nothing, behind
+       one-commit node commands whose tokens are held, and behind fences that find four completions pending.
+       Sixteen bursts stay in flight until half the beat buffer has arrived, no more than sixteen are ever in
+       flight, the buffer fills to within a burst of 512 beats, and everything runs once the stall ends.
+
+The ``top_pipe_*`` rows take the same cases to the top level, under lookups that the scoreboard checks. Where a
+case needs posted words that wait, they go to the level-7 tile that every key reads, with ``BUSY_BUBBLE`` at 20,
+and the word that a commit links first holds other data. A cut is a ring reset, or ``RING_EN`` cleared and
+``CMD_CONS`` written to the producer index, accepted in each cycle of a window, which the test reaches by learning
+the register port's delay and retrying an offset up to five times.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+   * - ``top_pipe_fence_behind_record``
+     - A posts 64 words at level 7 ending in a copy of the keys' leaf with one result changed, B commits the
+       record to the copy and fence F follows; software rewrites the old leaf once F completes. B is first seen
+       more than 200 cycles after its fetch and before F's completion.
+   * - ``top_pipe_fence_cut``
+     - A ring reset in each cycle from 4 cycles before a fence's arrival (its beats held in host memory) to 73
+       after, behind an in-place commit. RING_RESET_DONE comes, no completion follows it, and both commands, posted
+       again, are seen.
+   * - ``top_pipe_flip_cut_reset``, ``top_pipe_flip_cut_cons``
+     - A cut in each cycle from a 32-entry flip's arrival until its fence's token. Each flip moves its buckets
+       between two displacement pairs whose slots hold the same records. Both banks, read by the backdoor, must
+       come to hold the old pairs or the new pairs for every bucket within the time of a whole flip.
+   * - ``top_pipe_two_commands_cut_reset``, ``top_pipe_two_commands_cut_cons``
+     - A cut in each of 45 cycles from the arrival of a node command of 20 posted words and two in-place commits,
+       with a VRF-default entry behind it. The changes seen are a prefix of the commands, the two commits together
+       and only if the command was fetched whole, and all are seen once posted again.
+   * - ``top_pipe_error_behind_good``
+     - Five failing commands (unknown opcode, reserved bit, level 8, SLVERR on the third beat and DECERR on the
+       third payload beat of a posted member write) each directly behind four good kinds, with a commit behind.
+       The good change is seen at the halt, the commit behind only after the restart, and the member words of the
+       beats before the failed one, read by the backdoor, are the only ones written.
+   * - ``top_pipe_flip_behind_posted``
+     - Flips of 1, 6 and up to 32 buckets behind the 64 posted words of ``top_pipe_fence_behind_record``, the bin's
+       record at its new slot pointing at the copy, so that the toggle links it.
 
 ``top_scrub_posted_stream`` runs a memory level's scrub pass beside a steady posted stream to one tile at 75% load,
 with a planted single-bit error in that tile, and measures the first pass against the specification's bound with
