@@ -8,7 +8,7 @@ module om_upd_acl (
     input  wire [  9:0] acl_word_addr,
     input  wire         acl_commit,
     input  wire [  1:0] acl_phase,
-    input  wire [ 12:0] acl_rule_addr,
+    input  wire [ 13:0] acl_rule_addr,
     input  wire         acl_row_hold,
     input  wire         acl_row_load,
     output wire         acl_row_bad,
@@ -35,7 +35,7 @@ module om_upd_acl (
     output wire         acl_word_wr_commit,
     output wire         acl_rule_wr_valid,
     input  wire         acl_rule_wr_ready,
-    output wire [ 12:0] acl_rule_wr_addr,
+    output wire [ 13:0] acl_rule_wr_addr,
     output wire [383:0] acl_rule_wr_data,
     output wire         acl_rule_wr_commit
 );

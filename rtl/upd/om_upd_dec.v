@@ -142,7 +142,7 @@ module om_upd_dec #(
   wire [1:0] d_lanes_m1;
   wire [12:0] d_member_word;
   wire [1:0] d_phase;
-  wire [12:0] d_rule_addr;
+  wire [13:0] d_rule_addr;
   wire [2:0] d_flip_beat;
   wire [5:0] d_flip_rem;
 

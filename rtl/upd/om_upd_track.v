@@ -34,7 +34,7 @@ module om_upd_track #(
     output reg  [  1:0] d_lanes_m1,
     output reg  [ 12:0] d_member_word,
     output reg  [  1:0] d_phase,
-    output reg  [ 12:0] d_rule_addr,
+    output reg  [ 13:0] d_rule_addr,
     output reg  [  2:0] d_flip_beat,
     output reg  [  5:0] d_flip_rem
 );
@@ -68,7 +68,7 @@ module om_upd_track #(
   // member words, ACL words, rule rows and flip entries
   reg [12:0] member_next_q;
   reg [9:0] member_left_m1_q;
-  reg [12:0] rule_next_q;
+  reg [13:0] rule_next_q;
   reg [12:0] rule_left_m1_q;
   reg [1:0] phase_q;
   reg [2:0] flip_beat_q;
@@ -140,7 +140,7 @@ module om_upd_track #(
       targets_rest_q   <= {REST_BITS{1'b0}};
       member_next_q    <= 13'd0;
       member_left_m1_q <= 10'd0;
-      rule_next_q      <= 13'd0;
+      rule_next_q      <= 14'd0;
       rule_left_m1_q   <= 13'd0;
       phase_q          <= PHASE_FIRST;
       flip_beat_q      <= 3'd0;
@@ -208,7 +208,7 @@ module om_upd_track #(
             phase_q <= PHASE_SECOND;
           end else begin
             phase_q        <= phase_q == PHASE_SECOND ? PHASE_THIRD : PHASE_FIRST;
-            rule_next_q    <= rule_next_q + 13'd1;
+            rule_next_q    <= rule_next_q + 14'd1;
             rule_left_m1_q <= rule_left_m1_q - 13'd1;
           end
 
@@ -248,7 +248,7 @@ module om_upd_track #(
       d_lanes_m1    <= 2'd0;
       d_member_word <= 13'd0;
       d_phase       <= PHASE_FIRST;
-      d_rule_addr   <= 13'd0;
+      d_rule_addr   <= 14'd0;
       d_flip_beat   <= 3'd0;
       d_flip_rem    <= 6'd0;
     end else if (pop) begin

@@ -9,7 +9,8 @@ import upd_model as model
 from upd_env import CheckError, Software, UpdEnv
 
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
-GEOMETRY = model.PNR_GEOMETRY if os.environ.get("UPD_GEOMETRY") == "pnr" else model.SIM_GEOMETRY
+GEOMETRY = {"pnr": model.PNR_GEOMETRY, "full": model.FULL_GEOMETRY}.get(os.environ.get("UPD_GEOMETRY"),
+                                                                         model.SIM_GEOMETRY)
 
 
 def check(condition, message):

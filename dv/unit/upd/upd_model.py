@@ -110,6 +110,7 @@ class Geometry:
 
 SIM_GEOMETRY = Geometry(4, 8, 14, 12, 10, 12, 8, 7)
 PNR_GEOMETRY = Geometry(1, 8, 10, 8, 8, 10, 6, 5)
+FULL_GEOMETRY = Geometry(4, 10, 14, 12, 12, 14, 10, 10)
 
 
 class Target:
