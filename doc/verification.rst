@@ -161,6 +161,12 @@ The ``upd_pipe_*`` rows hold directed cases of commands back to back in the deco
        100 and then stays full. Then each kind of one-beat commit, and a committed node, member and ACL word,
        behind a command whose second posted word waits the same way. No commit goes into force before the word
        is taken and has landed.
+   * - ``upd_pipe_last_word_unlanded``
+     - A node command whose last beat is a posted word at level 4, whose posted writes do not land while those of
+       every other level do: with one commit target, with four commit targets and other posted words, and with
+       the words before the last held behind a full level-3 queue for 200 cycles. Neither the commits nor the
+       fence behind them goes into force while that word waits, so the command's entry must count the posted word
+       dispatched in its own cycle.
    * - ``upd_pipe_flip_behind_posted``
      - Flips of 1, 6 and 32 entries behind posted words whose level is held. The toggle and the commits behind it
        wait for the words to land.

@@ -115,6 +115,41 @@ async def test_commit_behind_full_queue(dut):
 
 
 @cocotb.test()
+async def test_commit_behind_unlanded_last_word(dut):
+    """A node command whose last beat is a posted word, dispatched in the cycle in which the command's commits are
+    handed on, at a level whose posted writes do not land while every other level's do: the commits and the fence
+    behind them wait for that word, with its queue free and after the queue of the words before it was held full."""
+    env = await ready_env(dut, 59)
+    rng = random.Random(SEED + 59)
+    cases = [("one commit", [(2, 3, 40, 1, 1), (4, 1, 7, 1, 0)], None),
+             ("four commits", [(0, 0, 5, 1, 1), (2, 3, 40, 1, 1), (6, 2, 9, 1, 1), (3, 5, 100, 2, 0),
+                               (1, 1, 3, 1, 1), (4, 1, 7, 1, 0)], None),
+             ("commit behind a full queue", [(2, 3, 40, 1, 1), (3, 5, 100, 6, 0), (4, 1, 7, 1, 0)], 3)]
+    for name, targets, full_level in cases:
+        env.knobs.land_hold_levels = {4}
+        if full_level is not None:
+            env.knobs.mem_level_budget = {full_level: 1}
+        command = model.node_command(targets, [random_beat(rng) for _ in range(sum(t[3] for t in targets))])
+        sw, positions = await post_all(env, [command, model.fence_command(0x5C)])
+        events = events_at(sw, positions[0])
+        last = [event for event in events if model.is_posted(event)][-1]
+        if full_level is not None:
+            await env.wait_for(lambda: env.knobs.mem_level_budget[full_level] == 0, 2000,
+                               f"{name}: the first word accepted")
+            await env.cycles(200)
+            env.knobs.mem_level_budget = {}
+        await env.wait_for(lambda: ("mem", last.seq) in done_channels(env), 2000, f"{name}: the last word taken")
+        await env.cycles(300)
+        waiting = [event for position in positions for event in events_at(sw, position)
+                   if model.token_of(event) is not None or event.kind == "fence"]
+        early = [event for event in waiting if token_taken(env, event)]
+        check(not early, f"{name}: {early} went into force while the command's last word has not landed")
+        env.knobs.land_hold_levels = set()
+        await env.settle()
+    check_counters(env)
+
+
+@cocotb.test()
 async def test_flip_behind_posted_writes(dut):
     """A flip behind posted node words whose level is held: its entries may go to the inactive bank, but its
     toggle, and the commits behind it, wait for the words to land."""
