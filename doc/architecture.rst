@@ -166,8 +166,10 @@ the group. A node command with two or more commits starts a fresh group, so its 
 flip's entries are written into the inactive bank from a buffer of their own while later commands are decoded; its
 toggle waits in the sequencer for the last of them. A ring reset, a CMD_CONS write or a halt empties only the decode
 stage and the staging slots of the command in progress; handed entries, started flips and staged-and-handed commits
-go on. Fetch keeps up to sixteen bursts of 16 beats in flight into a FIFO of 512 beats, so beats that wait behind a
-stall do not shrink the read window.
+go on. The decoder takes the ring reset and CMD_CONS write strobes from the register file as they come, so no
+command starts at the edge after the one that accepted the write, and a written CMD_CONS reads back at once while
+the commands under execution finish. Fetch keeps up to sixteen bursts of 16 beats in flight into a FIFO of 512
+beats, so beats that wait behind a stall do not shrink the read window.
 
 A fence closes its group. When its token passes the last memory read (the member table at stage 52), every earlier
 lookup has finished with memory and the completion may be written. Commands after the fence keep executing meanwhile; completions wait

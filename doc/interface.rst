@@ -1746,8 +1746,9 @@ The halt of an error completion is set once its write response has arrived, so t
 memory before ``STATUS.RING_HALTED`` is 1; software waits for RING_HALTED, or the RING_HALT cause, before it writes
 ``CMD_CONS`` or restarts, because a restart written before the halt is ignored. Clearing ``RING_EN`` stops fetching, but
 beats already fetched are still executed. A write of ``CMD_CONS`` made then treats the fetched commands as a ring
-reset does (see `Ring reset`_): commands not started are dropped, a command whose payload is still being fetched is
-cut, and the commands under execution finish before the block fetches from the written index.
+reset does (see `Ring reset`_): from the clock edge after the one that accepts the write no command starts, commands
+not started are dropped, a command whose payload is still being fetched is cut, and the commands under execution
+finish before the block fetches from the written index. ``CMD_CONS`` reads as the written index while they finish.
 
 Ring reset
 ~~~~~~~~~~

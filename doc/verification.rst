@@ -191,6 +191,15 @@ The ``upd_pipe_*`` rows hold directed cases of commands back to back in the deco
    * - ``upd_pipe_fence_cut``
      - A ring reset in each of the 75 cycles from the arrival of a fence behind a record, through its token and
        its drain. The fence completes or has no completion, the ring reset finishes, and the next fence completes.
+   * - ``upd_pipe_reset_edge``
+     - A ring reset in each of 24 cycles from the arrival of a run of one-beat commits of every kind with a fence
+       among them, every unit ready. No command shows its write after the edge that follows the one accepting the
+       write, and a fence due at that edge has no completion.
+   * - ``upd_pipe_cons_edge``
+     - A ``CMD_CONS`` write with ``RING_EN`` clear in each of 24 cycles while fetched one-beat commits execute
+       behind a node command that the memory held. ``CMD_CONS`` reads as the written index from the edge at which
+       the write lands, no command starts from the edge after the one that accepts it, and the ring then runs from
+       the written index.
    * - ``upd_pipe_four_commits_backpressure``
      - Back-to-back node commands of four one-word commit targets (levels 0, 2, 4 and 6): 8, 9, 10 and 16 of them
        while intake takes no token for 1,000 cycles, then 40 of them under each pairing of intake readiness (1,

@@ -166,6 +166,7 @@ module om_upd #(
   wire [  7:0] dec_halt_code;
   wire [  7:0] dec_halt_opcode;
   wire         dec_idle;
+  wire [ 19:0] dec_cmd_cons;
 
   // sequencing
   wire         seq_room;
@@ -317,7 +318,7 @@ module om_upd #(
       .cpl_hold_opcode     (cpl_hold_opcode),
       .cpl_error_done      (cpl_error_done),
       .cpl_void_error      (cpl_void_error),
-      .dec_cmd_cons        (upd_cmd_cons),
+      .dec_cmd_cons        (dec_cmd_cons),
       .dec_cmd_done        (dec_cmd_done),
       .dec_error_detect    (dec_error_detect),
       .dec_halt            (dec_halt),
@@ -409,7 +410,7 @@ module om_upd #(
       .dec_halt_code       (dec_halt_code),
       .dec_halt_opcode     (dec_halt_opcode),
       .dec_idle            (dec_idle),
-      .dec_cmd_cons        (upd_cmd_cons),
+      .dec_cmd_cons        (dec_cmd_cons),
       .fetch_quiet         (fetch_quiet),
       .fetch_empty         (fetch_empty),
       .fetch_pending       (fetch_pending),
@@ -430,7 +431,8 @@ module om_upd #(
       .upd_halt_event      (upd_halt_event),
       .upd_reset_done      (upd_reset_done),
       .upd_reset_done_event(upd_reset_done_event),
-      .upd_idle            (upd_idle)
+      .upd_idle            (upd_idle),
+      .upd_cmd_cons        (upd_cmd_cons)
   );
 
   assign upd_write_waiting = !seq_idle || mem_wr_valid || mem_map_wr_valid ||

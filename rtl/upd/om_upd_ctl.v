@@ -33,7 +33,8 @@ module om_upd_ctl (
     output wire        upd_halt_event,
     output wire        upd_reset_done,
     output wire        upd_reset_done_event,
-    output wire        upd_idle
+    output wire        upd_idle,
+    output wire [19:0] upd_cmd_cons
 );
 
   `include "om_cmd.vh"
@@ -138,7 +139,10 @@ module om_upd_ctl (
   assign ctl_fetch_flush = flush_q;
   assign ctl_load = load_q;
   assign ctl_load_index = load_index_q;
-  assign ctl_dec_stop = halted_q || dec_halt || reset_active_q || load_pending_q || load_q;
+  // A ring reset or a consumer write stops commands from starting at the edge after the one
+  // that accepted it in the register file, so the decoder sees the write strobes themselves.
+  assign ctl_dec_stop = halted_q || dec_halt || reset_active_q || load_pending_q || load_q ||
+      upd_ring_reset || upd_cmd_cons_wr;
   assign ctl_cpl_clear = cpl_clear_q;
   assign ctl_cpl_retry = restart;
   assign ctl_cpl_discard = reset_active_q;
@@ -150,5 +154,8 @@ module om_upd_ctl (
   assign upd_reset_done = reset_done_q;
   assign upd_reset_done_event = reset_event_q;
   assign upd_idle = idle_q;
+
+  // a written index reads back from the edge it lands, while the commands under execution finish
+  assign upd_cmd_cons = load_q ? load_index_q : load_pending_q ? load_value_q : dec_cmd_cons;
 
 endmodule

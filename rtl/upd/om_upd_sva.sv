@@ -34,6 +34,11 @@ module om_upd_sva #(
     input logic         m_axi_bready,
     input logic [  1:0] m_axi_bresp,
     input logic         upd_init_done,
+    input logic         upd_ring_reset,
+    input logic         upd_cmd_cons_wr,
+    input logic [ 19:0] upd_cmd_cons_wdata,
+    input logic [ 19:0] upd_cmd_cons,
+    input logic         upd_reset_done,
     input logic         upd_tok_valid,
     input logic [ 32:0] upd_tok_mask,
     input logic         upd_tok_ready,
@@ -699,6 +704,16 @@ module om_upd_sva #(
   assert property (cpl_push |-> seq_push && seq_push_mask == MASK_BITS'(1) << OM_TOK_FENCE_BIT);
   a_fence_cpl :
   assert property (seq_push && seq_push_mask[OM_TOK_FENCE_BIT] |-> cpl_push);
+
+  // A ring reset or a consumer write, seen a cycle after the register file accepted it: no
+  // command starts and no completion enters the queue at the next edge, and a written index
+  // reads back from then on.
+  a_reset_no_start :
+  assert property (upd_ring_reset || upd_cmd_cons_wr |-> !dec_start && !cpl_push);
+  a_cons_written :
+  assert property (upd_cmd_cons_wr && upd_reset_done && !upd_ring_reset |=> upd_cmd_cons == $past(
+      upd_cmd_cons_wdata
+  ));
 
   // ECMP writes against the header of their command: every word of a member write once, in
   // order, a committed word only with the command's last beat, and only entries that passed

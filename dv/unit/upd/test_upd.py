@@ -1258,6 +1258,8 @@ async def test_member_cut(dut):
             follow_reset(env)
         else:
             await write_cons(env, sw.prod)
+            # the written index reads back at once, and the writes already passed on are taken after it
+            await env.wait_for(lambda: env.idle, 5000, "the commands under execution to finish")
             env.cut_at_stop(how)
         await env.wait_for(lambda: env.units_empty() and env.expect_empty(), 5000, "the words written to land")
         words = written()
@@ -1674,6 +1676,8 @@ async def test_acl_cut(dut):
             follow_reset(env)
         else:
             await write_cons(env, sw.prod)
+            # the written index reads back at once, and the writes already passed on are taken after it
+            await env.wait_for(lambda: env.idle, 5000, "the commands under execution to finish")
             env.cut_at_stop(how)
         await env.wait_for(lambda: env.units_empty() and env.expect_empty(), 5000, "the rows written to land")
         rows = written()

@@ -396,6 +396,117 @@ async def cut_in_each_cycle(env, rng, name, build, anchor, offsets, how):
     check_counters(env)
 
 
+ONE_BEAT_CHANNELS = ("rec", "spt", "map", "grp", "root")
+
+
+def one_beat_commands(rng):
+    """One-beat commits of every kind with a fence among them, each written on its channel in the cycle after it
+    starts when every unit is ready."""
+    commands = []
+    for number in range(3):
+        commands += [model.record_command(40 + number, (number + 1) << 70),
+                     model.entry_command(0, 16 + number, model.spt_entry(1, number, 0, 9, 5, 6)),
+                     model.reassign_command(number, 1, 2),
+                     model.group_command(8 + number, 4, 2),
+                     model.acl_root_command(number, 0, model.acl_root_entry(3, 2))]
+        if number == 1:
+            commands.append(model.fence_command(0xED6E))
+    return commands
+
+
+def starts(env, sw, positions):
+    """Cycle in which each one-beat command's write was seen on its channel, or None."""
+    cycles = {(channel, seq): cycle for channel, seq, cycle in env.log}
+    found = []
+    for position in positions:
+        events = [event for event in events_at(sw, position) if event.kind in ONE_BEAT_CHANNELS]
+        found.append(cycles.get((events[0].kind, events[0].seq)) if events else None)
+    return found
+
+
+@cocotb.test()
+async def test_ring_reset_start_edge(dut):
+    """A ring reset in each cycle of a run of one-beat commits and a fence: from the clock edge after the one
+    that accepts the write no command starts and no completion enters the queue, so a command that has not
+    started by then is dropped and the fence then has no completion."""
+    env = await ready_env(dut, 60, cmd_size=6)
+    rng = random.Random(SEED + 60)
+    for offset in range(0, 24):
+        label = f"ring reset at {offset}"
+        commands = one_beat_commands(rng)
+        base = len(env.r_beats)
+        sw, positions = await post_all(env, commands)
+        await env.wait_for(lambda: len(env.r_beats) > base, 3000, f"{label}: the first beat")
+        arrival = env.r_beats[base]
+        while env.cycle < arrival + offset:
+            await env.cycles(1)
+        env.pulse("upd_ring_reset")
+        env.cmd_prod = 0
+        await env.wait_for(lambda: not env.reset_done, 10, f"{label}: RING_RESET_DONE to clear")
+        # The pulse is driven in cycle seen, as the register's output after the edge that accepts the write, so
+        # a command started at the next rising edge, the first at which none may start, shows its write in
+        # cycle seen + 1.
+        seen = env.pulse_cycles["upd_ring_reset"]
+        await env.wait_for(lambda: env.reset_done, 20000, f"{label}: RING_RESET_DONE")
+        await after_cut(env, sw, label, reset=True)
+        written = starts(env, sw, positions)
+        late = [(positions[k], cycle) for k, cycle in enumerate(written) if cycle is not None and cycle > seen]
+        check(not late, f"{label}: commands {late} started after the ring reset was seen in cycle {seen}")
+        fence = [k for k, command in enumerate(commands) if command[0] & 0xFF == model.OP_FENCE][0]
+        completed = any(channel == "cpl" and seq == events_at(sw, positions[fence])[0].seq
+                        for channel, seq, _ in env.log)
+        before, after = written[fence - 1], written[fence + 1]
+        if before is not None and before >= seen:
+            check(not completed, f"{label}: the fence, due after the reset, has a completion")
+        if after is not None:
+            check(completed, f"{label}: the fence before a performed command has no completion")
+        await health(env, label, 0x5E00 + offset)
+    check_counters(env)
+
+
+@cocotb.test()
+async def test_cons_write_edge(dut):
+    """A CMD_CONS write with RING_EN low in each cycle while fetched one-beat commits execute: from the clock edge
+    after the one that accepts the write no command starts, a read of CMD_CONS after the write returns the written
+    index, and the ring then runs from the written index."""
+    env = await ready_env(dut, 61, cmd_size=7)
+    rng = random.Random(SEED + 61)
+    for offset in range(0, 24):
+        label = f"CMD_CONS write at {offset}"
+        blocker = model.node_command([(0, 0, 0, 8, 0)], [random_beat(rng) for _ in range(8)])
+        commands = [blocker] + one_beat_commands(rng)
+        env.knobs.mem_ready = 0.0
+        base = len(env.r_beats)
+        sw, positions = await post_all(env, commands)
+        total = len(sw.stream)
+        await env.wait_for(lambda: len(env.r_beats) >= base + total, 3000, f"{label}: every beat fetched")
+        env.ring_en = 0
+        await env.cycles(2)
+        env.knobs.mem_ready = 1.0
+        await env.cycles(offset)
+        target = sw.index_of(positions[-1])
+        env.cons_wdata = target
+        env.pulse("upd_cmd_cons_wr")
+        await env.cycles(2)
+        # Driven in cycle seen, as the register's output after the edge that accepts the write, the index lands
+        # at the next rising edge. A read accepted at the edge after that returns the value of cycle seen + 1.
+        seen = env.pulse_cycles["upd_cmd_cons_wr"]
+        await env.cycles(40)
+        shown = [(cycle, cons) for cycle, cons in env.cons_trace if seen < cycle <= seen + 40 and cons != target]
+        check(not shown, f"{label}: CMD_CONS read {shown[:3]} after the write of {target} in cycle {seen}")
+        await after_cut(env, sw, label, reset=False)
+        written = starts(env, sw, positions)
+        late = [(positions[k], cycle) for k, cycle in enumerate(written) if cycle is not None and cycle > seen]
+        check(not late, f"{label}: commands {late} started after the edge that accepted the write")
+        sw.model.position = positions[-1]
+        sw.model.halted = False
+        sw.feed()
+        env.ring_en = 1
+        await env.settle()
+        await health(env, label, 0x5F00 + offset)
+    check_counters(env)
+
+
 def long_flip(rng):
     entries = [(rng.randrange(GEOMETRY.buckets), rng.getrandbits(14), rng.getrandbits(14))
                for _ in range(model.FLIP_MAX)]

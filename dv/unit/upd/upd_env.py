@@ -119,6 +119,8 @@ class UpdEnv:
         self.cpl_cons = 0
         self.cons_wdata = 0
         self.pulses = set()
+        # the cycle in which each pulse was last driven, so it is seen at the next rising edge
+        self.pulse_cycles = {}
         self.auto_consume = True
         # Channel order: a commit never goes ahead of an earlier posted write; on the channels named here, a posted
         # write may go ahead of earlier commits that are still held.
@@ -401,6 +403,7 @@ class UpdEnv:
         dut.upd_cmd_cons_wdata.value = self.cons_wdata
         for name in sorted(self.pulses):
             self.note(f"pulse {name}")
+            self.pulse_cycles[name] = now
         if "upd_ring_reset" in self.pulses:
             self.resetting = True
         elif self.resetting and self.reset_done and out["upd_reset_done_event"]:
