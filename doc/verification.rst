@@ -161,6 +161,12 @@ The ``upd_pipe_*`` rows hold directed cases of commands back to back in the deco
        100 and then stays full. Then each kind of one-beat commit, and a committed node, member and ACL word,
        behind a command whose second posted word waits the same way. No commit goes into force before the word
        is taken and has landed.
+   * - ``upd_pipe_last_word_unlanded``
+     - A node command whose last beat is a posted word at level 4, whose posted writes do not land while those of
+       every other level do: with one commit target, with four commit targets and other posted words, and with
+       the words before the last held behind a full level-3 queue for 200 cycles. Neither the commits nor the
+       fence behind them goes into force while that word waits, so the command's entry must count the posted word
+       dispatched in its own cycle.
    * - ``upd_pipe_flip_behind_posted``
      - Flips of 1, 6 and 32 entries behind posted words whose level is held. The toggle and the commits behind it
        wait for the words to land.
@@ -185,6 +191,15 @@ The ``upd_pipe_*`` rows hold directed cases of commands back to back in the deco
    * - ``upd_pipe_fence_cut``
      - A ring reset in each of the 75 cycles from the arrival of a fence behind a record, through its token and
        its drain. The fence completes or has no completion, the ring reset finishes, and the next fence completes.
+   * - ``upd_pipe_reset_edge``
+     - A ring reset in each of 24 cycles from the arrival of a run of one-beat commits of every kind with a fence
+       among them, every unit ready. No command shows its write after the edge that follows the one accepting the
+       write, and a fence due at that edge has no completion.
+   * - ``upd_pipe_cons_edge``
+     - A ``CMD_CONS`` write with ``RING_EN`` clear in each of 24 cycles while fetched one-beat commits execute
+       behind a node command that the memory held. ``CMD_CONS`` reads as the written index from the edge at which
+       the write lands, no command starts from the edge after the one that accepts it, and the ring then runs from
+       the written index.
    * - ``upd_pipe_four_commits_backpressure``
      - Back-to-back node commands of four one-word commit targets (levels 0, 2, 4 and 6): 8, 9, 10 and 16 of them
        while intake takes no token for 1,000 cycles, then 40 of them under each pairing of intake readiness (1,
