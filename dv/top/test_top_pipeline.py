@@ -300,8 +300,7 @@ async def flip_cut_case(dut, how, seed_offset):
         landed = sweep.landed(header, started, accepted)
         what = f"{how} accepted {landed} cycles after the flip's header"
         await resume(top, how, what)
-        # A flip that has begun writes its copy-back on its own time, and the ring may read idle before it is
-        # done. The banks must agree within the span of a whole flip.
+        # the banks must agree once the ring reads idle
         late = await banks.settled(bench, flips, span)
         if late:
             busy.append((landed, late))
@@ -320,10 +319,10 @@ async def flip_cut_case(dut, how, seed_offset):
                        f"(its fence completed {span} cycles after it when not cut), {len(sweep.hit)} offsets in "
                        f"{sum(sweep.tries.values())} tries; flip untouched at {untouched[:3]}..{untouched[-3:]}, "
                        f"whole at {whole[:3]}..{whole[-3:]}")
-    if busy:
-        bench.notes.append(f"{how}: after {len(busy)} cuts ({busy[0][0]} to {busy[-1][0]} cycles after the header) "
-                           f"STATUS read RING_IDLE 1 while the banks still differed, for up to "
-                           f"{max(late for _, late in busy)} more cycles, the flip's copy-back still being written")
+    # RING_IDLE is 1 only when nothing executes, so a flip's copy-back is done by then
+    bench.check(not busy, f"{how}: after {len(busy)} cuts ({busy[0][0] if busy else 0} to {busy[-1][0] if busy else 0} "
+                          f"cycles after the header) STATUS read RING_IDLE 1 while the banks still differed, for up "
+                          f"to {max((late for _, late in busy), default=0)} more cycles")
     await top.quiesce()
     await top.report_errors()
     top.finish()

@@ -417,6 +417,7 @@ module om_upd #(
       .seq_idle            (seq_idle),
       .seq_posted_idle     (seq_posted_idle),
       .cpl_idle            (cpl_idle),
+      .dir_flip_busy       (dir_flip_busy),
       .ctl_fetch_run       (fetch_run),
       .ctl_fetch_flush     (fetch_flush),
       .ctl_load            (ring_load),

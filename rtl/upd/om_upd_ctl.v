@@ -19,6 +19,7 @@ module om_upd_ctl (
     input  wire        seq_idle,
     input  wire        seq_posted_idle,
     input  wire        cpl_idle,
+    input  wire        dir_flip_busy,
     output wire        ctl_fetch_run,
     output wire        ctl_fetch_flush,
     output wire        ctl_load,
@@ -129,8 +130,9 @@ module om_upd_ctl (
         load_value_q   <= upd_cmd_cons_wdata;
       end
 
+      // a started flip's copy-back runs on past a ring reset, and the ring is not idle until it is done
       idle_q <= fetch_empty && fetch_quiet && !fetch_pending && dec_idle && seq_idle &&
-          seq_posted_idle && cpl_idle && !reset_active_q && !load_pending_q && !load_q;
+          seq_posted_idle && cpl_idle && !dir_flip_busy && !reset_active_q && !load_pending_q && !load_q;
     end
   end
 

@@ -43,6 +43,7 @@ module om_upd_order_sva (
     input logic         acl_rule_wr_commit,
     input logic [  8:0] acl_posted_landed,
     input logic         upd_idle,
+    input logic         dir_flip_busy,
     input logic         seq_push,
     input logic         cpl_push,
     input logic [ 63:0] cpl_cookie,
@@ -329,6 +330,8 @@ module om_upd_order_sva (
   assert property (commit_applied_ok);
   a_commit_one_token :
   assert property (upd_idle |-> commit_idle_ok);
+  a_idle_flip_done :
+  assert property (upd_idle |-> !$past(dir_flip_busy));
   a_flip_staged :
   assert property (tok_fire && upd_tok_mask[OM_TOK_FLIP_BIT] |-> dir_flip_staged);
 
