@@ -158,6 +158,11 @@ module om_acl_table_checks #(
     input logic [   ROW_BITS+BANK_BITS-1:0] table_scrub_req_addr,
     input logic                             table_scrub_chosen_q,
     input logic                             table_scrub_chosen_write_q,
+    input logic [       (1<<BANK_BITS)-1:0] table_scrub_chosen_bank_q,
+    input logic [       (1<<BANK_BITS)-1:0] table_scrub_write_bank_q,
+    input logic [       (1<<BANK_BITS)-1:0] table_scrub_ready_bank_q,
+    input logic [       (1<<BANK_BITS)-1:0] table_scrub_aged_write_bank_q,
+    input logic [       (1<<BANK_BITS)-1:0] table_scrub_aged_read_bank_q,
     input logic [   ROW_BITS+BANK_BITS-1:0] table_scrub_read_addr,
     input logic                             table_scrub_aged,
     input logic                             table_scrub_held_q,
@@ -433,6 +438,17 @@ module om_acl_table_checks #(
       if (ended_q) assert (!table_scrub_chosen_q);
       if (table_scrub_grant) assert (table_scrub_chosen_q && !scrub_dropped);
 
+      // the banks' copies of the chosen access follow the shared registers
+      assert (table_scrub_chosen_bank_q == (table_scrub_chosen_q ? scrub_bank_hot : '0));
+      assert (table_scrub_write_bank_q ==
+              (table_scrub_chosen_write_q ? table_scrub_chosen_bank_q : '0));
+      assert (table_scrub_ready_bank_q == (!scrub_read_held ? table_scrub_chosen_bank_q : '0));
+      assert (table_scrub_aged_write_bank_q ==
+              (table_scrub_chosen_write_q && table_scrub_aged ? table_scrub_chosen_bank_q : '0));
+      assert (table_scrub_aged_read_bank_q ==
+              (!table_scrub_chosen_write_q && !table_scrub_held_q && table_scrub_aged ?
+               table_scrub_chosen_bank_q : '0));
+
       // an aged access holds commits and the posted head back, so few updates pass it
       if (scrub_passed >= COUNT_BITS'(OM_SCRUB_AGE) && table_scrub_chosen_q) begin
         assert (table_scrub_aged);
@@ -461,42 +477,47 @@ bind om_acl_table om_acl_table_checks #(
     .POSTED           (POSTED),
     .COMMIT_DEPTH_BITS(COMMIT_DEPTH_BITS)
 ) u_om_acl_table_checks (
-    .clk                       (clk),
-    .rst_n                     (rst_n),
-    .table_sweep_en            (table_sweep_en),
-    .table_sweep_row           (table_sweep_row),
-    .table_read                (table_read),
-    .table_read_row            (table_read_row),
-    .table_tok                 (table_tok),
-    .table_wr_valid            (table_wr_valid),
-    .table_wr_ready            (table_wr_ready),
-    .table_wr_commit           (table_wr_commit),
-    .table_wr_addr             (table_wr_addr),
-    .table_posted_landed       (table_posted_landed),
-    .table_commit_empty        (table_commit_empty),
-    .table_commit_write        (table_commit_write),
-    .table_commit_addr         (table_commit_addr),
-    .table_commit_here         (table_commit_here),
-    .table_posted_valid        (table_posted_valid),
-    .table_posted_land         (table_posted_land),
-    .table_posted_bank_land    (table_posted_bank_land),
-    .table_posted_addr         (table_posted_addr),
-    .table_scrub_req           (table_scrub_req),
-    .table_scrub_write         (table_scrub_write),
-    .table_scrub_take          (table_scrub_take),
-    .table_scrub_grant         (table_scrub_grant),
-    .table_scrub_bank_grant    (table_scrub_bank_grant),
-    .table_scrub_req_addr      (table_scrub_req_addr),
-    .table_scrub_chosen_q      (table_scrub_chosen_q),
-    .table_scrub_chosen_write_q(table_scrub_chosen_write_q),
-    .table_scrub_read_addr     (table_scrub_read_addr),
-    .table_scrub_aged          (table_scrub_aged),
-    .table_scrub_held_q        (table_scrub_held_q),
-    .table_scrub_result        (table_scrub_result),
-    .table_scrub_single        (table_scrub_single),
-    .table_scrub_double        (table_scrub_double),
-    .table_ram_en              (table_ram_en),
-    .table_ram_we              (table_ram_we),
-    .table_ram_row             (table_ram_row)
+    .clk                          (clk),
+    .rst_n                        (rst_n),
+    .table_sweep_en               (table_sweep_en),
+    .table_sweep_row              (table_sweep_row),
+    .table_read                   (table_read),
+    .table_read_row               (table_read_row),
+    .table_tok                    (table_tok),
+    .table_wr_valid               (table_wr_valid),
+    .table_wr_ready               (table_wr_ready),
+    .table_wr_commit              (table_wr_commit),
+    .table_wr_addr                (table_wr_addr),
+    .table_posted_landed          (table_posted_landed),
+    .table_commit_empty           (table_commit_empty),
+    .table_commit_write           (table_commit_write),
+    .table_commit_addr            (table_commit_addr),
+    .table_commit_here            (table_commit_here),
+    .table_posted_valid           (table_posted_valid),
+    .table_posted_land            (table_posted_land),
+    .table_posted_bank_land       (table_posted_bank_land),
+    .table_posted_addr            (table_posted_addr),
+    .table_scrub_req              (table_scrub_req),
+    .table_scrub_write            (table_scrub_write),
+    .table_scrub_take             (table_scrub_take),
+    .table_scrub_grant            (table_scrub_grant),
+    .table_scrub_bank_grant       (table_scrub_bank_grant),
+    .table_scrub_req_addr         (table_scrub_req_addr),
+    .table_scrub_chosen_q         (table_scrub_chosen_q),
+    .table_scrub_chosen_write_q   (table_scrub_chosen_write_q),
+    .table_scrub_chosen_bank_q    (table_scrub_chosen_bank_q),
+    .table_scrub_write_bank_q     (table_scrub_write_bank_q),
+    .table_scrub_ready_bank_q     (table_scrub_ready_bank_q),
+    .table_scrub_aged_write_bank_q(table_scrub_aged_write_bank_q),
+    .table_scrub_aged_read_bank_q (table_scrub_aged_read_bank_q),
+    .table_scrub_read_addr        (table_scrub_read_addr),
+    .table_scrub_aged             (table_scrub_aged),
+    .table_scrub_held_q           (table_scrub_held_q),
+    .table_scrub_result           (table_scrub_result),
+    .table_scrub_single           (table_scrub_single),
+    .table_scrub_double           (table_scrub_double),
+    .table_ram_en                 (table_ram_en),
+    .table_ram_we                 (table_ram_we),
+    .table_ram_row                (table_ram_row)
 );
 

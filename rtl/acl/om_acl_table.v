@@ -249,69 +249,59 @@ module om_acl_table #(
   // which missed the clock at the rule table's 16 banks. Once chosen, the access's word is the
   // scrubber's read address and its data the scrubber's held word, neither of which moves until
   // the access is made.
-  wire table_scrub_allowed;
-  wire table_scrub_posted_hit;
   wire table_scrub_cancel;
+  wire table_scrub_end;
 
   assign table_scrub_take = table_scrub_req && !table_scrub_chosen_q;
-  assign table_scrub_allowed = table_scrub_chosen_q &&
-                               (table_scrub_chosen_write_q || !table_scrub_held_q);
 
   // a write-back is dropped by a write to its word, or by the posted head that targets it
-  assign table_scrub_posted_hit = table_scrub_chosen_write_q && table_posted_valid &&
-                                  (table_posted_addr == table_scrub_read_addr);
   assign table_scrub_cancel = table_scrub_chosen_q && table_scrub_chosen_write_q &&
                               table_scrub_written;
+  assign table_scrub_end = table_scrub_grant || table_scrub_cancel;
+
+  // Each bank has copies of the chosen access's state, registered from the next state of the
+  // shared registers: a write-back waits, the access can be made (a read cannot while its event
+  // is held), and the access has aged. The bank's write decision starts at these flops, because a
+  // shared flag with a fan-out to every bank missed the clock on the way to the macros' enables.
+  reg  [BANKS-1:0] table_scrub_write_bank_q;
+  reg  [BANKS-1:0] table_scrub_ready_bank_q;
+  reg  [BANKS-1:0] table_scrub_aged_write_bank_q;
+  reg  [BANKS-1:0] table_scrub_aged_read_bank_q;
 
   // Write slots per bank: lookups first, then the sweep and the commit, then the posted head and
   // the chosen scrub access. An aged scrub access takes the posted head's place on its bank,
   // unless it is a read held behind a lookup's event, which cannot use the cycle, or a write-back
   // that the head drops, so the head keeps it.
   wire [BANKS-1:0] table_commit_here;
+  wire [BANKS-1:0] table_posted_here;
   wire [BANKS-1:0] table_posted_target;
   wire [BANKS-1:0] table_posted_bank_land;
   wire [BANKS-1:0] table_scrub_pick;
   wire [BANKS-1:0] table_scrub_bank_grant;
-  wire             table_scrub_aged_here;
+  wire             table_scrub_write_kept;
 
-  assign table_scrub_aged_here = table_scrub_allowed && table_scrub_aged && !table_scrub_posted_hit;
+  assign table_scrub_write_kept = !(table_posted_valid &&
+                                    (table_posted_addr == table_scrub_read_addr));
 
   genvar bank;
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_slot
-      wire posted_here = table_posted_valid && (table_posted_bank == bank);
-      wire scrub_here = table_scrub_allowed && table_scrub_chosen_bank_q[bank];
-      wire aged_here = table_scrub_aged_here && table_scrub_chosen_bank_q[bank];
+      wire aged_here = table_scrub_aged_read_bank_q[bank] ||
+                       (table_scrub_aged_write_bank_q[bank] && table_scrub_write_kept);
 
       assign table_commit_here[bank] = table_commit_write && (table_commit_bank == bank);
-      assign table_posted_target[bank] = posted_here && !aged_here;
+      assign table_posted_here[bank] = table_posted_valid && (table_posted_bank == bank);
+      assign table_posted_target[bank] = table_posted_here[bank] && !aged_here;
       assign table_posted_bank_land[bank] = !table_sweep_en && !table_commit_here[bank] &&
                                             table_posted_target[bank] && !table_read[bank];
-      assign table_scrub_pick[bank] = !table_sweep_en && !table_commit_here[bank] && scrub_here &&
-                                      !table_posted_target[bank];
+      assign table_scrub_pick[bank] = !table_sweep_en && !table_commit_here[bank] &&
+                                      table_scrub_ready_bank_q[bank] && !table_posted_target[bank];
       assign table_scrub_bank_grant[bank] = table_scrub_pick[bank] && !table_read[bank];
     end
   endgenerate
 
   assign table_posted_land = |table_posted_bank_land;
   assign table_scrub_grant = |table_scrub_bank_grant;
-
-  // chosen access
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      table_scrub_chosen_q       <= 1'b0;
-      table_scrub_chosen_write_q <= 1'b0;
-      table_scrub_chosen_bank_q  <= {BANKS{1'b0}};
-    end else if (table_scrub_take) begin
-      table_scrub_chosen_q       <= 1'b1;
-      table_scrub_chosen_write_q <= table_scrub_write;
-      table_scrub_chosen_bank_q  <= {{(BANKS - 1) {1'b0}}, 1'b1} << table_scrub_bank;
-    end else if (table_scrub_grant || table_scrub_cancel) begin
-      table_scrub_chosen_q       <= 1'b0;
-      table_scrub_chosen_write_q <= 1'b0;
-      table_scrub_chosen_bank_q  <= {BANKS{1'b0}};
-    end
-  end
 
   // scrub age, free cycles of the chosen access's bank that updates took from it
   reg  [OM_SCRUB_AGE_BITS-1:0] table_scrub_age_q;
@@ -324,11 +314,51 @@ module om_acl_table #(
                             (table_scrub_age_q == OM_SCRUB_AGE[OM_SCRUB_AGE_BITS-1:0]);
   assign table_scrub_passed = table_scrub_chosen_q && !table_scrub_aged && table_scrub_bank_taken;
 
+  // next state of the chosen access
+  wire                         table_scrub_chosen_next;
+  wire                         table_scrub_chosen_write_next;
+  wire [            BANKS-1:0] table_scrub_chosen_bank_next;
+  wire [OM_SCRUB_AGE_BITS-1:0] table_scrub_age_next;
+  wire                         table_scrub_aged_next;
+  wire                         table_scrub_held_next;
+
+  assign table_scrub_chosen_next = table_scrub_take || (table_scrub_chosen_q && !table_scrub_end);
+  assign table_scrub_chosen_write_next = table_scrub_take ? table_scrub_write :
+                                         !table_scrub_end && table_scrub_chosen_write_q;
+  assign table_scrub_chosen_bank_next = table_scrub_take ?
+      {{(BANKS - 1) {1'b0}}, 1'b1} << table_scrub_bank :
+      table_scrub_end ? {BANKS{1'b0}} : table_scrub_chosen_bank_q;
+  assign table_scrub_age_next = table_scrub_end ? {OM_SCRUB_AGE_BITS{1'b0}} :
+                                table_scrub_passed ? table_scrub_age_q + 1'b1 : table_scrub_age_q;
+  assign table_scrub_aged_next = table_scrub_chosen_next &&
+      (table_scrub_age_next == OM_SCRUB_AGE[OM_SCRUB_AGE_BITS-1:0]);
+  assign table_scrub_held_next = table_scrub_event && table_event_busy;
+
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) table_scrub_age_q <= {OM_SCRUB_AGE_BITS{1'b0}};
-    else if (table_scrub_grant || table_scrub_cancel)
-      table_scrub_age_q <= {OM_SCRUB_AGE_BITS{1'b0}};
-    else if (table_scrub_passed) table_scrub_age_q <= table_scrub_age_q + 1'b1;
+    if (!rst_n) begin
+      table_scrub_chosen_q          <= 1'b0;
+      table_scrub_chosen_write_q    <= 1'b0;
+      table_scrub_chosen_bank_q     <= {BANKS{1'b0}};
+      table_scrub_age_q             <= {OM_SCRUB_AGE_BITS{1'b0}};
+      table_scrub_write_bank_q      <= {BANKS{1'b0}};
+      table_scrub_ready_bank_q      <= {BANKS{1'b0}};
+      table_scrub_aged_write_bank_q <= {BANKS{1'b0}};
+      table_scrub_aged_read_bank_q  <= {BANKS{1'b0}};
+    end else begin
+      table_scrub_chosen_q <= table_scrub_chosen_next;
+      table_scrub_chosen_write_q <= table_scrub_chosen_write_next;
+      table_scrub_chosen_bank_q <= table_scrub_chosen_bank_next;
+      table_scrub_age_q <= table_scrub_age_next;
+      table_scrub_write_bank_q      <= table_scrub_chosen_write_next ?
+                                       table_scrub_chosen_bank_next : {BANKS{1'b0}};
+      table_scrub_ready_bank_q      <= (table_scrub_chosen_write_next || !table_scrub_held_next) ?
+                                       table_scrub_chosen_bank_next : {BANKS{1'b0}};
+      table_scrub_aged_write_bank_q <= (table_scrub_chosen_write_next && table_scrub_aged_next) ?
+                                       table_scrub_chosen_bank_next : {BANKS{1'b0}};
+      table_scrub_aged_read_bank_q  <= (!table_scrub_chosen_write_next && !table_scrub_held_next &&
+                                        table_scrub_aged_next) ?
+                                       table_scrub_chosen_bank_next : {BANKS{1'b0}};
+    end
   end
 
   // banks
@@ -344,10 +374,15 @@ module om_acl_table #(
       wire [   ROW_BITS-1:0] cand_row;
       wire [STORED_BITS-1:0] cand_code;
 
+      // The enable and write enable follow the writers' requests rather than the grants, so that
+      // they start at the bank's flops. The grants only steer the row and the code. A posted head
+      // gives way in the write enable only to an aged read, as an aged write-back also writes.
+      assign cand_we = table_sweep_en || table_commit_here[bank] ||
+                       table_scrub_write_bank_q[bank] ||
+                       (table_posted_here[bank] && !table_scrub_aged_read_bank_q[bank]);
+
       // The write row and code are chosen by the writers' targets alone. The lookup is the last
       // choice in front of the RAM, because its row arrives late in the cycle.
-      assign cand_we = table_sweep_en || table_commit_here[bank] || table_posted_target[bank] ||
-                       (table_scrub_pick[bank] && table_scrub_chosen_write_q);
       assign cand_row = table_sweep_en ? table_sweep_row :
                         table_commit_here[bank] ? table_commit_row :
                         table_posted_target[bank] ? table_posted_row : table_scrub_read_row;
@@ -356,7 +391,7 @@ module om_acl_table #(
                          table_posted_target[bank] ? table_posted_code : table_scrub_code;
 
       assign table_ram_en[bank] = table_read[bank] || table_sweep_en || table_commit_here[bank] ||
-                                  table_posted_bank_land[bank] || table_scrub_bank_grant[bank];
+                                  table_posted_here[bank] || table_scrub_ready_bank_q[bank];
       assign table_ram_we[bank] = !table_read[bank] && cand_we;
       assign table_ram_row[ROW_BITS*bank+:ROW_BITS] = table_read[bank] ? table_read_row : cand_row;
       assign table_ram_wdata[STORED_BITS*bank+:STORED_BITS] = cand_code;

@@ -39,6 +39,11 @@ module om_acl_table_sva #(
     input logic [         ROW_BITS+BANK_BITS-1:0] table_scrub_req_addr,
     input logic                                   table_scrub_chosen_q,
     input logic                                   table_scrub_chosen_write_q,
+    input logic [             (1<<BANK_BITS)-1:0] table_scrub_chosen_bank_q,
+    input logic [             (1<<BANK_BITS)-1:0] table_scrub_write_bank_q,
+    input logic [             (1<<BANK_BITS)-1:0] table_scrub_ready_bank_q,
+    input logic [             (1<<BANK_BITS)-1:0] table_scrub_aged_write_bank_q,
+    input logic [             (1<<BANK_BITS)-1:0] table_scrub_aged_read_bank_q,
     input logic [         ROW_BITS+BANK_BITS-1:0] table_scrub_read_addr,
     input logic                                   table_scrub_aged,
     input logic                                   table_scrub_held_q,
@@ -532,6 +537,25 @@ module om_acl_table_sva #(
   assert property (table_scrub_grant |-> table_scrub_chosen_q && !scrub_dropped)
   else $error("scrub access made without a chosen one, or after a write dropped it");
 
+  // The banks' copies of the chosen access follow the shared registers in every cycle.
+  a_chosen_bank :
+  assert property (table_scrub_chosen_bank_q == (table_scrub_chosen_q ? BANKS'(1) << bank_of(
+      table_scrub_read_addr
+  ) : '0))
+  else $error("chosen scrub access not on the bank of its word");
+
+  a_bank_copies :
+  assert property (table_scrub_write_bank_q == (table_scrub_chosen_write_q ?
+                                                table_scrub_chosen_bank_q : '0) &&
+                   table_scrub_ready_bank_q == ((table_scrub_chosen_write_q || !table_scrub_held_q) ?
+                                                table_scrub_chosen_bank_q : '0) &&
+                   table_scrub_aged_write_bank_q == ((table_scrub_chosen_write_q && table_scrub_aged) ?
+                                                     table_scrub_chosen_bank_q : '0) &&
+                   table_scrub_aged_read_bank_q == ((!table_scrub_chosen_write_q &&
+                                                     !table_scrub_held_q && table_scrub_aged) ?
+                                                    table_scrub_chosen_bank_q : '0))
+  else $error("a bank's copy of the chosen scrub access differs from the shared registers");
+
   a_waiting :
   assert property ((!table_commit_empty || table_posted_valid || table_scrub_req ||
                     table_scrub_chosen_q) == table_waiting)
@@ -552,51 +576,56 @@ bind om_acl_table om_acl_table_sva #(
     .POSTED           (POSTED),
     .COMMIT_DEPTH_BITS(COMMIT_DEPTH_BITS)
 ) u_om_acl_table_sva (
-    .clk                       (clk),
-    .rst_n                     (rst_n),
-    .table_running_q           (table_running_q),
-    .table_sweep_en            (table_sweep_en),
-    .table_sweep_row           (table_sweep_row),
-    .table_read                (table_read),
-    .table_read_row            (table_read_row),
-    .table_tok                 (table_tok),
-    .table_wr_valid            (table_wr_valid),
-    .table_wr_ready            (table_wr_ready),
-    .table_wr_commit           (table_wr_commit),
-    .table_wr_addr             (table_wr_addr),
-    .table_wr_data             (table_wr_data),
-    .table_posted_landed       (table_posted_landed),
-    .table_commit_empty        (table_commit_empty),
-    .table_commit_write        (table_commit_write),
-    .table_commit_addr         (table_commit_addr),
-    .table_commit_data         (table_commit_data),
-    .table_commit_code         (table_commit_code),
-    .table_commit_here         (table_commit_here),
-    .table_posted_valid        (table_posted_valid),
-    .table_posted_land         (table_posted_land),
-    .table_posted_bank_land    (table_posted_bank_land),
-    .table_posted_addr         (table_posted_addr),
-    .table_posted_data         (table_posted_data),
-    .table_posted_code         (table_posted_code),
-    .table_scrub_req           (table_scrub_req),
-    .table_scrub_write         (table_scrub_write),
-    .table_scrub_take          (table_scrub_take),
-    .table_scrub_grant         (table_scrub_grant),
-    .table_scrub_bank_grant    (table_scrub_bank_grant),
-    .table_scrub_req_addr      (table_scrub_req_addr),
-    .table_scrub_chosen_q      (table_scrub_chosen_q),
-    .table_scrub_chosen_write_q(table_scrub_chosen_write_q),
-    .table_scrub_read_addr     (table_scrub_read_addr),
-    .table_scrub_aged          (table_scrub_aged),
-    .table_scrub_held_q        (table_scrub_held_q),
-    .table_scrub_result        (table_scrub_result),
-    .table_scrub_single        (table_scrub_single),
-    .table_scrub_double        (table_scrub_double),
-    .table_scrub_event         (table_scrub_event),
-    .table_event_busy          (table_event_busy),
-    .table_ram_en              (table_ram_en),
-    .table_ram_we              (table_ram_we),
-    .table_ram_row             (table_ram_row),
-    .table_ram_wdata           (table_ram_wdata),
-    .table_waiting             (table_waiting)
+    .clk                          (clk),
+    .rst_n                        (rst_n),
+    .table_running_q              (table_running_q),
+    .table_sweep_en               (table_sweep_en),
+    .table_sweep_row              (table_sweep_row),
+    .table_read                   (table_read),
+    .table_read_row               (table_read_row),
+    .table_tok                    (table_tok),
+    .table_wr_valid               (table_wr_valid),
+    .table_wr_ready               (table_wr_ready),
+    .table_wr_commit              (table_wr_commit),
+    .table_wr_addr                (table_wr_addr),
+    .table_wr_data                (table_wr_data),
+    .table_posted_landed          (table_posted_landed),
+    .table_commit_empty           (table_commit_empty),
+    .table_commit_write           (table_commit_write),
+    .table_commit_addr            (table_commit_addr),
+    .table_commit_data            (table_commit_data),
+    .table_commit_code            (table_commit_code),
+    .table_commit_here            (table_commit_here),
+    .table_posted_valid           (table_posted_valid),
+    .table_posted_land            (table_posted_land),
+    .table_posted_bank_land       (table_posted_bank_land),
+    .table_posted_addr            (table_posted_addr),
+    .table_posted_data            (table_posted_data),
+    .table_posted_code            (table_posted_code),
+    .table_scrub_req              (table_scrub_req),
+    .table_scrub_write            (table_scrub_write),
+    .table_scrub_take             (table_scrub_take),
+    .table_scrub_grant            (table_scrub_grant),
+    .table_scrub_bank_grant       (table_scrub_bank_grant),
+    .table_scrub_req_addr         (table_scrub_req_addr),
+    .table_scrub_chosen_q         (table_scrub_chosen_q),
+    .table_scrub_chosen_write_q   (table_scrub_chosen_write_q),
+    .table_scrub_chosen_bank_q    (table_scrub_chosen_bank_q),
+    .table_scrub_write_bank_q     (table_scrub_write_bank_q),
+    .table_scrub_ready_bank_q     (table_scrub_ready_bank_q),
+    .table_scrub_aged_write_bank_q(table_scrub_aged_write_bank_q),
+    .table_scrub_aged_read_bank_q (table_scrub_aged_read_bank_q),
+    .table_scrub_read_addr        (table_scrub_read_addr),
+    .table_scrub_aged             (table_scrub_aged),
+    .table_scrub_held_q           (table_scrub_held_q),
+    .table_scrub_result           (table_scrub_result),
+    .table_scrub_single           (table_scrub_single),
+    .table_scrub_double           (table_scrub_double),
+    .table_scrub_event            (table_scrub_event),
+    .table_event_busy             (table_event_busy),
+    .table_ram_en                 (table_ram_en),
+    .table_ram_we                 (table_ram_we),
+    .table_ram_row                (table_ram_row),
+    .table_ram_wdata              (table_ram_wdata),
+    .table_waiting                (table_waiting)
 );
