@@ -45,24 +45,25 @@ of the two. The target fails when the slack by the estimate is negative or nothi
      - Measured
    * - Worst setup slack by ideal clocks, before buffering
      - not negative
-     - −250 ps
+     - −160 ps
    * - Worst setup slack by the layout estimate
      - not negative
-     - +22 ps
+     - +49 ps
    * - Cells
      - no target
-     - 1,404,878
+     - 1,400,542
 
-The figures are from ``make synth`` on the RTL with the pipelined update decoder of release 1.3, which took 3 minutes
-on 4 threads. By ideal clocks the worst path starts at the scrub hold flag of om_acl's rule table
-(``table_scrub_held_q``) and ends at the row-select registers of rule bank 13's read muxes. It passes an inverter
-with a fan-out of 455 and the bank's unbuffered write decision (about 1,020 ps) in 13 cells. The next worst paths
-(−90 ps) run from ``stage_valid_q`` of om_csr's error log into its log entries. By the estimate the worst path runs
-from the same ``stage_valid_q`` to the lost-entry count of the error log (+22 ps), and the next from om_csr's scrub
-register into the posted queue of memory level 4 (+29 ps). om_acl's RTL is the same as in the synthesis before
-release 1.3, which gave −69 ps and +28 ps, so the move comes from synthesis alone. The worst paths, and how they
-moved between syntheses, are listed among the known issues. The full geometry has not been through place and
-route.
+The figures are from ``make synth`` on the RTL in which each bank of om_acl's rule table starts its write decision
+at registered copies of the chosen scrub access, which took 2 minutes on 4 threads. By ideal clocks the worst paths
+run from the read pointer of om_ecmp's member posted queue to the tracking registers of om_upd's decoder
+(``flip_rem_q``, −160 ps, and two more within 2 ps, 29 cells). om_acl has no path among the 20 worst. Before the
+change its rule table was worst (−250 ps), from the scrub hold flag (``table_scrub_held_q``) through an inverter with
+a fan-out of 455 and the bank's unbuffered write decision (about 1,020 ps) to the row-select registers of rule bank
+13's read muxes, and the next worst paths (−90 ps) ran in om_csr's error log. om_upd and om_ecmp did not change and
+had no path among the 20 worst of that synthesis, so their move comes from synthesis alone. By the estimate the
+worst path runs from a row-select register of memory level 2 to the level's flip response (+49 ps). The worst paths,
+and how they moved between syntheses, are listed among the known issues. The full geometry has not been through
+place and route.
 
 Place and route
 ---------------
