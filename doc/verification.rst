@@ -433,17 +433,83 @@ waived, each with its reason in the status column. A waiver that rests on an equ
 A row whose status begins with ``equivalent`` is proved equivalent by its own eqy proof and is not a waiver. It
 must survive, and its proof must be present and pass on every run, or the target fails.
 
-In the current table 65 rows are drawn and three are hand-placed for the posted-write and fence-drain tests. Of the
+In the current table 71 rows are drawn and four are hand-placed for the posted-write and fence-drain tests. Of the
 drawn rows, 10 lie over om_ecmp and the lines that ECMP changed in om_res, om_upd and om_csr, 12 over the lines that
-uRPF, the scrub age and om_csr's counter read map changed, and 18 over om_acl and the lines that the ACL work changed
-in om_upd, om_csr, om_res, om_kin and om_top. Eighteen rows have left the table because their lines were rewritten,
-among them H01, whose line in the update engine's sequencer took a further term when the decoder became a pipeline.
-No row is waived. M07, M36 and M68 are proved equivalent, and ``make mutants`` runs their proofs on every run.
+uRPF, the scrub age and om_csr's counter read map changed, 18 over om_acl and the lines that the ACL work changed
+in om_upd, om_csr, om_res, om_kin and om_top, and 6 over the lines of om_upd that changed when its decoder became a
+pipeline. Eighteen rows have left the table because their lines were rewritten, among them H01, whose line in the
+update engine's sequencer took a further term (``head_delivered``) when the decoder became a pipeline. H05 plants
+the fault of H01 on the rewritten line, so a commit again may join its group before the posted writes ahead of it have
+landed. No row is waived. M07, M36, M68 and M88 are proved equivalent, and ``make mutants`` runs their proofs on
+every run.
 
 Two rows of the first draw over the ACL work, M68 and M70, are not the rows that ``dv/mutants/draw.py`` gives for
 that draw, so the draw was made again over om_acl and every line that the ACL work changed, and its rows M74 to M82
 were added to the table before any of them ran. The changed lines of om_mem are two data lines, which a draw of half
 control rows cannot take, and those of om_dir, om_spt and om_ecmp are port declarations, so these units drew no row.
+
+The draw over the pipelined decoder takes 6 rows, 3 of them in control logic, from the om_upd lines that changed
+since the decoder's last state before the pipeline. Each row names the unit test that runs its line. The rows and
+H05 were committed before any of them ran, and their run gave the results below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Line
+     - Kind
+     - Operator
+     - Test
+     - Result
+   * - M83
+     - ``om_upd_track.v`` 155
+     - Control
+     - invert_condition
+     - ``upd_unit_stream``
+     - Killed
+   * - M84
+     - ``om_upd_chan.v`` 103
+     - Control
+     - const_flip
+     - ``upd_unit_stream``
+     - Killed
+   * - M85
+     - ``om_upd_dec.v`` 482
+     - Control
+     - logic_and_or
+     - ``upd_unit_member_order``
+     - Killed
+   * - M86
+     - ``om_upd_dec.v`` 518
+     - Data
+     - swap_ternary
+     - ``upd_unit_fetch_errors``
+     - Killed
+   * - M87
+     - ``om_upd_seq.v`` 161
+     - Data
+     - const_flip
+     - ``upd_unit_command_group``
+     - Killed
+   * - M88
+     - ``om_upd_stage.v`` 84
+     - Data
+     - const_flip
+     - ``upd_unit_stream``
+     - Survived, proved equivalent
+   * - H05
+     - ``om_upd_seq.v`` 195
+     - Control
+     - hand
+     - ``top_posted_before_commit``
+     - Killed
+
+M88 gives the staging slots' epoch counter another reset value. The slots compare only the difference between the
+epoch of the posted head and that of the commit head, and every stored epoch is shifted alike, so no write to the
+memory and no order between writes changes. Its proof takes om_upd_stage alone and keeps the counter, both slot
+memories and their heads inside the partitions of the outputs, which abc's pdr proves in about two minutes. The same
+proof fails on a copy whose commit head is taken as older when it is newer. H05 is killed by an assertion of the
+update engine's ordering checker in ``top_posted_before_commit``.
 
 The last full ``make mutants`` killed 65 rows and proved M07, M36 and M68 equivalent, each of which
 survived its test. It found the lines of M23, M59 and H01 gone, and these rows then left the table. M50, which takes
