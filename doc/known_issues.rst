@@ -61,27 +61,20 @@ yet built, targets not yet measured, and weaknesses found:
   run of the same layout met hold (+7 ps) and setup (+2 ps), but the constraints were not changed. Registering the
   write and token inputs at the unit's boundary would also remove these paths, at a cycle on every ACL write, and was
   not tried. The other nine units pass (implementation document, section Place and route).
-- ``make synth`` misses the clock by ideal clocks and meets it with little room by the layout estimate. With om_acl
-  at the full geometry (rule banks of 1,024 rows, each four fakeram7_256x256 and 24 fakeram7_128x64 macros) the
-  worst setup slack is −69 ps by ideal clocks before buffering, at the row-select registers of rule bank 13's read
-  muxes, and +28 ps by the synthesis tool's estimate of the layout; 1,386,937 cells. The ACL scrubbers now choose
-  their access a cycle ahead and hold it in registers, which took the scrubber's due check off the path and moved
-  it from −218 ps. The path now runs from the head register of the rule RAM's posted queue through the compare of
-  the head's row with the chosen write-back's word, which decides whether an aged write-back gives way to the head,
-  into the bank's write decision. That decision still drives the write enable of all 28 macros of the bank and the
-  enable of every macro row's row-select register through one unbuffered net of about 1,040 ps. A second trial
-  foresaw that compare from a copy of the posted queue's addresses, a cycle ahead. It gave −112 ps by ideal clocks
-  and +44 ps by the estimate, with the path then starting at the scrub hold flag, whose fan-out to every bank's
-  choice is unbuffered, so it was not kept. Registering each bank's scrub and aged choice a cycle ahead would take
-  that fan-out off the path too, which was not tried. A trial that loaded the row-select registers in every cycle
-  and decoded the write enable per macro row gave −44 ps and +21 ps, but it changes when the RAM wrapper's read
-  data stays valid for every RAM built from macros, which no simulated geometry checks at more than one macro row,
-  so it was not kept.
-  The worst paths move between syntheses. Release 1.2, before om_acl, gave +141 ps by ideal clocks in om_csr's error log and +129 ps by the estimate from the
-  SCRUB register through a memory level's scrubber to the posted FIFO. Release 1.1 gave +68 and +106 ps, and earlier
-  syntheses +47 to +236 ps in om_mem and om_leaf. After two rounds of cuts in release 1.0 (om_csr's counters, error
-  log pop and overflow count, then its LOG_OVERFLOW cause and om_res's choice of the best engine) paths within a
-  tenth of the period are listed rather than cut again. The full geometry has not been placed and routed.
+- ``make synth`` misses the clock by ideal clocks and meets it by the layout estimate. The worst setup slack is
+  −160 ps by ideal clocks before buffering and +49 ps by the synthesis tool's estimate of the layout, 1,400,542 cells
+  (implementation document, section Synthesis). The worst paths by ideal clocks run from the read pointer of
+  om_ecmp's member posted queue, through the queue's ready output, into the dispatch decision of om_upd's pipelined
+  decoder and its tracking registers (``flip_rem_q``, ``rule_next_q``), 29 cells. The decoder takes each target's
+  ready in the cycle of the dispatch. Registering the targets' ready, with the room for one more word that this needs
+  in each target queue, would take the path apart, and was not tried. om_acl's rule table, worst before at −250 ps
+  with the decoder in and −69 ps without it, now has no path among the 20 worst, since each rule bank starts its write
+  decision at its own copies of the chosen scrub access. Two earlier attempts on that path chose the scrub access a cycle
+  ahead (kept) and foresaw the posted head's compare from a copy of the posted queue's addresses (−112 ps, not kept).
+  A trial that loaded the RAM wrapper's row-select registers in every cycle was not kept either, because it changes
+  when the wrapper's read data stays valid for every RAM built from macros. The worst paths move between syntheses whenever other RTL changes. Release 1.2, before om_acl, gave
+  +141 ps by ideal clocks and +129 ps by the estimate, release 1.1 +68 and +106 ps. The full geometry has not been
+  placed and routed.
 - The two rate rows with a slow host miss the node-word target, bound by the ring fetch. With host reads taking 400
   to 500 cycles, sixteen read bursts in flight bring 0.522 beats per cycle, and the command ring held an unread beat in
   every cycle of the window. The leaf-commit stream with its ACL changes takes 3.6 beats per node word and the
