@@ -118,7 +118,12 @@ yet built, targets not yet measured, and weaknesses found:
 - The short-prefix and VRF-default entries share one commit queue, so a commit group holds at most one of them.
 - The top-level tests run on the simulation geometry (three rows on the place-and-route geometry). The full geometry
   goes through lint, the elaboration check and synthesis only.
-- The update engine's proof is bounded (depth 24), not complete.
+- The update engine's proof is bounded, not complete, and with the pipelined decoder it is shallower than the depth
+  of 24 that release 1.2 reached with the one-command-at-a-time decoder. Its ports and decode tasks are bounded to
+  depth 23 and its commits task to depth 19. At depth 24 the ports task took 667 s and the decode task 390 s on this
+  machine, and the commits task took 8.6 minutes for step 19 alone, against the proof script's limit of 900 s a task,
+  while CI's machine ran the other proofs about twice as slowly. At the depths given the three tasks took 214 s, 278 s
+  and 262 s. The properties of the commits task past step 18 are checked only by the bound checkers in simulation.
 - A SHAPE write refused while a second half is pending, and STATUS.PIPE_EMPTY between the halves of a uRPF key, are
   not tested at the top level, where they cannot be told apart from a pipeline busy with the first half. The om_kin
   unit test and checker cover the pending second half in the intake's busy output.

@@ -569,11 +569,12 @@ depth, or as not proved. A failed, undecided or timed-out task fails the target.
        ends once and before any key or scrub access, a token never meets a read or the sweep, and the word port
        reaches the addressed level alone
    * - ``om_upd``
-     - One, bounded to depth 24
-     - Update ordering, including the two ECMP commands: every commit handed to a unit goes into force by a token
-       and none twice, a node command's commits go into force in one token, a group commit waits for the member
-       words posted before it, a completion is written only after its fence has drained, and ECMP writes stay
-       inside the geometry
+     - Ports and decode, each bounded to depth 23; commits, bounded to depth 19
+     - Update ordering, including the ECMP and ACL commands: every commit handed to a unit goes into force by a
+       token and none twice, a node command's commits go into force in one token, a group commit waits for the
+       member words posted before it, a completion is written only after its fence has drained, and writes stay
+       inside the geometry. The ports task checks the AXI4 and unit handshakes, the decode task the pipelined
+       decoder's dispatch, and the commits task the commit groups and the posted-write counts behind each entry
 
 The ``om_acl`` proof is split at the table. Its pipeline task takes om_acl whole and proves its properties by
 k-induction of depth 8. The tokens are free there, but a token may only take a slot in which no key entered at the key

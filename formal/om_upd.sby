@@ -5,7 +5,9 @@ decode
 
 [options]
 mode bmc
-depth 24
+ports: depth 23
+decode: depth 23
+commits: depth 19
 
 [engines]
 smtbmc bitwuzla
