@@ -71,7 +71,7 @@ Place and route
 ``make pnr`` takes the place-and-route geometry of ``om_top`` (two 256-word tiles per level, RAM wrappers on the
 ASAP7 fakeram and fakeregfile macros) through synthesis and the stock OpenROAD flow at 400 MHz. It is timed at the
 slow (WC) and fast (BC) corners with separate minimum and maximum delays on every port. After synthesis this build
-has 1,141,480 cells, so it is laid out unit by unit from one configuration (``syn/pnr/config.mk``) and the constraints
+has 1,141,032 cells, so it is laid out unit by unit from one configuration (``syn/pnr/config.mk``) and the constraints
 of ``syn/om_top.sdc``. The units are om_kin, om_dir, om_spt, om_eng (one of four engines), om_mem_level (one of
 eight levels), om_res, om_ecmp, om_upd and om_csr. The glue of ``om_top``, and of ``om_mem`` around its levels, is
 not laid out. ``make pnr-UNIT`` runs one unit, and ``make pnr`` runs every unit and then ``make pnr-gate``
@@ -171,19 +171,21 @@ proved equal to its RTL by the equivalence check.
      - 0
      - 0 of 19,242 nets, 0
    * - om_upd
-     - 69,145 (20)
-     - 14,823
-     - 47%
-     - +721 ps
-     - +29.8 ps
+     - 66,699 (20)
+     - 14,597
+     - 46%
+     - +572 ps
+     - +26.2 ps
      - 0
-     - 0 of 71,070 nets, 0
+     - 0 of 68,624 nets, 0
 
 om_kin, om_res, om_ecmp and om_csr were laid out again on the RTL of release 1.2. The om_upd row is of the pipelined
 decoder of release 1.3, with its staging slots and a fetch FIFO of 512 beats, laid out by ``make pnr-om_upd``. Its
-FIFO doubles the register file macros to 20 fakeregfile_128x64. Synthesis took 4 s, place and route 90 s on 4
-threads, the two routing checks 5 s and the equivalence proof 9 s. Its worst setup path at WC runs from the input
-port ``mem_map_wr_ready`` to the decoder's tracked word (``word_q``). The figures of om_dir,
+FIFO doubles the register file macros to 20 fakeregfile_128x64. On the RTL with the ring-reset and CMD_CONS edge
+fixes and RING_IDLE held through a flip's copy-back, synthesis took 23 s, place and route 374 s on 3 threads beside
+other work, the two routing checks 18 s and the equivalence proof 37 s. An earlier run of the decoder before those
+fixes gave +721 ps and +29.8 ps, with its worst setup path at WC from the input port ``mem_map_wr_ready`` to the
+decoder's tracked word (``word_q``). The figures of om_dir,
 om_spt, om_eng and om_mem_level are from release 1.1, whose RTL of those units release 1.2 does not change. In the
 runs of release 1.2, place and route took 1 to 2.6 minutes a unit on 4 threads, on a machine shared with other work,
 the two routing checks 3 to 8 s and an equivalence proof 1 to 16 s. In earlier runs of om_dir, om_spt, om_eng and
@@ -226,14 +228,15 @@ rounds) is part of ``make test``, on the RTL at the same geometry (``top_netlist
      - Figures
    * - Synthesis of ``om_top``
      - done
-     - 1,141,480 cells, 108 s on 4 threads
+     - 1,141,032 cells, 221 s on 3 threads
    * - Reset test
      - pass
-     - every control output known in reset and after it, 4 s
+     - every control output known in reset and after it, 7 s
    * - Table test
      - pass
      - 18,460 answers checked (12,313 keys, 6,147 of them with uRPF, 3,542 results resolved through ECMP
        groups and 316 empty-group results) and 9,798 ACL answers (5,344 matches, 4,454 no match, 2,515 keys not
-       classified) over 24,641 cycles, 82 s with its model build on 3 jobs
+       classified) over 24,641 cycles, 151 s with its model build
 
-The figures are from ``make pnr-gate`` on the RTL with the pipelined update decoder of release 1.3.
+The figures are from ``make pnr-gate`` on the RTL of release 1.3, on a machine shared with other work. An earlier run
+on the decoder before its ring-reset and RING_IDLE fixes gave the same answers with 1,141,480 cells.
