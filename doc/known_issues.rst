@@ -4,30 +4,13 @@ Omegna-LPM known issues
 Tests that fail on the current RTL are listed in ``dv/known_issues.txt`` (two rate rows, see below). Features not
 yet built, targets not yet measured, and weaknesses found:
 
-- ``.ci/run`` misses its time targets. Held to two cores (``taskset -c 0,1``) on a clean clone with an empty home
-  folder, its run took 127 min (7,604 s) against the target of 100, closing line 170 passed, 0 failed, exit 0 (commit
-  181e36f, before the testbench's Python work was cut); formal 0 to 6 min (355 s CPU); test 15 to 89 min (4,747 s
-  CPU); lint-format 17 to 17 min (1 s CPU); lint-full 20 to 21 min (79 s CPU); lint-sim 22 to 23 min (81 s CPU);
-  lint-pnr 23 to 25 min (75 s CPU); elab 25 to 25 min (3 s CPU); model-test 25 to 27 min (109 s CPU); cover 91 to
-  91 min; coverage 27 to 127 min (7,143 s CPU, with all model builds but the two of om_top); mutants 91 to 107 min
-  (971 s CPU); 15,047 s of CPU time in all, against 16,263 s and 142 min in the earlier measured run (commit
-  6e0e5bf). CI's limit is 120 minutes, so a machine with two cores still cannot land a change.
-  On 8 cores this tree was not measured. CI's own run of the previous tree (commit e39e57c) took 34 min (2,050 s)
-  against the target of 30, close to the 2-core run's CPU time spread over 8 cores.
-  The run is bound by CPU time on both machines, and by profiles of ``top_rate75`` the simulators, not the testbench,
-  take most of it: the simulator's compiled design and run time 78% of the test's CPU time and Python 17%, and on
-  Verilator's coverage model the model 80% and Python 17% (a Verilator run of a top-level test takes about one and a
-  half times as long as the simulator's). The cuts made (one simulation thread, cocotb's settings read in the
-  runner's own process, coverage models compiled one file per job and at ``-O0`` where few rows share them, the
-  builder's and scoreboard's Python work) each take a few percent. The coverage runs of the 79 top-level rows took
-  4,542 s in the two-core run, and the model of ``om_top`` at the place-and-route geometry, which only three of them
-  run, about 600 s more, a third of the run. Merged from the unit rows alone, the coverage report of that run gives
-  the same figures for every unit but om_dir (220 of 221 lines instead of 221), om_upd (663 of 668 lines and 253 of
-  254 branches instead of 667 and 254) and om_top (no point), and three top-level rows (``top_update_stream``,
-  ``top_ecc``, ``top_ring_reset_cpl_queued``, 122 s together) reach every point that only top-level rows reach.
-  Running the coverage of those three alone would bring the two-core run to about 85 minutes by these CPU times, but
-  it would drop the second run of 76 top-level tests on Verilator, with their checks and assertions, so it is left
-  to a decision on what the coverage check must run.
+- The time of ``.ci/run`` was measured on this machine only with other work beside it. Held to six of its eight cores
+  (``taskset -c 2-7``), beside the two-core run and other jobs, the run of commit 0a6bb69 took 27.7 min (1,662 s)
+  against the all-core target of 30, with 8,122 s of CPU time, passing with the two slow-host rate rows counted as
+  failed. A run held to two cores (``taskset -c 0,1``) of the same commit, started beside the six-core run and with other jobs on the machine, had not finished when this was written: after 100 minutes its proofs, the three lint builds, the format check, elaboration and the model tests had passed and 205 of the 216 test rows had run, so the two-core figure of this release is not known, and the two-core target of 100 minutes and CI's limit of 120 may be missed. The README gives the breakdown of each run by check. The CPU time of the checks on this
+  machine is about half of what CI's own machine reported for the tree before this release (15,614 s on 6 cores, in
+  2,624 s), so the two-core figure of CI's machine would be about twice this machine's. Most of the time is the
+  simulators' own, and the formal check, which runs its proofs one at a time, is the longest chain after the tests.
 - The acl-like fit target is met only because the rule RAM was doubled to 1,024 rows per bank. ``make fit`` stores
   the 2,040 rules of the eight acl-like lists that stay out of the root entries as 12,428 rules in 811 of the 1,024
   rows (16,384 rules), a replication of 6.09, while the trees take only 710 of the 8,192 ACL words. At the earlier
