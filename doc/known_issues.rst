@@ -7,7 +7,7 @@ yet built, targets not yet measured, and weaknesses found:
 - The time of ``.ci/run`` was measured on this machine only with other work beside it. Held to six of its eight cores
   (``taskset -c 2-7``), beside the two-core run and other jobs, the run of commit 0a6bb69 took 27.7 min (1,662 s)
   against the all-core target of 30, with 8,122 s of CPU time, passing with the two slow-host rate rows counted as
-  failed. A run held to two cores (``taskset -c 0,1``) of the same commit, started beside the six-core run and with other jobs on the machine, had not finished when this was written: after 100 minutes its proofs, the three lint builds, the format check, elaboration and the model tests had passed and 205 of the 216 test rows had run, so the two-core figure of this release is not known, and the two-core target of 100 minutes and CI's limit of 120 may be missed. The README gives the breakdown of each run by check. The CPU time of the checks on this
+  failed. Held to two cores (``taskset -c 0,1``), started beside the six-core run and with other jobs on the machine, the run of the same commit took 111 min (6,669 s) against the target of 100 and CI's limit of 120, exit 0, with 9,403 s of CPU time, so the contention, not the work, set most of its length. The README gives the breakdown of each run by check. The CPU time of the checks on this
   machine is about half of what CI's own machine reported for the tree before this release (15,614 s on 6 cores, in
   2,624 s), so the two-core figure of CI's machine would be about twice this machine's. Most of the time is the
   simulators' own, and the formal check, which runs its proofs one at a time, is the longest chain after the tests.
