@@ -1,32 +1,25 @@
 set figures $::env(REPORTS_DIR)/6_corner_figures.rpt
 set channel [open $figures w]
+close $channel
 
-proc section {channel title} {
+proc section {figures title} {
+  set channel [open $figures a]
   puts $channel "section $title"
-  flush $channel
+  close $channel
 }
 
-# worst endpoint per path group, then every failing endpoint
-section $channel "setup worst WC"
-close $channel
-report_checks -path_delay max -corner WC -format end -no_line_splits -group_path_count 1 >> $figures
-set channel [open $figures a]
-section $channel "setup failing WC"
-close $channel
-report_checks -path_delay max -corner WC -format end -no_line_splits -group_path_count 1000000 \
-  -endpoint_path_count 1 -slack_max 0 >> $figures
-set channel [open $figures a]
-section $channel "hold worst BC"
-close $channel
-report_checks -path_delay min -corner BC -format end -no_line_splits -group_path_count 1 >> $figures
-set channel [open $figures a]
-section $channel "hold failing BC"
-close $channel
-report_checks -path_delay min -corner BC -format end -no_line_splits -group_path_count 1000000 \
-  -endpoint_path_count 1 -slack_max 0 >> $figures
+# worst endpoint per path group, then every failing endpoint, for each check at each corner
+foreach corner {WC BC} {
+  foreach {check delay} {setup max hold min} {
+    section $figures "$check worst $corner"
+    report_checks -path_delay $delay -corner $corner -format end -no_line_splits -group_path_count 1 >> $figures
+    section $figures "$check failing $corner"
+    report_checks -path_delay $delay -corner $corner -format end -no_line_splits -group_path_count 1000000 \
+      -endpoint_path_count 1 -slack_max 0 >> $figures
+  }
+}
 
-set channel [open $figures a]
-section $channel "area"
+section $figures "area"
 set physical_types {CORE_SPACER CORE_WELLTAP CORE_ANTENNACELL ENDCAP ENDCAP_PRE ENDCAP_POST}
 set cell_count 0
 set macro_count 0
@@ -40,10 +33,9 @@ foreach instance [[ord::get_db_block] getInsts] {
     incr macro_count
   }
 }
+set channel [open $figures a]
 puts $channel "cells $cell_count"
 puts $channel "macros $macro_count"
 close $channel
 report_design_area >> $figures
-set channel [open $figures a]
-section $channel "end"
-close $channel
+section $figures "end"

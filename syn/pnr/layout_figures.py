@@ -93,12 +93,22 @@ def wiring_faults(reports):
     return values["faults"]
 
 
+CORNERS = ("WC", "BC")
+CHECKS = ("setup", "hold")
+
+
 def figures(reports):
     sections = read_sections(reports / "6_corner_figures.rpt")
-    setup_worst = endpoint_slacks(section(sections, "setup worst WC"), "setup worst WC", False)
-    setup_failing = endpoint_slacks(section(sections, "setup failing WC"), "setup failing WC", True)
-    hold_worst = endpoint_slacks(section(sections, "hold worst BC"), "hold worst BC", False)
-    hold_failing = endpoint_slacks(section(sections, "hold failing BC"), "hold failing BC", True)
+    result = {}
+    for corner in CORNERS:
+        for check in CHECKS:
+            worst_name = f"{check} worst {corner}"
+            failing_name = f"{check} failing {corner}"
+            worst = endpoint_slacks(section(sections, worst_name), worst_name, False)
+            failing = endpoint_slacks(section(sections, failing_name), failing_name, True)
+            result[f"{check}_{corner}_wns"] = min(worst)
+            result[f"{check}_{corner}_tns"] = sum(slack for slack in failing if slack < 0)
+            result[f"{check}_{corner}_failing"] = sum(1 for slack in failing if slack < 0)
 
     area_lines = section(sections, "area")
     counts = {}
@@ -117,13 +127,7 @@ def figures(reports):
         raise ReportError("section 'area' lacks the cell count, area or utilization")
     nets = routed_nets(reports)
 
-    return {
-        "setup_wns": min(setup_worst),
-        "setup_tns": sum(slack for slack in setup_failing if slack < 0),
-        "setup_failing": sum(1 for slack in setup_failing if slack < 0),
-        "hold_wns": min(hold_worst),
-        "hold_tns": sum(slack for slack in hold_failing if slack < 0),
-        "hold_failing": sum(1 for slack in hold_failing if slack < 0),
+    result.update({
         "drc": drc_count(reports / "5_route_drc.rpt"),
         "signal_nets": nets["signal nets"],
         "unrouted": nets["unrouted"],
@@ -132,7 +136,8 @@ def figures(reports):
         "macros": counts["macros"],
         "area": area[0],
         "utilization": area[1],
-    }
+    })
+    return result
 
 
 def main():
@@ -149,10 +154,13 @@ def main():
         print(f"layout figures: {error}", file=sys.stderr)
         return 2
 
-    print(f"setup WNS at WC      {result['setup_wns']:10.2f} ps")
-    print(f"setup TNS at WC      {result['setup_tns']:10.2f} ps ({result['setup_failing']} failing endpoints)")
-    print(f"hold WNS at BC       {result['hold_wns']:10.2f} ps")
-    print(f"hold TNS at BC       {result['hold_tns']:10.2f} ps ({result['hold_failing']} failing endpoints)")
+    for corner in CORNERS:
+        for check in CHECKS:
+            key = f"{check}_{corner}"
+            wns = f"{check} WNS at {corner}"
+            tns = f"{check} TNS at {corner}"
+            print(f"{wns:<20} {result[key + '_wns']:10.2f} ps")
+            print(f"{tns:<20} {result[key + '_tns']:10.2f} ps ({result[key + '_failing']} failing endpoints)")
     print(f"router DRC count     {result['drc']:10d}")
     print(f"unrouted nets        {result['unrouted']:10d} (of {result['signal_nets']} signal nets)")
     print(f"wiring faults        {result['wiring']:10d} (opens and other faults in the metal of a net)")
@@ -160,7 +168,9 @@ def main():
     print(f"area                 {result['area']:10.0f} um^2")
     print(f"utilization          {result['utilization']:10.0f} %")
 
-    missed = (result["setup_wns"] < 0 or result["hold_wns"] < 0 or result["drc"] > 0
+    timing_missed = any(result[f"{check}_{corner}_wns"] < 0 or result[f"{check}_{corner}_failing"] > 0
+                        for corner in CORNERS for check in CHECKS)
+    missed = (timing_missed or result["drc"] > 0
               or result["unrouted"] > 0 or result["wiring"] > 0)
     if options.require_met and missed:
         print("layout figures: timing or routing not met", file=sys.stderr)
