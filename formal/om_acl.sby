@@ -45,8 +45,10 @@ om_acl_queue.v rtl/acl/om_acl_queue.v
 om_acl_table.v rtl/acl/om_acl_table.v
 om_acl_level.v rtl/acl/om_acl_level.v
 om_acl_rules.v rtl/acl/om_acl_rules.v
+om_fall_reg_pass.sv
 om_acl.v rtl/acl/om_acl.v
 om_ram_sp_free.sv formal/om_ram_sp_free.sv
+om_fall_reg_pass.sv formal/om_fall_reg_pass.sv
 om_acl_formal.sv formal/om_acl_formal.sv
 om_acl_table_formal.sv formal/om_acl_table_formal.sv
 
@@ -70,4 +72,5 @@ om_acl_queue.v
 om_acl_table.v
 om_acl_level.v
 om_acl_rules.v
+om_fall_reg_pass.sv
 om_acl.v

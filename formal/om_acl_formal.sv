@@ -13,11 +13,11 @@ module om_acl_formal #(
     input logic [ 127:0] sport_cut,
     input logic [ 127:0] dport_cut,
     input logic [  63:0] proto_cut,
-    input logic [ 127:0] src_s50,
-    input logic [ 127:0] dst_s50,
-    input logic [  15:0] sport_s50,
-    input logic [  15:0] dport_s50,
-    input logic [   7:0] proto_s50,
+    input logic [ 127:0] src_s49,
+    input logic [ 127:0] dst_s49,
+    input logic [  15:0] sport_s49,
+    input logic [  15:0] dport_s49,
+    input logic [   7:0] proto_s49,
     input logic          root_wr_valid,
     input logic [   6:0] root_wr_index,
     input logic [  63:0] root_wr_data,
@@ -49,65 +49,65 @@ module om_acl_formal #(
   logic [  9:0] scrub_pass;
   logic [  9:0] err_valid;
   logic [339:0] err_info;
-  logic         tok_root_s2;
-  logic [  7:0] tok_level;
-  logic         tok_rule_s47;
+  logic         tok_root_s1;
+  logic [  7:0] tok_level_early;
+  logic         tok_rule_s46;
 
   om_acl #(
       .ACL_WORD_BITS(ACL_WORD_BITS),
       .ACL_ROW_BITS (ACL_ROW_BITS)
   ) dut (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .acl_classify_s1   (classify_s1),
-      .acl_family_s1     (family_s1),
-      .acl_number_s1     (number_s1),
-      .acl_tok_root_s2   (tok_root_s2),
-      .acl_tok_level     (tok_level),
-      .acl_tok_rule_s47  (tok_rule_s47),
-      .acl_src_cut       (src_cut),
-      .acl_dst_cut       (dst_cut),
-      .acl_sport_cut     (sport_cut),
-      .acl_dport_cut     (dport_cut),
-      .acl_proto_cut     (proto_cut),
-      .acl_src_s50       (src_s50),
-      .acl_dst_s50       (dst_s50),
-      .acl_sport_s50     (sport_s50),
-      .acl_dport_s50     (dport_s50),
-      .acl_proto_s50     (proto_s50),
-      .acl_status_s54    (status_s54),
-      .acl_rule_s54      (rule_s54),
-      .acl_root_wr_valid (root_wr_valid),
-      .acl_root_wr_ready (root_wr_ready),
-      .acl_root_wr_index (root_wr_index),
-      .acl_root_wr_data  (root_wr_data),
-      .acl_word_wr_valid (word_wr_valid),
-      .acl_word_wr_ready (word_wr_ready),
-      .acl_word_wr_level (word_wr_level),
-      .acl_word_wr_word  (word_wr_word),
-      .acl_word_wr_data  (word_wr_data),
-      .acl_word_wr_commit(word_wr_commit),
-      .acl_rule_wr_valid (rule_wr_valid),
-      .acl_rule_wr_ready (rule_wr_ready),
-      .acl_rule_wr_addr  (rule_wr_addr),
-      .acl_rule_wr_data  (rule_wr_data),
-      .acl_rule_wr_commit(rule_wr_commit),
-      .acl_posted_landed (posted_landed),
-      .acl_scrub_interval(scrub_interval),
-      .acl_init_done     (init_done),
-      .acl_write_waiting (write_waiting),
-      .acl_scrub_pass    (scrub_pass),
-      .acl_err_valid     (err_valid),
-      .acl_err_info      (err_info)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .acl_classify_s1    (classify_s1),
+      .acl_family_s1      (family_s1),
+      .acl_number_s1      (number_s1),
+      .acl_tok_root_s1    (tok_root_s1),
+      .acl_tok_level_early(tok_level_early),
+      .acl_tok_rule_s46   (tok_rule_s46),
+      .acl_src_cut        (src_cut),
+      .acl_dst_cut        (dst_cut),
+      .acl_sport_cut      (sport_cut),
+      .acl_dport_cut      (dport_cut),
+      .acl_proto_cut      (proto_cut),
+      .acl_src_s49        (src_s49),
+      .acl_dst_s49        (dst_s49),
+      .acl_sport_s49      (sport_s49),
+      .acl_dport_s49      (dport_s49),
+      .acl_proto_s49      (proto_s49),
+      .acl_status_s54     (status_s54),
+      .acl_rule_s54       (rule_s54),
+      .acl_root_wr_valid  (root_wr_valid),
+      .acl_root_wr_ready  (root_wr_ready),
+      .acl_root_wr_index  (root_wr_index),
+      .acl_root_wr_data   (root_wr_data),
+      .acl_word_wr_valid  (word_wr_valid),
+      .acl_word_wr_ready  (word_wr_ready),
+      .acl_word_wr_level  (word_wr_level),
+      .acl_word_wr_word   (word_wr_word),
+      .acl_word_wr_data   (word_wr_data),
+      .acl_word_wr_commit (word_wr_commit),
+      .acl_rule_wr_valid  (rule_wr_valid),
+      .acl_rule_wr_ready  (rule_wr_ready),
+      .acl_rule_wr_addr   (rule_wr_addr),
+      .acl_rule_wr_data   (rule_wr_data),
+      .acl_rule_wr_commit (rule_wr_commit),
+      .acl_posted_landed  (posted_landed),
+      .acl_scrub_interval (scrub_interval),
+      .acl_init_done      (init_done),
+      .acl_write_waiting  (write_waiting),
+      .acl_scrub_pass     (scrub_pass),
+      .acl_err_valid      (err_valid),
+      .acl_err_info       (err_info)
   );
 
   logic started = 1'b0;
 
   always_ff @(posedge clk) started <= 1'b1;
 
-  assign tok_root_s2  = tok[0];
-  assign tok_level    = tok[LEVELS:1];
-  assign tok_rule_s47 = tok[RULE_RAM];
+  assign tok_root_s1     = tok[0];
+  assign tok_level_early = tok[LEVELS:1];
+  assign tok_rule_s46    = tok[RULE_RAM];
 
   // The key port, the update engine and the tokens are free inputs. The RAMs are a stand-in with
   // free read data, and the proof script makes the walk state that the root table and each level

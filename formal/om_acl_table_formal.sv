@@ -27,6 +27,8 @@ module om_acl_table_formal #(
   localparam COUNT_BITS = 4;
 
   logic                                   wr_ready;
+  logic                                   commit_ready;
+  logic                                   posted_ready;
   logic                                   posted_landed;
   logic [((CODEWORDS*64)<<BANK_BITS)-1:0] rd_data;
   logic [                      BANKS-1:0] rd_ue;
@@ -59,6 +61,8 @@ module om_acl_table_formal #(
       .table_tok                 (tok),
       .table_wr_valid            (wr_valid),
       .table_wr_ready            (wr_ready),
+      .table_commit_ready        (commit_ready),
+      .table_posted_ready        (posted_ready),
       .table_wr_commit           (wr_commit),
       .table_wr_addr             (wr_addr),
       .table_wr_data             (wr_data),

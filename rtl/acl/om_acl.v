@@ -7,19 +7,19 @@ module om_acl #(
     input  wire          acl_classify_s1,
     input  wire          acl_family_s1,
     input  wire [   5:0] acl_number_s1,
-    input  wire          acl_tok_root_s2,
-    input  wire [   7:0] acl_tok_level,
-    input  wire          acl_tok_rule_s47,
+    input  wire          acl_tok_root_s1,
+    input  wire [   7:0] acl_tok_level_early,
+    input  wire          acl_tok_rule_s46,
     input  wire [1023:0] acl_src_cut,
     input  wire [1023:0] acl_dst_cut,
     input  wire [ 127:0] acl_sport_cut,
     input  wire [ 127:0] acl_dport_cut,
     input  wire [  63:0] acl_proto_cut,
-    input  wire [ 127:0] acl_src_s50,
-    input  wire [ 127:0] acl_dst_s50,
-    input  wire [  15:0] acl_sport_s50,
-    input  wire [  15:0] acl_dport_s50,
-    input  wire [   7:0] acl_proto_s50,
+    input  wire [ 127:0] acl_src_s49,
+    input  wire [ 127:0] acl_dst_s49,
+    input  wire [  15:0] acl_sport_s49,
+    input  wire [  15:0] acl_dport_s49,
+    input  wire [   7:0] acl_proto_s49,
     output wire [   1:0] acl_status_s54,
     output wire [  15:0] acl_rule_s54,
     input  wire          acl_root_wr_valid,
@@ -59,13 +59,195 @@ module om_acl #(
   localparam SYND_BITS = OM_ERRI_SYND_MSB - OM_ERRI_SYND_LSB + 1;
   localparam CW_BITS = OM_ERRI_CW_MSB - OM_ERRI_CW_LSB + 1;
   localparam INFO_BITS = OM_ERR_INFO_BITS;
+  localparam KEY_BITS = 2 + OM_ACL_NUM_BITS;
+  localparam CUT_BITS = LEVELS * (2 * OM_KEY_BITS + 2 * OM_ACL_PORT_BITS + OM_ACL_PROTO_BITS);
+  localparam COMPARE_BITS = 2 * OM_KEY_BITS + 2 * OM_ACL_PORT_BITS + OM_ACL_PROTO_BITS;
+  localparam TOKEN_BITS = LEVELS + 2;
+  localparam ROOT_WRITE_BITS = 1 + OM_ACL_ROOT_INDEX_BITS + OM_DATA64;
+  localparam WORD_DATA_BITS = OM_WORD_CODEWORDS * OM_DATA64;
+  localparam WORD_WRITE_BITS = LEVELS + 1 + ACL_WORD_BITS + WORD_DATA_BITS;
+  localparam RULE_WRITE_BITS = 2 + ACL_ROW_BITS + OM_ACL_BANK_BITS + OM_RULE_DATA_BITS;
+
+  // Every input is taken at the falling edge before it is used. The clock tree reaches the
+  // registers hundreds of picoseconds after the port delays' own clock, so a port loading
+  // registers directly misses hold by that much, and the write ports load some hundred of them
+  // per bit. Behind these registers each input bit loads one register with half a cycle to spare,
+  // and the logic still sees each input in the cycle it comes.
+  // the bound checkers sample the retimed reset as well, as they do the port's
+  /* verilator lint_off SYNCASYNCNET */
+  wire                                     acl_rst_n;
+  /* verilator lint_on SYNCASYNCNET */
+  wire                                     acl_in_classify_s1;
+  wire                                     acl_in_family_s1;
+  wire [              OM_ACL_NUM_BITS-1:0] acl_in_number_s1;
+  wire [                     CUT_BITS-1:0] acl_in_cut;
+  wire [                 COMPARE_BITS-1:0] acl_in_compare_s49;
+  wire                                     acl_in_tok_root_s1;
+  wire [                       LEVELS-1:0] acl_in_tok_level_early;
+  wire                                     acl_in_tok_rule_s46;
+  wire                                     acl_in_root_valid;
+  wire [       OM_ACL_ROOT_INDEX_BITS-1:0] acl_in_root_index;
+  wire [                    OM_DATA64-1:0] acl_in_root_data;
+  wire [                       LEVELS-1:0] acl_in_word_valid;
+  wire [                ACL_WORD_BITS-1:0] acl_in_word_word;
+  wire [               WORD_DATA_BITS-1:0] acl_in_word_data;
+  wire                                     acl_in_word_commit;
+  wire                                     acl_in_rule_valid;
+  wire [ACL_ROW_BITS+OM_ACL_BANK_BITS-1:0] acl_in_rule_addr;
+  wire [            OM_RULE_DATA_BITS-1:0] acl_in_rule_data;
+  wire                                     acl_in_rule_commit;
+  wire [                             15:0] acl_in_scrub_interval;
+
+  // The reset is retimed too, so that its release reaches the registers half a cycle after the
+  // falling edge, as a path from a register. Taken from the port straight to the registers' reset
+  // pins, it missed removal.
+  om_fall_reg #(
+      .WIDTH(1)
+  ) u_reset_fall (
+      .clk     (clk),
+      .fall_in (rst_n),
+      .fall_out(acl_rst_n)
+  );
+
+  om_fall_reg #(
+      .WIDTH(KEY_BITS)
+  ) u_key_fall (
+      .clk     (clk),
+      .fall_in ({acl_classify_s1, acl_family_s1, acl_number_s1}),
+      .fall_out({acl_in_classify_s1, acl_in_family_s1, acl_in_number_s1})
+  );
+
+  om_fall_reg #(
+      .WIDTH(CUT_BITS)
+  ) u_cut_fall (
+      .clk     (clk),
+      .fall_in ({acl_src_cut, acl_dst_cut, acl_sport_cut, acl_dport_cut, acl_proto_cut}),
+      .fall_out(acl_in_cut)
+  );
+
+  om_fall_reg #(
+      .WIDTH(COMPARE_BITS)
+  ) u_compare_fall (
+      .clk     (clk),
+      .fall_in ({acl_src_s49, acl_dst_s49, acl_sport_s49, acl_dport_s49, acl_proto_s49}),
+      .fall_out(acl_in_compare_s49)
+  );
+
+  om_fall_reg #(
+      .WIDTH(TOKEN_BITS)
+  ) u_token_fall (
+      .clk     (clk),
+      .fall_in ({acl_tok_root_s1, acl_tok_level_early, acl_tok_rule_s46}),
+      .fall_out({acl_in_tok_root_s1, acl_in_tok_level_early, acl_in_tok_rule_s46})
+  );
+
+  // The token strobes come a stage early, one stage before each RAM's read stage, and are
+  // registered into it, so that a strobe starts the write of a RAM at a flop. In half a cycle the
+  // commit queue's pop and the write decision of 16 banks did not fit.
+  reg              acl_tok_root_s2;
+  reg [LEVELS-1:0] acl_tok_level;
+  reg              acl_tok_rule_s47;
+
+  always @(posedge clk or negedge acl_rst_n) begin
+    if (!acl_rst_n) begin
+      acl_tok_root_s2  <= 1'b0;
+      acl_tok_level    <= {LEVELS{1'b0}};
+      acl_tok_rule_s47 <= 1'b0;
+    end else begin
+      acl_tok_root_s2  <= acl_in_tok_root_s1;
+      acl_tok_level    <= acl_in_tok_level_early;
+      acl_tok_rule_s47 <= acl_in_tok_rule_s46;
+    end
+  end
+
+  om_fall_reg #(
+      .WIDTH(ROOT_WRITE_BITS)
+  ) u_root_fall (
+      .clk     (clk),
+      .fall_in ({acl_root_wr_valid, acl_root_wr_index, acl_root_wr_data}),
+      .fall_out({acl_in_root_valid, acl_in_root_index, acl_in_root_data})
+  );
+
+  // the word write's level is decoded ahead of the register, to keep the decode off the half cycle
+  wire [LEVELS-1:0] acl_word_wr_valid_level;
+
+  assign acl_word_wr_valid_level = acl_word_wr_valid ? {{(LEVELS - 1) {1'b0}}, 1'b1} << acl_word_wr_level :
+                                                       {LEVELS{1'b0}};
+
+  om_fall_reg #(
+      .WIDTH(WORD_WRITE_BITS)
+  ) u_word_fall (
+      .clk(clk),
+      .fall_in({
+        acl_word_wr_valid_level,
+        acl_word_wr_word[ACL_WORD_BITS-1:0],
+        acl_word_wr_data,
+        acl_word_wr_commit
+      }),
+      .fall_out({acl_in_word_valid, acl_in_word_word, acl_in_word_data, acl_in_word_commit})
+  );
+
+  om_fall_reg #(
+      .WIDTH(RULE_WRITE_BITS)
+  ) u_rule_fall (
+      .clk(clk),
+      .fall_in({
+        acl_rule_wr_valid,
+        acl_rule_wr_addr[ACL_ROW_BITS+OM_ACL_BANK_BITS-1:0],
+        acl_rule_wr_data,
+        acl_rule_wr_commit
+      }),
+      .fall_out({acl_in_rule_valid, acl_in_rule_addr, acl_in_rule_data, acl_in_rule_commit})
+  );
+
+  om_fall_reg #(
+      .WIDTH(16)
+  ) u_interval_fall (
+      .clk     (clk),
+      .fall_in (acl_scrub_interval),
+      .fall_out(acl_in_scrub_interval)
+  );
+
+  // The interval is registered once more, because the write-waiting output depends on it and
+  // half a cycle is too short for that output.
+  reg [15:0] acl_scrub_interval_q;
+
+  always @(posedge clk or negedge acl_rst_n) begin
+    if (!acl_rst_n) acl_scrub_interval_q <= 16'd0;
+    else acl_scrub_interval_q <= acl_in_scrub_interval;
+  end
+
+  // key fields of the cut and compare stages
+  wire [LEVELS*OM_KEY_BITS-1:0] acl_in_src_cut;
+  wire [LEVELS*OM_KEY_BITS-1:0] acl_in_dst_cut;
+  wire [LEVELS*OM_ACL_PORT_BITS-1:0] acl_in_sport_cut;
+  wire [LEVELS*OM_ACL_PORT_BITS-1:0] acl_in_dport_cut;
+  wire [LEVELS*OM_ACL_PROTO_BITS-1:0] acl_in_proto_cut;
+  wire [OM_KEY_BITS-1:0] acl_in_src_s50;
+  wire [OM_KEY_BITS-1:0] acl_in_dst_s50;
+  wire [OM_ACL_PORT_BITS-1:0] acl_in_sport_s50;
+  wire [OM_ACL_PORT_BITS-1:0] acl_in_dport_s50;
+  wire [OM_ACL_PROTO_BITS-1:0] acl_in_proto_s50;
+
+  assign {acl_in_src_cut, acl_in_dst_cut, acl_in_sport_cut, acl_in_dport_cut, acl_in_proto_cut} =
+      acl_in_cut;
+  // The compare fields come a stage early and are registered again, so that the port range
+  // compares of stage 50 keep a whole cycle. In half a cycle they had no room for the wires.
+  reg [COMPARE_BITS-1:0] acl_compare_s50;
+
+  always @(posedge clk) begin
+    acl_compare_s50 <= acl_in_compare_s49;
+  end
+
+  assign {acl_in_src_s50, acl_in_dst_s50, acl_in_sport_s50, acl_in_dport_s50, acl_in_proto_s50} =
+      acl_compare_s50;
 
   // clearing sweep of every ACL RAM, each for its own depth
   reg                  acl_sweep_active_q;
   reg [SWEEP_BITS-1:0] acl_sweep_addr_q;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge acl_rst_n) begin
+    if (!acl_rst_n) begin
       acl_sweep_active_q <= 1'b1;
       acl_sweep_addr_q   <= {SWEEP_BITS{1'b0}};
     end else if (acl_sweep_active_q) begin
@@ -83,21 +265,21 @@ module om_acl #(
   assign acl_sweep_words = acl_sweep_active_q && ((acl_sweep_addr_q >> ACL_WORD_BITS) == 0);
   assign acl_sweep_rows = acl_sweep_active_q && ((acl_sweep_addr_q >> ACL_ROW_BITS) == 0);
   assign acl_init_done = !acl_sweep_active_q;
-  assign acl_scrub_on = acl_init_done && (acl_scrub_interval != 16'd0);
+  assign acl_scrub_on = acl_init_done && (acl_scrub_interval_q != 16'd0);
 
   // stage 1: root request
   reg                              acl_valid_s2;
   reg                              acl_family_s2;
   reg [OM_ACL_ROOT_INDEX_BITS-1:0] acl_index_s2;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) acl_valid_s2 <= 1'b0;
-    else acl_valid_s2 <= acl_classify_s1;
+  always @(posedge clk or negedge acl_rst_n) begin
+    if (!acl_rst_n) acl_valid_s2 <= 1'b0;
+    else acl_valid_s2 <= acl_in_classify_s1;
   end
 
   always @(posedge clk) begin
-    acl_family_s2 <= acl_family_s1;
-    acl_index_s2  <= {acl_family_s1, acl_number_s1};
+    acl_family_s2 <= acl_in_family_s1;
+    acl_index_s2  <= {acl_in_family_s1, acl_in_number_s1};
   end
 
   // root table, read in stage 2 with the entry corrected in stage 4
@@ -115,6 +297,9 @@ module om_acl #(
   wire [OM_ACL_ROOT_INDEX_BITS-1:0] acl_root_scrub_addr;
   wire                              acl_root_event_s5;
   wire                              acl_root_landed;
+  wire                              acl_root_ready;
+  wire                              acl_root_commit_ready;
+  wire                              acl_root_posted_ready;
   wire                              acl_root_waiting;
 
   om_acl_table #(
@@ -125,20 +310,22 @@ module om_acl #(
       .COMMIT_DEPTH_BITS($clog2(OM_ACL_COMMIT_QUEUE))
   ) u_root (
       .clk                       (clk),
-      .rst_n                     (rst_n),
+      .rst_n                     (acl_rst_n),
       .table_sweep_en            (acl_sweep_root),
       .table_sweep_row           (acl_sweep_addr_q[OM_ACL_ROOT_INDEX_BITS-1:0]),
       .table_read                (acl_valid_s2),
       .table_read_row            (acl_index_s2),
       .table_tok                 (acl_tok_root_s2),
-      .table_wr_valid            (acl_root_wr_valid),
-      .table_wr_ready            (acl_root_wr_ready),
+      .table_wr_valid            (acl_in_root_valid),
+      .table_wr_ready            (acl_root_ready),
+      .table_commit_ready        (acl_root_commit_ready),
+      .table_posted_ready        (acl_root_posted_ready),
       .table_wr_commit           (1'b1),
-      .table_wr_addr             (acl_root_wr_index),
-      .table_wr_data             (acl_root_wr_data),
+      .table_wr_addr             (acl_in_root_index),
+      .table_wr_data             (acl_in_root_data),
       .table_posted_landed       (acl_root_landed),
       .table_scrub_enable        (acl_scrub_on),
-      .table_scrub_interval      (acl_scrub_interval),
+      .table_scrub_interval      (acl_scrub_interval_q),
       .table_rd_data             (acl_entry_s4),
       .table_rd_ue               (acl_root_ue_s4),
       .table_rd_event            (acl_root_mem_event_s4),
@@ -166,7 +353,7 @@ module om_acl #(
       .RESET(1)
   ) u_ctrl (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (acl_rst_n),
       .delay_in (acl_valid_s2),
       .delay_out(acl_valid_s4)
   );
@@ -177,7 +364,7 @@ module om_acl #(
       .RESET(0)
   ) u_data (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (acl_rst_n),
       .delay_in ({acl_family_s2, acl_index_s2}),
       .delay_out(acl_data_s4)
   );
@@ -193,8 +380,8 @@ module om_acl #(
   reg [             SYND_BITS-1:0] acl_mem_syndrome_s5;
   reg [               CW_BITS-1:0] acl_mem_codeword_s5;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge acl_rst_n) begin
+    if (!acl_rst_n) begin
       acl_valid_s5 <= 1'b0;
       acl_ue_s5 <= 1'b0;
       acl_mem_event_s5 <= 1'b0;
@@ -246,8 +433,8 @@ module om_acl #(
   reg [OM_ACL_LEVEL_BITS-1:0] acl_start_s7;
   reg [OM_ACL_REF_BITS-1:0] acl_ref_s7;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge acl_rst_n) begin
+    if (!acl_rst_n) begin
       acl_valid_s6   <= 1'b0;
       acl_poison_s6  <= 1'b0;
       acl_catch_s6   <= 1'b0;
@@ -303,8 +490,8 @@ module om_acl #(
     acl_root_scrub_addr
   };
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge acl_rst_n) begin
+    if (!acl_rst_n) begin
       acl_root_err_q  <= 1'b0;
       acl_root_info_q <= {INFO_BITS{1'b0}};
     end else begin
@@ -327,6 +514,8 @@ module om_acl #(
   wire [(LEVELS+1)*OM_ACL_ROW_ADDR_BITS-1:0] walk_row;
   wire [(LEVELS+1)*OM_ACL_BANKS-1:0] walk_banks;
   wire [LEVELS-1:0] level_wr_ready;
+  wire [LEVELS-1:0] level_commit_ready;
+  wire [LEVELS-1:0] level_posted_ready;
   wire [LEVELS-1:0] level_waiting;
   wire [LEVELS-1:0] level_err_valid;
   wire [LEVELS*INFO_BITS-1:0] level_err_info;
@@ -352,23 +541,25 @@ module om_acl #(
           .ROW_BITS (ACL_ROW_BITS)
       ) u_level (
           .clk                 (clk),
-          .rst_n               (rst_n),
+          .rst_n               (acl_rst_n),
           .level_sweep_en      (acl_sweep_words),
           .level_sweep_word    (acl_sweep_addr_q[ACL_WORD_BITS-1:0]),
           .level_tok           (acl_tok_level[level]),
-          .level_wr_valid      (acl_word_wr_valid && (acl_word_wr_level == level)),
+          .level_wr_valid      (acl_in_word_valid[level]),
           .level_wr_ready      (level_wr_ready[level]),
-          .level_wr_commit     (acl_word_wr_commit),
-          .level_wr_word       (acl_word_wr_word[ACL_WORD_BITS-1:0]),
-          .level_wr_data       (acl_word_wr_data),
+          .level_commit_ready  (level_commit_ready[level]),
+          .level_posted_ready  (level_posted_ready[level]),
+          .level_wr_commit     (acl_in_word_commit),
+          .level_wr_word       (acl_in_word_word),
+          .level_wr_data       (acl_in_word_data),
           .level_posted_landed (acl_posted_landed[level]),
           .level_scrub_enable  (acl_scrub_on),
-          .level_scrub_interval(acl_scrub_interval),
-          .level_src_r3        (acl_src_cut[128*level+:128]),
-          .level_dst_r3        (acl_dst_cut[128*level+:128]),
-          .level_sport_r3      (acl_sport_cut[16*level+:16]),
-          .level_dport_r3      (acl_dport_cut[16*level+:16]),
-          .level_proto_r3      (acl_proto_cut[8*level+:8]),
+          .level_scrub_interval(acl_scrub_interval_q),
+          .level_src_r3        (acl_in_src_cut[128*level+:128]),
+          .level_dst_r3        (acl_in_dst_cut[128*level+:128]),
+          .level_sport_r3      (acl_in_sport_cut[16*level+:16]),
+          .level_dport_r3      (acl_in_dport_cut[16*level+:16]),
+          .level_proto_r3      (acl_in_proto_cut[8*level+:8]),
           .level_valid_r0      (walk_valid[level]),
           .level_family_r0     (walk_family[level]),
           .level_poison_r0     (walk_poison[level]),
@@ -399,9 +590,10 @@ module om_acl #(
     end
   endgenerate
 
-  assign acl_word_wr_ready = level_wr_ready[acl_word_wr_level];
-
   // rule banks, compare and select
+  wire rules_wr_ready;
+  wire rules_commit_ready;
+  wire rules_posted_ready;
   wire rules_waiting;
   wire rules_err_valid;
   wire [INFO_BITS-1:0] rules_err_info;
@@ -410,18 +602,20 @@ module om_acl #(
       .ROW_BITS(ACL_ROW_BITS)
   ) u_rules (
       .clk                 (clk),
-      .rst_n               (rst_n),
+      .rst_n               (acl_rst_n),
       .rules_sweep_en      (acl_sweep_rows),
       .rules_sweep_row     (acl_sweep_addr_q[ACL_ROW_BITS-1:0]),
       .rules_tok_s47       (acl_tok_rule_s47),
-      .rules_wr_valid      (acl_rule_wr_valid),
-      .rules_wr_ready      (acl_rule_wr_ready),
-      .rules_wr_commit     (acl_rule_wr_commit),
-      .rules_wr_addr       (acl_rule_wr_addr[ACL_ROW_BITS+OM_ACL_BANK_BITS-1:0]),
-      .rules_wr_data       (acl_rule_wr_data),
+      .rules_wr_valid      (acl_in_rule_valid),
+      .rules_wr_ready      (rules_wr_ready),
+      .rules_commit_ready  (rules_commit_ready),
+      .rules_posted_ready  (rules_posted_ready),
+      .rules_wr_commit     (acl_in_rule_commit),
+      .rules_wr_addr       (acl_in_rule_addr),
+      .rules_wr_data       (acl_in_rule_data),
       .rules_posted_landed (acl_posted_landed[LEVELS]),
       .rules_scrub_enable  (acl_scrub_on),
-      .rules_scrub_interval(acl_scrub_interval),
+      .rules_scrub_interval(acl_scrub_interval_q),
       .rules_valid_s47     (walk_valid[LEVELS]),
       .rules_family_s47    (walk_family[LEVELS]),
       .rules_poison_s47    (walk_poison[LEVELS]),
@@ -430,11 +624,11 @@ module om_acl #(
       .rules_block_s47     (walk_block[LEVELS]),
       .rules_row_s47       (walk_row[OM_ACL_ROW_ADDR_BITS*LEVELS+:OM_ACL_ROW_ADDR_BITS]),
       .rules_banks_s47     (walk_banks[OM_ACL_BANKS*LEVELS+:OM_ACL_BANKS]),
-      .rules_key_src_s50   (acl_src_s50),
-      .rules_key_dst_s50   (acl_dst_s50),
-      .rules_key_sport_s50 (acl_sport_s50),
-      .rules_key_dport_s50 (acl_dport_s50),
-      .rules_key_proto_s50 (acl_proto_s50),
+      .rules_key_src_s50   (acl_in_src_s50),
+      .rules_key_dst_s50   (acl_in_dst_s50),
+      .rules_key_sport_s50 (acl_in_sport_s50),
+      .rules_key_dport_s50 (acl_in_dport_s50),
+      .rules_key_proto_s50 (acl_in_proto_s50),
       .rules_status_s54    (acl_status_s54),
       .rules_rule_s54      (acl_rule_s54),
       .rules_err_valid     (rules_err_valid),
@@ -443,19 +637,31 @@ module om_acl #(
       .rules_waiting       (rules_waiting)
   );
 
+  // The port readies are decided from the ports' own fields, which come early in the cycle. The
+  // units decide again from the retimed copies, with the same state, so both agree.
+  assign acl_root_wr_ready = acl_root_commit_ready;
+  assign acl_word_wr_ready = acl_word_wr_commit ? level_commit_ready[acl_word_wr_level] :
+                                                  level_posted_ready[acl_word_wr_level];
+  assign acl_rule_wr_ready = acl_rule_wr_commit ? rules_commit_ready : rules_posted_ready;
+
   // events and status, in RAM order: root table, levels, rule RAM
   assign acl_err_valid = {rules_err_valid, level_err_valid, acl_root_err_q};
   assign acl_err_info = {rules_err_info, level_err_info, acl_root_info_q};
   assign acl_write_waiting = acl_root_waiting || (|level_waiting) || rules_waiting;
 
   // word and row bits above the geometry, a walk that never leaves level 7 pending, the root
-  // table's posted port and the memory address that repeats the root index
+  // table's posted port, the memory address that repeats the root index and the units' readies
+  // from the retimed fields, which only the checkers read
   wire acl_unused = &{
     1'b0,
     acl_word_wr_word,
     acl_rule_wr_addr,
     acl_entry_s4[OM_DATA64-1:OM_ACLR_RSVD_LSB],
     acl_root_landed,
+    acl_root_ready,
+    acl_root_posted_ready,
+    level_wr_ready,
+    rules_wr_ready,
     acl_root_mem_addr_s4,
     walk_pending[LEVELS],
     walk_level[OM_ACL_LEVEL_BITS*LEVELS+:OM_ACL_LEVEL_BITS],

@@ -30,17 +30,20 @@ module om_acl_queue #(
   assign push_fire = push & ~full;
   assign pop_fire  = pop & ~empty;
 
-  // storage
+  // The free entry at the write pointer takes the push data in every cycle, pushed or not, so
+  // that the storage enables and the head's selects follow the pointers alone. The push comes
+  // late in the cycle, from a register taken at the falling edge, and drove over 260 selects.
   always @(posedge clk) begin
-    if (push_fire) entry_q[write_ptr_q] <= push_data;
+    if (!full) entry_q[write_ptr_q] <= push_data;
   end
 
   // The oldest entry is copied into its own register as it becomes the oldest, so the reader's
   // decode of it starts at a flop rather than behind the entry multiplexer, which missed the
-  // clock on the way to the RAM address.
+  // clock on the way to the RAM address. An empty queue's head is a don't-care, so it may take
+  // data that is not pushed.
   assign after_ptr  = read_ptr_q + 1'b1;
-  assign stay_data  = (push_fire && (write_ptr_q == read_ptr_q)) ? push_data : entry_q[read_ptr_q];
-  assign after_data = (push_fire && (write_ptr_q == after_ptr)) ? push_data : entry_q[after_ptr];
+  assign stay_data  = empty ? push_data : entry_q[read_ptr_q];
+  assign after_data = (write_ptr_q == after_ptr) ? push_data : entry_q[after_ptr];
 
   always @(posedge clk) begin
     head_q <= pop_fire ? after_data : stay_data;

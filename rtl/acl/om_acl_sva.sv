@@ -29,7 +29,8 @@ module om_acl_sva (
     input logic [  8:0] acl_posted_landed,
     input logic [  9:0] acl_scrub_pass,
     input logic [  9:0] acl_err_valid,
-    input logic [339:0] acl_err_info
+    input logic [339:0] acl_err_info,
+    input logic [  5:0] retimed_same
 );
 
   `include "om_defs.vh"
@@ -151,6 +152,12 @@ module om_acl_sva (
   assert property (acl_status_s54 != OM_ACL_MATCH |-> acl_rule_s54 == '0)
   else $error("rule number %0h with ACL status %0d", acl_rule_s54, acl_status_s54);
 
+  // Each register taken at the falling edge holds its input at the next rising edge, so the
+  // logic behind it sees every input in the cycle it comes.
+  a_retimed_inputs :
+  assert property (settled != 0 |-> &retimed_same)
+  else $error("falling-edge register %b differs from its input", ~retimed_same);
+
   // write ports
   a_word_write_held :
   assert property (acl_word_wr_valid && !acl_word_wr_ready |=> acl_word_wr_valid && $stable(
@@ -270,5 +277,14 @@ bind om_acl om_acl_sva u_om_acl_sva (
     .acl_posted_landed(acl_posted_landed),
     .acl_scrub_pass(acl_scrub_pass),
     .acl_err_valid(acl_err_valid),
-    .acl_err_info(acl_err_info)
+    .acl_err_info(acl_err_info),
+    .retimed_same({
+      u_key_fall.fall_out == u_key_fall.fall_in,
+      u_cut_fall.fall_out == u_cut_fall.fall_in,
+      u_compare_fall.fall_out == u_compare_fall.fall_in,
+      u_token_fall.fall_out == u_token_fall.fall_in,
+      {u_root_fall.fall_out, u_word_fall.fall_out, u_rule_fall.fall_out} ==
+          {u_root_fall.fall_in, u_word_fall.fall_in, u_rule_fall.fall_in},
+      u_interval_fall.fall_out == u_interval_fall.fall_in
+    })
 );

@@ -14,6 +14,8 @@ module om_acl_table #(
     input  wire                                   table_tok,
     input  wire                                   table_wr_valid,
     output wire                                   table_wr_ready,
+    output wire                                   table_commit_ready,
+    output wire                                   table_posted_ready,
     input  wire                                   table_wr_commit,
     input  wire [         ROW_BITS+BANK_BITS-1:0] table_wr_addr,
     input  wire [               CODEWORDS*64-1:0] table_wr_data,
@@ -151,8 +153,9 @@ module om_acl_table #(
 
   // An aged scrub access closes the port to commits until it is made, so that the queue drains
   // and a free cycle without a commit soon comes.
-  assign table_wr_ready = table_running_q &&
-      (table_wr_commit ? !table_commit_full && !table_scrub_aged : !table_posted_full);
+  assign table_commit_ready = table_running_q && !table_commit_full && !table_scrub_aged;
+  assign table_posted_ready = table_running_q && !table_posted_full;
+  assign table_wr_ready = table_wr_commit ? table_commit_ready : table_posted_ready;
   assign table_posted_landed = table_posted_land;
 
   // scrubber

@@ -8,4 +8,5 @@ rtl/common/om_secded_dec72.v
 rtl/common/om_fifo.v
 rtl/common/om_fifo_ram.v
 rtl/common/om_rst_sync.v
+rtl/common/om_fall_reg.v
 rtl/common/om_delay.v

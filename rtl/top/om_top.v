@@ -74,7 +74,7 @@ module om_top #(
   localparam CTX_LAST = OM_STAGE_WALK_DONE;
   localparam HASH_LAST = OM_STAGE_GROUP_CHECK;
   localparam TOK_LAST = OM_STAGE_LAST_READ + 1;
-  localparam KEY_LAST = OM_STAGE_ACL_COMPARE;
+  localparam KEY_LAST = OM_STAGE_ACL_COMPARE - 1;
   localparam ACL_LAST = OM_STAGE_ACL_MERGE;
   // an ACL level decodes its word three stages after it reads it, and takes the key there
   localparam ACL_CUT_DELAY = 3;
@@ -225,9 +225,10 @@ module om_top #(
     end
   end
 
-  // Classification context of its own, stages 2 to the rule compare, for every classified key. The
-  // destination rides ctx_key, which runs on to the compare for it. Data stages load only behind a
-  // classified key, to keep the wide pipeline from toggling for keys that leave the ACL RAMs idle.
+  // Classification context of its own, stages 2 to the one before the rule compare, for every
+  // classified key; om_acl registers it into the compare stage. The destination rides ctx_key,
+  // which runs on as far for it. Data stages load only behind a classified key, to keep the wide
+  // pipeline from toggling for keys that leave the ACL RAMs idle.
   reg         ctx_classify [2:ACL_LAST];
   reg [127:0] ctx_acl_src  [2:KEY_LAST];
   reg [  7:0] ctx_acl_proto[2:KEY_LAST];
@@ -290,11 +291,13 @@ module om_top #(
   wire       tok_group_s49 = ctx_tok_mask[OM_STAGE_GROUP_READ][OM_TOK_GROUP_BIT];
   wire       tok_member_s52 = ctx_tok_mask[OM_STAGE_MEMBER_READ][OM_TOK_MEMBER_BIT];
   wire       tok_fence_done = ctx_tok_mask[OM_STAGE_LAST_READ+1][OM_TOK_FENCE_BIT];
-  wire       tok_acl_root_s2 = ctx_tok_mask[OM_STAGE_ACL_ROOT_READ][OM_TOK_ACL_ROOT_BIT];
-  wire       tok_acl_rule_s47 = ctx_tok_mask[OM_STAGE_ACL_RULE_READ][OM_TOK_ACL_RULE_BIT];
   wire [7:0] tok_node;
   wire [7:0] tok_map;
-  wire [7:0] tok_acl_level;
+
+  // om_acl takes its strobes a stage ahead of each RAM's stage and registers them into it
+  wire       tok_acl_root_s1 = kin_tok_mask_s1[OM_TOK_ACL_ROOT_BIT];
+  wire       tok_acl_rule_s46 = ctx_tok_mask[OM_STAGE_ACL_RULE_READ-1][OM_TOK_ACL_RULE_BIT];
+  wire [7:0] tok_acl_level_early;
 
   generate
     for (l = 0; l < OM_LEVELS; l = l + 1) begin : g_tok
@@ -304,7 +307,7 @@ module om_top #(
     end
     for (l = 0; l < OM_ACL_LEVELS; l = l + 1) begin : g_tok_acl
       localparam STAGE = OM_STAGE_ACL_LEVEL0 + OM_ACL_LEVEL_CYCLES * l;
-      assign tok_acl_level[l] = ctx_tok_mask[STAGE][OM_TOK_ACL_LEVEL_LSB+l];
+      assign tok_acl_level_early[l] = ctx_tok_mask[STAGE-1][OM_TOK_ACL_LEVEL_LSB+l];
     end
   endgenerate
 
@@ -800,48 +803,48 @@ module om_top #(
       .ACL_WORD_BITS(ACL_WORD_BITS),
       .ACL_ROW_BITS (ACL_ROW_BITS)
   ) u_acl (
-      .clk               (clk),
-      .rst_n             (rst_sync_n),
-      .acl_classify_s1   (kin_classify_s1),
-      .acl_family_s1     (kin_family_s1),
-      .acl_number_s1     (kin_acl_number_s1),
-      .acl_tok_root_s2   (tok_acl_root_s2),
-      .acl_tok_level     (tok_acl_level),
-      .acl_tok_rule_s47  (tok_acl_rule_s47),
-      .acl_src_cut       (acl_src_cut),
-      .acl_dst_cut       (acl_dst_cut),
-      .acl_sport_cut     (acl_sport_cut),
-      .acl_dport_cut     (acl_dport_cut),
-      .acl_proto_cut     (acl_proto_cut),
-      .acl_src_s50       (ctx_acl_src[OM_STAGE_ACL_COMPARE]),
-      .acl_dst_s50       (ctx_key[OM_STAGE_ACL_COMPARE]),
-      .acl_sport_s50     (ctx_acl_sport[OM_STAGE_ACL_COMPARE]),
-      .acl_dport_s50     (ctx_acl_dport[OM_STAGE_ACL_COMPARE]),
-      .acl_proto_s50     (ctx_acl_proto[OM_STAGE_ACL_COMPARE]),
-      .acl_status_s54    (acl_status_s54),
-      .acl_rule_s54      (acl_rule_s54),
-      .acl_root_wr_valid (acl_root_wr_valid),
-      .acl_root_wr_ready (acl_root_wr_ready),
-      .acl_root_wr_index (acl_root_wr_index),
-      .acl_root_wr_data  (acl_root_wr_data),
-      .acl_word_wr_valid (acl_word_wr_valid),
-      .acl_word_wr_ready (acl_word_wr_ready),
-      .acl_word_wr_level (acl_word_wr_level),
-      .acl_word_wr_word  (acl_word_wr_word),
-      .acl_word_wr_data  (acl_word_wr_data),
-      .acl_word_wr_commit(acl_word_wr_commit),
-      .acl_rule_wr_valid (acl_rule_wr_valid),
-      .acl_rule_wr_ready (acl_rule_wr_ready),
-      .acl_rule_wr_addr  (acl_rule_wr_addr),
-      .acl_rule_wr_data  (acl_rule_wr_data),
-      .acl_rule_wr_commit(acl_rule_wr_commit),
-      .acl_posted_landed (acl_posted_landed),
-      .acl_scrub_interval(csr_scrub_interval),
-      .acl_init_done     (acl_init_done),
-      .acl_write_waiting (acl_write_waiting),
-      .acl_scrub_pass    (acl_scrub_pass),
-      .acl_err_valid     (acl_err_valid),
-      .acl_err_info      (acl_err_info)
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .acl_classify_s1    (kin_classify_s1),
+      .acl_family_s1      (kin_family_s1),
+      .acl_number_s1      (kin_acl_number_s1),
+      .acl_tok_root_s1    (tok_acl_root_s1),
+      .acl_tok_level_early(tok_acl_level_early),
+      .acl_tok_rule_s46   (tok_acl_rule_s46),
+      .acl_src_cut        (acl_src_cut),
+      .acl_dst_cut        (acl_dst_cut),
+      .acl_sport_cut      (acl_sport_cut),
+      .acl_dport_cut      (acl_dport_cut),
+      .acl_proto_cut      (acl_proto_cut),
+      .acl_src_s49        (ctx_acl_src[KEY_LAST]),
+      .acl_dst_s49        (ctx_key[KEY_LAST]),
+      .acl_sport_s49      (ctx_acl_sport[KEY_LAST]),
+      .acl_dport_s49      (ctx_acl_dport[KEY_LAST]),
+      .acl_proto_s49      (ctx_acl_proto[KEY_LAST]),
+      .acl_status_s54     (acl_status_s54),
+      .acl_rule_s54       (acl_rule_s54),
+      .acl_root_wr_valid  (acl_root_wr_valid),
+      .acl_root_wr_ready  (acl_root_wr_ready),
+      .acl_root_wr_index  (acl_root_wr_index),
+      .acl_root_wr_data   (acl_root_wr_data),
+      .acl_word_wr_valid  (acl_word_wr_valid),
+      .acl_word_wr_ready  (acl_word_wr_ready),
+      .acl_word_wr_level  (acl_word_wr_level),
+      .acl_word_wr_word   (acl_word_wr_word),
+      .acl_word_wr_data   (acl_word_wr_data),
+      .acl_word_wr_commit (acl_word_wr_commit),
+      .acl_rule_wr_valid  (acl_rule_wr_valid),
+      .acl_rule_wr_ready  (acl_rule_wr_ready),
+      .acl_rule_wr_addr   (acl_rule_wr_addr),
+      .acl_rule_wr_data   (acl_rule_wr_data),
+      .acl_rule_wr_commit (acl_rule_wr_commit),
+      .acl_posted_landed  (acl_posted_landed),
+      .acl_scrub_interval (csr_scrub_interval),
+      .acl_init_done      (acl_init_done),
+      .acl_write_waiting  (acl_write_waiting),
+      .acl_scrub_pass     (acl_scrub_pass),
+      .acl_err_valid      (acl_err_valid),
+      .acl_err_info       (acl_err_info)
   );
 
   // update engine

@@ -23,19 +23,19 @@ module om_top_sva (
     input logic          kin_classify_s1,
     input logic          ctx_classify        [2:54],
     input logic          csr_acl_enable,
-    input logic          tok_acl_root_s2,
-    input logic [   7:0] tok_acl_level,
-    input logic          tok_acl_rule_s47,
+    input logic          tok_acl_root_s1,
+    input logic [   7:0] tok_acl_level_early,
+    input logic          tok_acl_rule_s46,
     input logic [1023:0] acl_src_cut,
     input logic [1023:0] acl_dst_cut,
     input logic [ 127:0] acl_sport_cut,
     input logic [ 127:0] acl_dport_cut,
     input logic [  63:0] acl_proto_cut,
-    input logic [ 127:0] acl_src_s50,
-    input logic [ 127:0] acl_dst_s50,
-    input logic [  15:0] acl_sport_s50,
-    input logic [  15:0] acl_dport_s50,
-    input logic [   7:0] acl_proto_s50,
+    input logic [ 127:0] acl_src_s49,
+    input logic [ 127:0] acl_dst_s49,
+    input logic [  15:0] acl_sport_s49,
+    input logic [  15:0] acl_dport_s49,
+    input logic [   7:0] acl_proto_s49,
     input logic [   1:0] acl_status_s54,
     input logic          ctx_valid           [2:48],
     input logic [  32:0] ctx_tok_mask        [2:53],
@@ -54,6 +54,15 @@ module om_top_sva (
     input logic          ecmp_lookup_s49,
     input logic [   7:0] tok_node,
     input logic [   7:0] tok_map,
+    input logic          acl_root_wr_valid,
+    input logic          acl_root_wr_ready,
+    input logic          acl_word_wr_valid,
+    input logic          acl_word_wr_ready,
+    input logic [   2:0] acl_word_wr_level,
+    input logic          acl_word_wr_commit,
+    input logic          acl_rule_wr_valid,
+    input logic          acl_rule_wr_ready,
+    input logic          acl_rule_wr_commit,
     input logic [1023:0] eng_key,
     input logic          pipe_empty
 );
@@ -265,25 +274,27 @@ module om_top_sva (
       else $error("ACL level %0d decodes a five-tuple other than its key's at stage %0d", cut, AT);
 
       a_acl_level_strobe :
-      assert property (tok_acl_level[cut] ==
-                       mask_at[OM_STAGE_ACL_LEVEL0+OM_ACL_LEVEL_CYCLES*cut][OM_TOK_ACL_LEVEL_LSB+cut])
-      else $error("ACL level %0d commit strobe not at its read stage", cut);
+      assert property (tok_acl_level_early[cut] ==
+                       mask_at[OM_STAGE_ACL_LEVEL0+OM_ACL_LEVEL_CYCLES*cut-1][OM_TOK_ACL_LEVEL_LSB+cut])
+      else $error("ACL level %0d commit strobe not a stage before its read stage", cut);
     end
   endgenerate
 
+  // om_acl takes the compare fields a stage early and registers them into the compare stage
   a_acl_compare_key :
-  assert property (classify_at[OM_STAGE_ACL_COMPARE] |->
-      acl_src_s50 == acl_src_at[OM_STAGE_ACL_COMPARE] && acl_dst_s50 == key_at[OM_STAGE_ACL_COMPARE] &&
-      {acl_dport_s50, acl_sport_s50, acl_proto_s50} == acl_l4_at[OM_STAGE_ACL_COMPARE])
+  assert property (classify_at[OM_STAGE_ACL_COMPARE-1] |->
+      acl_src_s49 == acl_src_at[OM_STAGE_ACL_COMPARE-1] && acl_dst_s49 == key_at[OM_STAGE_ACL_COMPARE-1] &&
+      {acl_dport_s49, acl_sport_s49, acl_proto_s49} == acl_l4_at[OM_STAGE_ACL_COMPARE-1])
   else $error("rule compare takes a five-tuple other than its key's");
 
+  // om_acl registers the commit strobes into each RAM's read stage
   a_acl_root_strobe :
-  assert property (tok_acl_root_s2 == mask_at[OM_STAGE_ACL_ROOT_READ][OM_TOK_ACL_ROOT_BIT])
-  else $error("ACL root commit strobe not at stage %0d", OM_STAGE_ACL_ROOT_READ);
+  assert property (tok_acl_root_s1 == mask_at[OM_STAGE_ACL_ROOT_READ-1][OM_TOK_ACL_ROOT_BIT])
+  else $error("ACL root commit strobe not at stage %0d", OM_STAGE_ACL_ROOT_READ - 1);
 
   a_acl_rule_strobe :
-  assert property (tok_acl_rule_s47 == mask_at[OM_STAGE_ACL_RULE_READ][OM_TOK_ACL_RULE_BIT])
-  else $error("rule commit strobe not at stage %0d", OM_STAGE_ACL_RULE_READ);
+  assert property (tok_acl_rule_s46 == mask_at[OM_STAGE_ACL_RULE_READ-1][OM_TOK_ACL_RULE_BIT])
+  else $error("rule commit strobe not at stage %0d", OM_STAGE_ACL_RULE_READ - 1);
 
   // exactly one ACL answer per classified key, at the merge stage
   a_acl_one_answer :
@@ -460,6 +471,78 @@ module om_top_sva (
   assert property (s_key_tready |-> top_init_done)
   else $error("key port open before the clearing sweep is done");
 
+  // An ACL commit is in its RAM's commit queue from the edge that accepts it at om_acl's port, so
+  // its token may come in the next cycle at the earliest. The update engine offers the token two
+  // cycles after the acceptance, and intake puts it in stage 1 two cycles later, so the token
+  // reaches the RAM's stage s at least s + 3 cycles after its commit was accepted. Each RAM keeps
+  // the acceptance cycles of its queued commits, oldest first, as its commit queue does.
+  localparam ACL_RAMS = OM_ACL_LEVELS + 2;
+  localparam ACL_TOKEN_GAP = 3;
+  localparam QUEUE_BITS = $clog2(OM_ACL_COMMIT_QUEUE);
+
+  logic [31:0] cycle_count;
+  logic [ACL_RAMS-1:0] acl_commit_accept;
+  logic [ACL_RAMS-1:0] acl_commit_token;
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) cycle_count <= '0;
+    else cycle_count <= cycle_count + 32'd1;
+  end
+
+  always_comb begin
+    acl_commit_accept[0] = acl_root_wr_valid && acl_root_wr_ready;
+    acl_commit_token[0]  = mask_at[OM_STAGE_ACL_ROOT_READ][OM_TOK_ACL_ROOT_BIT];
+    for (int index = 0; index < OM_ACL_LEVELS; index++) begin
+      acl_commit_accept[1+index] = acl_word_wr_valid && acl_word_wr_ready && acl_word_wr_commit &&
+          acl_word_wr_level == 3'(index);
+      acl_commit_token[1+index] =
+          mask_at[OM_STAGE_ACL_LEVEL0+OM_ACL_LEVEL_CYCLES*index][OM_TOK_ACL_LEVEL_LSB+index];
+    end
+    acl_commit_accept[ACL_RAMS-1] = acl_rule_wr_valid && acl_rule_wr_ready && acl_rule_wr_commit;
+    acl_commit_token[ACL_RAMS-1]  = mask_at[OM_STAGE_ACL_RULE_READ][OM_TOK_ACL_RULE_BIT];
+  end
+
+  generate
+    for (genvar ram = 0; ram < ACL_RAMS; ram++) begin : g_acl_commit
+      localparam STAGE = (ram == 0) ? OM_STAGE_ACL_ROOT_READ :
+          (ram == ACL_RAMS - 1) ? OM_STAGE_ACL_RULE_READ :
+          OM_STAGE_ACL_LEVEL0 + OM_ACL_LEVEL_CYCLES * (ram - 1);
+      localparam [31:0] LEAST = STAGE + ACL_TOKEN_GAP;
+
+      logic [31:0] accepted_at[OM_ACL_COMMIT_QUEUE];
+      logic [QUEUE_BITS-1:0] first;
+      logic [QUEUE_BITS-1:0] next;
+      logic [QUEUE_BITS:0] held;
+
+      always_ff @(posedge clk or negedge rst_sync_n) begin
+        if (!rst_sync_n) begin
+          first <= '0;
+          next  <= '0;
+          held  <= '0;
+        end else begin
+          if (acl_commit_accept[ram]) next <= next + 1'b1;
+          if (acl_commit_token[ram]) first <= first + 1'b1;
+          held <= held + (QUEUE_BITS + 1)'(acl_commit_accept[ram]) -
+              (QUEUE_BITS + 1)'(acl_commit_token[ram]);
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (acl_commit_accept[ram]) accepted_at[next] <= cycle_count;
+      end
+
+      a_acl_token_after_commit :
+      assert property (acl_commit_token[ram] |-> held != 0 &&
+                       cycle_count - accepted_at[first] >= LEAST)
+      else
+        $error(
+            "ACL RAM %0d token %0d cycles after its commit's acceptance",
+            ram,
+            cycle_count - accepted_at[first]
+        );
+    end
+  endgenerate
+
   // from the second clock edge on: a random start state has no falling reset edge, so the
   // asynchronous reset takes hold in simulation only at the first clock edge
   a_quiet_in_reset :
@@ -494,19 +577,19 @@ bind om_top om_top_sva u_om_top_sva (
     .kin_classify_s1     (kin_classify_s1),
     .ctx_classify        (ctx_classify),
     .csr_acl_enable      (csr_acl_enable),
-    .tok_acl_root_s2     (tok_acl_root_s2),
-    .tok_acl_level       (tok_acl_level),
-    .tok_acl_rule_s47    (tok_acl_rule_s47),
+    .tok_acl_root_s1     (tok_acl_root_s1),
+    .tok_acl_level_early (tok_acl_level_early),
+    .tok_acl_rule_s46    (tok_acl_rule_s46),
     .acl_src_cut         (acl_src_cut),
     .acl_dst_cut         (acl_dst_cut),
     .acl_sport_cut       (acl_sport_cut),
     .acl_dport_cut       (acl_dport_cut),
     .acl_proto_cut       (acl_proto_cut),
-    .acl_src_s50         (ctx_acl_src[50]),
-    .acl_dst_s50         (ctx_key[50]),
-    .acl_sport_s50       (ctx_acl_sport[50]),
-    .acl_dport_s50       (ctx_acl_dport[50]),
-    .acl_proto_s50       (ctx_acl_proto[50]),
+    .acl_src_s49         (ctx_acl_src[49]),
+    .acl_dst_s49         (ctx_key[49]),
+    .acl_sport_s49       (ctx_acl_sport[49]),
+    .acl_dport_s49       (ctx_acl_dport[49]),
+    .acl_proto_s49       (ctx_acl_proto[49]),
     .acl_status_s54      (acl_status_s54),
     .ctx_valid           (ctx_valid),
     .ctx_tok_mask        (ctx_tok_mask),
@@ -525,6 +608,15 @@ bind om_top om_top_sva u_om_top_sva (
     .ecmp_lookup_s49     (ecmp_lookup_s49),
     .tok_node            (tok_node),
     .tok_map             (tok_map),
+    .acl_root_wr_valid   (acl_root_wr_valid),
+    .acl_root_wr_ready   (acl_root_wr_ready),
+    .acl_word_wr_valid   (acl_word_wr_valid),
+    .acl_word_wr_ready   (acl_word_wr_ready),
+    .acl_word_wr_level   (acl_word_wr_level),
+    .acl_word_wr_commit  (acl_word_wr_commit),
+    .acl_rule_wr_valid   (acl_rule_wr_valid),
+    .acl_rule_wr_ready   (acl_rule_wr_ready),
+    .acl_rule_wr_commit  (acl_rule_wr_commit),
     .eng_key             (eng_key),
     .pipe_empty          (u_csr.csr_pipe_empty)
 );

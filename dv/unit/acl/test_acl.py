@@ -103,12 +103,12 @@ class Bench(SlotBench):
         dut.acl_classify_s1.value = 0
         dut.acl_family_s1.value = rng.getrandbits(1)
         dut.acl_number_s1.value = rng.getrandbits(6)
-        dut.acl_tok_root_s2.value = 0
-        dut.acl_tok_level.value = 0
-        dut.acl_tok_rule_s47.value = 0
+        dut.acl_tok_root_s1.value = 0
+        dut.acl_tok_level_early.value = 0
+        dut.acl_tok_rule_s46.value = 0
         for name, width in (("src", 128), ("dst", 128), ("sport", 16), ("dport", 16), ("proto", 8)):
             getattr(dut, f"acl_{name}_cut").value = rng.getrandbits(LEVELS * width)
-            getattr(dut, f"acl_{name}_s50").value = rng.getrandbits(width)
+            getattr(dut, f"acl_{name}_s49").value = rng.getrandbits(width)
         dut.acl_root_wr_valid.value = 0
         dut.acl_root_wr_index.value = 0
         dut.acl_root_wr_data.value = 0
@@ -319,9 +319,11 @@ class Bench(SlotBench):
             kind, payload = self.slot_at(stage)
             return int(kind == TOKEN and ram in payload)
 
-        dut.acl_tok_root_s2.value = token_bit(ROOT_STAGE, ROOT_RAM)
-        dut.acl_tok_level.value = sum(token_bit(level_stage(level), 1 + level) << level for level in range(LEVELS))
-        dut.acl_tok_rule_s47.value = token_bit(RULE_STAGE, RULE_RAM)
+        # the strobes come a stage ahead of each RAM's stage
+        dut.acl_tok_root_s1.value = token_bit(ROOT_STAGE - 1, ROOT_RAM)
+        dut.acl_tok_level_early.value = sum(token_bit(level_stage(level) - 1, 1 + level) << level
+                                            for level in range(LEVELS))
+        dut.acl_tok_rule_s46.value = token_bit(RULE_STAGE - 1, RULE_RAM)
         fields = {"src": [], "dst": [], "sport": [], "dport": [], "proto": []}
         widths = {"src": 128, "dst": 128, "sport": 16, "dport": 16, "proto": 8}
         for level in range(LEVELS):
@@ -332,9 +334,10 @@ class Bench(SlotBench):
         for name, values in fields.items():
             getattr(dut, f"acl_{name}_cut").value = sum(value << (widths[name] * index)
                                                         for index, value in enumerate(values))
-        kind, payload = self.slot_at(COMPARE_STAGE)
+        # the compare fields come a stage ahead too
+        kind, payload = self.slot_at(COMPARE_STAGE - 1)
         for name, width in widths.items():
-            getattr(dut, f"acl_{name}_s50").value = getattr(payload, name) if kind == LOOKUP else \
+            getattr(dut, f"acl_{name}_s49").value = getattr(payload, name) if kind == LOOKUP else \
                 rng.getrandbits(width)
 
     async def step(self):
