@@ -225,10 +225,9 @@ module om_top #(
     end
   end
 
-  // Classification context of its own, stages 2 to the one before the rule compare, for every
-  // classified key; om_acl registers it into the compare stage. The destination rides ctx_key,
-  // which runs on as far for it. Data stages load only behind a classified key, to keep the wide
-  // pipeline from toggling for keys that leave the ACL RAMs idle.
+  // Classification context of its own, stages 2 to 49, for every classified key, which om_acl
+  // registers into the compare stage. The destination rides ctx_key. Data stages load only behind a
+  // classified key, to keep the wide pipeline from toggling for keys that leave the ACL RAMs idle.
   reg         ctx_classify [2:ACL_LAST];
   reg [127:0] ctx_acl_src  [2:KEY_LAST];
   reg [  7:0] ctx_acl_proto[2:KEY_LAST];
