@@ -68,15 +68,12 @@ module om_acl #(
   localparam WORD_WRITE_BITS = LEVELS + 1 + ACL_WORD_BITS + WORD_DATA_BITS;
   localparam RULE_WRITE_BITS = 2 + ACL_ROW_BITS + OM_ACL_BANK_BITS + OM_RULE_DATA_BITS;
 
-  // Every input is taken at the falling edge before it is used. The clock tree reaches the
-  // registers hundreds of picoseconds after the port delays' own clock, so a port loading
-  // registers directly misses hold by that much, and the write ports load some hundred of them
-  // per bit. Behind these registers each input bit loads one register with half a cycle to spare,
-  // and the logic still sees each input in the cycle it comes.
-  // the bound checkers sample the retimed reset as well, as they do the port's
-  /* verilator lint_off SYNCASYNCNET */
-  wire                                     acl_rst_n;
-  /* verilator lint_on SYNCASYNCNET */
+  // Every input but the reset is taken at the falling edge before it is used. The clock tree
+  // reaches the registers hundreds of picoseconds after the port delays' own clock, so a port
+  // loading registers directly misses hold by that much, and the write ports load some hundred of
+  // them per bit. Behind these registers each input bit loads one register with half a cycle to
+  // spare, and the logic still sees each input in the cycle it comes. The reset still goes
+  // straight to the registers, and layout pads its tree for removal.
   wire                                     acl_in_classify_s1;
   wire                                     acl_in_family_s1;
   wire [              OM_ACL_NUM_BITS-1:0] acl_in_number_s1;
@@ -97,17 +94,6 @@ module om_acl #(
   wire [            OM_RULE_DATA_BITS-1:0] acl_in_rule_data;
   wire                                     acl_in_rule_commit;
   wire [                             15:0] acl_in_scrub_interval;
-
-  // The reset is retimed too, so that its release reaches the registers half a cycle after the
-  // falling edge, as a path from a register. Taken from the port straight to the registers' reset
-  // pins, it missed removal.
-  om_fall_reg #(
-      .WIDTH(1)
-  ) u_reset_fall (
-      .clk     (clk),
-      .fall_in (rst_n),
-      .fall_out(acl_rst_n)
-  );
 
   om_fall_reg #(
       .WIDTH(KEY_BITS)
@@ -148,8 +134,8 @@ module om_acl #(
   reg [LEVELS-1:0] acl_tok_level;
   reg              acl_tok_rule_s47;
 
-  always @(posedge clk or negedge acl_rst_n) begin
-    if (!acl_rst_n) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       acl_tok_root_s2  <= 1'b0;
       acl_tok_level    <= {LEVELS{1'b0}};
       acl_tok_rule_s47 <= 1'b0;
@@ -212,8 +198,8 @@ module om_acl #(
   // half a cycle is too short for that output.
   reg [15:0] acl_scrub_interval_q;
 
-  always @(posedge clk or negedge acl_rst_n) begin
-    if (!acl_rst_n) acl_scrub_interval_q <= 16'd0;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) acl_scrub_interval_q <= 16'd0;
     else acl_scrub_interval_q <= acl_in_scrub_interval;
   end
 
@@ -246,8 +232,8 @@ module om_acl #(
   reg                  acl_sweep_active_q;
   reg [SWEEP_BITS-1:0] acl_sweep_addr_q;
 
-  always @(posedge clk or negedge acl_rst_n) begin
-    if (!acl_rst_n) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       acl_sweep_active_q <= 1'b1;
       acl_sweep_addr_q   <= {SWEEP_BITS{1'b0}};
     end else if (acl_sweep_active_q) begin
@@ -272,8 +258,8 @@ module om_acl #(
   reg                              acl_family_s2;
   reg [OM_ACL_ROOT_INDEX_BITS-1:0] acl_index_s2;
 
-  always @(posedge clk or negedge acl_rst_n) begin
-    if (!acl_rst_n) acl_valid_s2 <= 1'b0;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) acl_valid_s2 <= 1'b0;
     else acl_valid_s2 <= acl_in_classify_s1;
   end
 
@@ -310,7 +296,7 @@ module om_acl #(
       .COMMIT_DEPTH_BITS($clog2(OM_ACL_COMMIT_QUEUE))
   ) u_root (
       .clk                       (clk),
-      .rst_n                     (acl_rst_n),
+      .rst_n                     (rst_n),
       .table_sweep_en            (acl_sweep_root),
       .table_sweep_row           (acl_sweep_addr_q[OM_ACL_ROOT_INDEX_BITS-1:0]),
       .table_read                (acl_valid_s2),
@@ -353,7 +339,7 @@ module om_acl #(
       .RESET(1)
   ) u_ctrl (
       .clk      (clk),
-      .rst_n    (acl_rst_n),
+      .rst_n    (rst_n),
       .delay_in (acl_valid_s2),
       .delay_out(acl_valid_s4)
   );
@@ -364,7 +350,7 @@ module om_acl #(
       .RESET(0)
   ) u_data (
       .clk      (clk),
-      .rst_n    (acl_rst_n),
+      .rst_n    (rst_n),
       .delay_in ({acl_family_s2, acl_index_s2}),
       .delay_out(acl_data_s4)
   );
@@ -380,8 +366,8 @@ module om_acl #(
   reg [             SYND_BITS-1:0] acl_mem_syndrome_s5;
   reg [               CW_BITS-1:0] acl_mem_codeword_s5;
 
-  always @(posedge clk or negedge acl_rst_n) begin
-    if (!acl_rst_n) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       acl_valid_s5 <= 1'b0;
       acl_ue_s5 <= 1'b0;
       acl_mem_event_s5 <= 1'b0;
@@ -433,8 +419,8 @@ module om_acl #(
   reg [OM_ACL_LEVEL_BITS-1:0] acl_start_s7;
   reg [OM_ACL_REF_BITS-1:0] acl_ref_s7;
 
-  always @(posedge clk or negedge acl_rst_n) begin
-    if (!acl_rst_n) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       acl_valid_s6   <= 1'b0;
       acl_poison_s6  <= 1'b0;
       acl_catch_s6   <= 1'b0;
@@ -490,8 +476,8 @@ module om_acl #(
     acl_root_scrub_addr
   };
 
-  always @(posedge clk or negedge acl_rst_n) begin
-    if (!acl_rst_n) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       acl_root_err_q  <= 1'b0;
       acl_root_info_q <= {INFO_BITS{1'b0}};
     end else begin
@@ -541,7 +527,7 @@ module om_acl #(
           .ROW_BITS (ACL_ROW_BITS)
       ) u_level (
           .clk                 (clk),
-          .rst_n               (acl_rst_n),
+          .rst_n               (rst_n),
           .level_sweep_en      (acl_sweep_words),
           .level_sweep_word    (acl_sweep_addr_q[ACL_WORD_BITS-1:0]),
           .level_tok           (acl_tok_level[level]),
@@ -602,7 +588,7 @@ module om_acl #(
       .ROW_BITS(ACL_ROW_BITS)
   ) u_rules (
       .clk                 (clk),
-      .rst_n               (acl_rst_n),
+      .rst_n               (rst_n),
       .rules_sweep_en      (acl_sweep_rows),
       .rules_sweep_row     (acl_sweep_addr_q[ACL_ROW_BITS-1:0]),
       .rules_tok_s47       (acl_tok_rule_s47),
