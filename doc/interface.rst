@@ -102,7 +102,8 @@ There is one clock and one active-low asynchronous reset.
    * - ``rst_n``
      - in
      - 1
-     - Asynchronous reset, active low, released synchronously inside
+     - Asynchronous reset, active low. The block leaves reset at the second rising edge of ``clk`` after ``rst_n``
+       rises.
    * - ``s_key_tvalid``, ``s_key_tready``
      - in, out
      - 1, 1
@@ -241,7 +242,9 @@ Latency and rate
 
 With ``m_res_tready`` held high, the result of a key that transfers at clock edge *n* transfers at edge *n* + 56.
 The latency is 56 cycles for every key, with or without uRPF, resolved through an ECMP group or not, classified or
-not, and for every table, ACL, configuration and update activity. The key port can accept a key in every cycle. The only flow control is at the key port: ``s_key_tready``
+not, and for every table, ACL, configuration and update activity. ``m_res_tvalid`` is high in every cycle in which a
+result whose key transferred at least 56 edges earlier has not yet transferred, so results held back leave back to
+back. The key port can accept a key in every cycle. The only flow control is at the key port: ``s_key_tready``
 is low when
 
 * the cycle is the second slot of a key with uRPF (see `Source lookup`_);
@@ -1214,7 +1217,8 @@ doorbell. ``CMD_CONS`` is the index of the first beat of the next command to exe
 every write of that command has been taken by the unit that owns its RAM, so while writes wait for a full queue it
 can stay behind the commands being decoded, and it can then move over several commands at once. The ring is empty
 when they are equal. The block fetches with INCR bursts of up to 16 beats, ARSIZE 5 (32 bytes), that never cross a 4 KiB boundary
-or the end of the ring, and keeps up to sixteen bursts in flight. It buffers up to 512 fetched beats, and a burst
+or the end of the ring, and keeps up to sixteen bursts in flight. The block reads only the ring beats from ``CMD_CONS``
+up to ``CMD_PROD``. It buffers up to 512 fetched beats, and a burst
 is issued only when the buffer has room for every beat in flight. ``CMD_BASE`` must be 4 KiB aligned. ARID and AWID
 are 0, and the other optional AXI4 fields are driven 0.
 
@@ -1746,8 +1750,9 @@ completion and then executes the failing command again.
 
 The halt of an error completion is set once its write response has arrived, so the completion can be seen in host
 memory before ``STATUS.RING_HALTED`` is 1; software waits for RING_HALTED, or the RING_HALT cause, before it writes
-``CMD_CONS`` or restarts, because a restart written before the halt is ignored. Clearing ``RING_EN`` stops fetching, but
-beats already fetched are still executed. A write of ``CMD_CONS`` made then treats the fetched commands as a ring
+``CMD_CONS`` or restarts, because a restart written before the halt is ignored. Clearing ``RING_EN`` stops fetching. No
+read burst is issued from the clock edge after the one that accepts the write, and beats already fetched are still
+executed. A write of ``CMD_CONS`` made then treats the fetched commands as a ring
 reset does (see `Ring reset`_): from the clock edge after the one that accepts the write no command starts, commands
 not started are dropped, a command whose payload is still being fetched is cut, and the commands under execution
 finish before the block fetches from the written index. ``CMD_CONS`` reads as the written index while they finish.
@@ -1776,12 +1781,14 @@ written during the ring reset halts the ring as usual. The block waits until no 
 ``CMD_CONS`` and ``CPL_PROD`` to 0 and the phase to 1, clears the halt, and sets ``RING_RESET_DONE`` and the
 RING_RESET_DONE interrupt cause. ``CMD_PROD`` is not changed, so software clears ``RING_EN`` before a ring reset and
 writes ``CMD_PROD`` for the new commands before setting it again. Until then a restart is ignored, a doorbell is
-stored but not acted on, and ``CMD_CONS`` cannot be written. ``RING_RESET_DONE`` is 1 after reset.
+stored but not acted on, and ``CMD_CONS`` cannot be written. A write of ``CMD_CONS`` is answered as the register
+table says (OKAY with ``RING_EN`` 0) and changes nothing. ``RING_RESET_DONE`` is 1 after reset.
 
 After a ring reset, software knows only that the commands up to the last completion written before it are in force.
 Of the commands after that, any prefix in ring order may be in force, and a fence whose completion was dropped frees
 nothing. Software that posts them again writes them so that running a command twice is harmless (the same posted
-words, the same commit contents).
+words, the same commit contents). A word or entry committed twice among them shows its earlier value again while they
+run again.
 
 Write slots
 -----------
@@ -1880,12 +1887,13 @@ cycle *t* + 2, so a read accepted in cycle *t* + 2 or later returns it.
      - CMD_PROD
      - RW
      - 0
-     - 19:0 producer index (doorbell)
+     - 19:0 producer index (doorbell). Software writes indices below 2^CMD_SIZE.
    * - 0x030
      - CMD_CONS
      - RW
      - 0
-     - 19:0 consumer index; writable while halted or RING_EN is 0, else SLVERR
+     - 19:0 consumer index; writable while halted or RING_EN is 0, else SLVERR. Software writes indices below
+       2^CMD_SIZE.
    * - 0x034
      - HALT_INFO
      - RO
@@ -2000,17 +2008,22 @@ cycle *t* + 2, so a read accepted in cycle *t* + 2 or later returns it.
 
 Shape changes. A write to SHAPE while LOOKUP_EN is 1 or the pipeline is not empty (STATUS.PIPE_EMPTY is 0), or with
 a width outside 8 to 24, is refused: nothing changes, the response is SLVERR and the SHAPE_REFUSED cause is set.
-BUBBLE refuses 0 and CMD_SIZE and CPL_SIZE refuse values outside their ranges the same way, without an interrupt
-cause.
+BUBBLE refuses 0 and a write that sets any of bits 31:6, and CMD_SIZE and CPL_SIZE refuse values outside their
+ranges, the same way, without an interrupt cause. SHAPE, CMD_SIZE and CPL_SIZE are judged on their field bits and
+ignore the others.
 
 STATUS. RING_IDLE is 1 when nothing is fetched, in flight or executing, no commit waits for its token, no posted
 write waits to land and no completion is pending. A completion held after a failed write is pending, so RING_IDLE is
-0 while the ring is halted for it. PIPE_EMPTY is 1 when no lookup or token is
-in the pipeline, no second half of a key with uRPF is pending, and the result FIFO is empty.
+0 while the ring is halted for it. RING_IDLE does not cover beats posted but not yet fetched. It can be 1 while the
+ring is halted after an error completion, or while RING_EN is 0, whatever CMD_PROD holds, and a read accepted up to
+three edges after the edge that accepts a doorbell can still return 1, so software that waits for its commands also
+compares CMD_CONS with CMD_PROD. PIPE_EMPTY is 1 when no lookup or token is in the pipeline, no second half of a key
+with uRPF is pending, and the result FIFO is empty.
 
 Interrupt. ``irq`` is high while any bit of INT_STATUS & INT_ENABLE is set. COMPLETION is set when INT_COALESCE.COUNT
 completions have been written since it was last set (a COUNT of 0 acts as 1), or when TIMER cycles have passed since
-the first completion that has not yet set it (TIMER 0 disables the timer). The other causes are set by their events.
+the write response of the first completion that has not yet set it (COMPLETION is set TIMER + 1 cycles after that
+response, and TIMER 0 disables the timer). The other causes are set by their events.
 
 Counters. Counter *i* is 64 bits; reading LO captures HI for the next read of HI. The 23 counters take offsets
 0x100 to 0x1B7, and the rest of the page up to 0x1FF is unmapped. Counters clear on reset and wrap.
@@ -2018,9 +2031,11 @@ Counters 0 to 4 count the destination answer of each key, so a key with uRPF cou
 the results with status hit, resolved or not; a result with status empty group is counted in counter 18 only, so
 counters 1, 2, 3 and 18 add up to counter 0. A result poisoned by the group or member table counts in counter 3.
 Counter 4 counts the results whose route came from the short-prefix table and whose status is hit or empty group. Counters 0 to 4, 13 to 15 and
-17 to 22 count a result when it leaves the lookup pipeline for the result FIFO, not when it transfers on the result port, so a
-result that ``m_res_tready`` holds back is already counted. A cycle with tvalid high and ``s_key_tready`` low counts
-in exactly one of counters 5, 6, 7 and 16, by the first reason that applies in the order 16 (second slot), 7, 5, 6.
+17 to 22 count a result when it leaves the lookup pipeline for the result FIFO, in the cycle in which its key is in
+stage 54, not when it transfers on the result port, so a
+result that ``m_res_tready`` holds back is already counted. A cycle after reset with tvalid high and ``s_key_tready``
+low counts in exactly one of counters 5, 6, 7 and 16, by the first reason that applies in the order 16 (second slot),
+7, 5, 6. Cycles before the block leaves reset are not counted.
 Counter 16 is not a stall: it is the cost of the second slot, which a forwarding pipe avoids by offering no key in it.
 Counters 19 to 22 count the ACL answer of each classified key, so counters 20, 21 and 22 add up to counter 19. The ACL
 answer changes none of counters 0 to 18.
@@ -2047,9 +2062,11 @@ answer changes none of counters 0 to 18.
    * - 7
      - Cycles stalled with tvalid high while disabled or in the clearing sweep
    * - 8
-     - Commands executed
+     - Commands executed. A command that has passed its checks, a fence included, counts when its last beat is
+       decoded. A failing or cut command is not counted, and a command run again after a restart counts again.
    * - 9
-     - Node words written
+     - Node words written, posted or committed. A word counts when the memory takes it into its queues, which can be
+       before it lands.
    * - 10
      - Corrected errors
    * - 11
@@ -2079,7 +2096,8 @@ answer changes none of counters 0 to 18.
 
 Error log. Every corrected or uncorrectable error, format error and map fault found by a lookup or the scrubber is
 reported with its RAM, address, kind (0 corrected, 1 uncorrectable, 2 format, 3 map fault), source (scrub or
-lookup), syndrome and codeword (0 to 3, or 0 to 5 in a rule row).
+lookup), syndrome and codeword (0 to 3, or 0 to 5 in a rule row). Format errors and map faults have syndrome 0 and
+codeword 0.
 
 .. list-table::
    :header-rows: 1
@@ -2121,7 +2139,9 @@ memory level. Each RAM has one staging entry in front of a 16-entry FIFO, which 
 staged entry per cycle, lowest RAM first, and is read through ERRLOG_DATA0, ERRLOG_DATA1 and ERRLOG_POP. A staged
 entry waits while the FIFO is full. A corrected error at an address of the same RAM that is already in the FIFO is
 not entered again. A memory level reports at most one error per cycle: a memory error first, otherwise the format
-error of the lowest engine at that level, whose address is the pointer of the word. The rule RAM reports at most one
+error of the lowest engine at that level, whose address is the pointer of the word. A root descriptor error is logged
+under the memory level of its start level with the descriptor's pointer, and a child or continuation pointer out of
+range under the level of the word that holds it, with that word's pointer. The rule RAM reports at most one
 error per cycle in the same way: a memory error of the lowest bank that has one, otherwise the format error of the
 lowest bank. An ACL level and the ACL root table have one reader, so a lookup reports at most one error there per
 cycle. An error that finds its RAM's

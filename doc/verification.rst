@@ -81,7 +81,7 @@ route planner, the group planner, the ACL software and the poster, so no word or
 still read it: 8 (up to nine batches in flight) in the four rows on a 58k table and 1 in ``top_rate75``.
 The measured window opens when the first fence completes and closes while the ring still holds work, and each row
 checks that the command ring held an unread beat in every cycle of it, so the streams offer more than the block
-takes. Each row reports node words landed (counter 9) and offered (posted in the window), member words and group
+takes. Each row reports node words queued (counter 9) and offered (posted in the window), member words and group
 commits offered and executed, rule rows, ACL words and ACL root commits offered and executed, the ring's occupancy,
 and intake stalls, against the target of one node-word write every 4 cycles. Counter 9 is checked against the words
 posted over the whole run and counter 8 against the commands. No counter counts ACL words or rule rows written, so
