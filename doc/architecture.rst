@@ -123,7 +123,9 @@ Units
        lines
 
 Common modules sit in ``rtl/common``: the RAM wrappers (behavioral in simulation, ASAP7 macros in synthesis), the
-SECDED (72,64) encoder and decoder, FIFOs, the reset synchronizer and a delay line.
+SECDED (72,64) encoder and decoder, FIFOs, the reset synchronizer and a delay line. om_fifo_ram, which no unit uses,
+shows its head word while it is not empty, takes a push and a pop in one cycle, and must not be pushed when full or
+popped when empty.
 
 Memory
 ------
