@@ -2015,9 +2015,8 @@ ignore the others.
 STATUS. RING_IDLE is 1 when nothing is fetched, in flight or executing, no commit waits for its token, no posted
 write waits to land and no completion is pending. A completion held after a failed write is pending, so RING_IDLE is
 0 while the ring is halted for it. RING_IDLE does not cover beats posted but not yet fetched. It can be 1 while the
-ring is halted after an error completion, or while RING_EN is 0, whatever CMD_PROD holds, and a read accepted up to
-three edges after the edge that accepts a doorbell can still return 1, so software that waits for its commands also
-compares CMD_CONS with CMD_PROD. PIPE_EMPTY is 1 when no lookup or token is in the pipeline, no second half of a key
+ring is halted after an error completion, or while RING_EN is 0, whatever CMD_PROD holds, and it can stay 1 for a
+few cycles after a doorbell, so software that waits for its commands also compares CMD_CONS with CMD_PROD. PIPE_EMPTY is 1 when no lookup or token is in the pipeline, no second half of a key
 with uRPF is pending, and the result FIFO is empty.
 
 Interrupt. ``irq`` is high while any bit of INT_STATUS & INT_ENABLE is set. COMPLETION is set when INT_COALESCE.COUNT
