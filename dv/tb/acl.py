@@ -127,6 +127,8 @@ class AclBook:
         self.changes = []
         self.idents = set()
         self.damaged = set()
+        # places damaged over a range of versions only: [place, first, end], end None while unrepaired
+        self.damaged_spans = []
         self.image = None
         self.poisoned = {}
 
@@ -143,6 +145,7 @@ class AclBook:
     def clear(self, version):
         """A hard reset clears every root entry and every planted error."""
         self.damaged.clear()
+        self.damaged_spans.clear()
         self.poisoned.clear()
         if self.idents:
             self.acls.commit(dict.fromkeys(self.idents), version=version)
@@ -151,11 +154,28 @@ class AclBook:
     def acl_at(self, number, family, version):
         return self.acls.acl_at(number, family, version)
 
+    def damage_from(self, place, version):
+        """A place reads as uncorrectable from version on, until repaired_at names the version of its repair."""
+        self.damaged_spans.append([place, version, None])
+        if not self.changes or self.changes[-1] < version:
+            self.changes.append(version)
+
+    def repaired_at(self, place, version):
+        span = next(span for span in reversed(self.damaged_spans) if span[0] == place and span[2] is None)
+        span[2] = version
+
+    def damaged_at(self, version):
+        if not self.damaged_spans:
+            return self.damaged
+        return self.damaged | {place for place, first, end in self.damaged_spans
+                               if first <= version and (end is None or version < end)}
+
     def expected(self, number, key, version):
         if self.poisoned.get((number, key.family)):
             return POISONED
-        if self.damaged and self.image is not None:
-            if fmt.walk(self.image, number, key, self.damaged).poison:
+        damaged = self.damaged_at(version)
+        if damaged and self.image is not None:
+            if fmt.walk(self.image, number, key, damaged).poison:
                 return POISONED
         return rules.classify(self.acls.acl_at(number, key.family, version), key)
 
