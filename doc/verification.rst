@@ -49,9 +49,19 @@ geometry, and three of them the place-and-route geometry. The longest rows come 
 under ``make -j``. The classification rows (``top_acl_*``) cover every field at its edges, trees of one to seven node
 levels, blocks of 1 to 16 rules, every format error and malformed ACL command, uncorrectable words in every ACL RAM,
 scrubbing, a route and an ACL change under one token, reset, and random 29k and 58k tables with acl-, fw- and ipc-like
-sets under update streams. The seven rate rows (section Rate tests) classify every key, and the netlist table test
-(``top_netlist_table_pnr``) about four fifths of its keys. Every other top-level row sends its keys unclassified,
-with random protocol, ports and ACL number, and checks each result as such.
+sets under update streams. Three of them hold every ACL commit and posted write to its cycle. In
+``top_acl_tokens`` a root entry, an in-place ACL word at each level and a repaired rule row each go into force between
+a VRF default commit and an in-place leaf commit, each commit its own version, under keys in every cycle. Every key
+is classified against the changing ACL and answered by one of the route changes, so its two answers must come from
+one prefix of the ring, and every answer may change only across a cycle without a key, the token's. In
+``top_acl_queues`` a blocker ACL whose walk reads every ACL RAM holds the posted queues full while trees, words
+written twice and 668 rule rows stream, and a key of every leaf then reads each word and row back. Commits follow
+posted writes waiting in full queues, and ACL commits run back to back. ``top_acl_reset_edges`` resets the block at
+eight points of such a stream and of queued root commits, and checks that every root entry answers empty after the
+sweep, that the ACL words, rows and root entries posted during the sweep and just after it all answer, and that a
+leaf word written only before the reset reads cleared. The seven rate rows (section Rate tests) classify every key,
+and the netlist table test (``top_netlist_table_pnr``) about four fifths of its keys. Every other top-level row sends
+its keys unclassified, with random protocol, ports and ACL number, and checks each result as such.
 
 ``make test`` runs every row, each in its own folder below ``build/test``, and ``make test-NAME`` runs one. A test
 passes only if the simulator exits with 0 before the time-out and cocotb's results list at least one test case, of
