@@ -123,7 +123,8 @@ Units
        lines
 
 Common modules sit in ``rtl/common``: the RAM wrappers (behavioral in simulation, ASAP7 macros in synthesis), the
-SECDED (72,64) encoder and decoder, FIFOs, the reset synchronizer and a delay line.
+SECDED (72,64) encoder and decoder, FIFOs, the reset synchronizer, a delay line and a register clocked on the
+falling edge.
 
 Memory
 ------
@@ -256,7 +257,8 @@ the shallow levels to the large trees.
 The key carries the source address, protocol, ports, ACL number and the CLASSIFY bit. The released pipeline carries
 a source address only as the address of a uRPF key's second slot, so om_kin loads the normalized source, protocol,
 ports, ACL number, family and the classify bit (176 bits) into an ACL context pipeline in om_top for every key,
-from stage 1 to the rule compare in stage 50. The destination address comes from the shared context pipeline. The
+from stage 1 to stage 49, and om_acl registers the compare fields into stage 50 itself. The destination address
+comes from the shared context pipeline. The
 classify bit is the key's CLASSIFY bit and ``ACL_CTRL.ENABLE`` of the stage-0 cycle, and it is 0 in a source half,
 a token and a bubble, so those slots leave every ACL RAM free.
 
@@ -323,10 +325,28 @@ and checks it (type, reserved bits, lengths against the family, port ranges) bef
 words go to a queue per level and posted rows to one queue for the rule RAM, whose head waits for a cycle in which
 its bank is free. Commits go to a commit queue of 4 entries per RAM (the root table, each level and the rule RAM) and
 are written by the token bits ``OM_TOK_ACL_ROOT_BIT`` (23), ``OM_TOK_ACL_LEVEL_LSB`` + *l* (24 to 31) and
-``OM_TOK_ACL_RULE_BIT`` (32) in their read stages, so the token mask grows to 33 bits. The ordering rules of the
+``OM_TOK_ACL_RULE_BIT`` (32) in their read stages, so the token mask grows to 33 bits. om_top hands each bit
+to om_acl one stage ahead of its read stage, and om_acl registers it into that stage. The ordering rules of the
 route RAMs hold unchanged: a commit joins a group only when the posted writes before it have landed, and a group goes
 into force whole, so a route change and an ACL change under one token are seen together. The fence drain point stays
 at the member table's read in stage 52, after the rule RAM's read in stage 47.
+
+Ports. om_acl takes every input in a register clocked on the falling edge (``om_fall_reg``) before any logic uses
+it, so each input bit loads exactly one register. Behind it the logic sees each input in the cycle that it comes, so
+a write is accepted, and a commit is in its queue, at the same edge as without the register. The reason is the
+unit's layout: its clock tree reaches the registers hundreds of picoseconds after the clock of the port delays, and
+a port that loaded registers directly missed hold by that much, with about a hundred registers per bit behind the
+word-write ports. The falling-edge register meets hold with half a cycle to spare. Paths that do not fit in half a
+cycle get a whole one. The token bits and the compare fields arrive a stage early and are registered again, as
+above. The scrub interval is registered once more, because the write-waiting output depends on it, so a new interval
+takes effect in om_acl one cycle after it does in the other units. A word write's level is decoded ahead of the
+register. The commit and posted queues write their free entry in every cycle and load their head register by the
+pointers alone, so the push does not steer the data. The write readies are decided from the ports' own fields and
+the same state that the units use, and every other output starts at a rising-edge register. The reset is retimed on
+the falling edge too. It reaches om_acl's registers at the first falling edge after the reset is asserted and leaves
+them at the falling edge before the rising edge at which the rest of om_top leaves reset. A token reaches its RAM at
+least its read stage plus three cycles after the acceptance of its commit, two cycles in om_upd's sequencer and two
+in intake, against the one cycle that the queue needs.
 
 A committed rule row repairs a row and never changes a rule. The tree's cuts, the rule copies in several blocks and
 the shadowed rules that the builder dropped all depend on a rule's match fields, and a rule stored in several blocks

@@ -589,7 +589,9 @@ handed over.
 
 In every task the RAM is a stand-in with free read data. The proof script also makes free the walk state that the root
 table and the levels pass on and the ready of each table's write port in the pipeline task, and the error flags of every
-codeword in the table tasks, so the proof holds for every table content, walk and error. The scrub interval is limited
+codeword in the table tasks, so the proof holds for every table content, walk and error. The pipeline task takes
+om_acl's falling-edge registers as a stand-in that hands each input on in the same step, because a step is one
+rising edge and the inputs change only then. The scrub interval is limited
 to 0 to 3 cycles. A scrub access can be made only from the cycle after it is chosen, so the free cycles are counted
 from then. A cycle counts as free for a scrub access when no lookup reads its RAM or bank and no scrub event
 waits behind a lookup's, and the ninth such cycle is the *K* of 9 that the interface specification gives for the ACL

@@ -456,12 +456,12 @@ class Bench(SlotBench):
             want = walk.events.get(ram) if walk is not None else None
             valid = err_valid >> ram & 1
             info = err_info >> (INFO_BITS * ram) & INFO_MASK
-            self.event(ram, want, valid, info)
+            self.event(ram, want, valid, info, walk)
         self.slots.pop(t - ANSWER_STAGE - 2, None)
         await RisingEdge(dut.clk)
         self.cycle += 1
 
-    def event(self, ram, want, valid, info):
+    def event(self, ram, want, valid, info, walk=None):
         if want is None:
             if valid and info >> 31 & 1:
                 self.scrub_event(ram, info)
@@ -474,20 +474,42 @@ class Bench(SlotBench):
             self.stats["repaired_before_lookup"] += 1
             if valid and info >> 31 & 1:
                 self.scrub_event(ram, info)
+        elif self.scrub and want >> 32 == ERRK_CORRECTED and valid and self.later_word_event(ram, want, info, walk):
+            # The scrubber repaired the first bank of the block with an error before this key read it, so the
+            # key reports the next bank with an error.
+            self.stats["repaired_before_lookup"] += 1
         else:
             self.check(valid and info == want, f"RAM {ram}: event {valid}/{info:#x}, expected {want:#x}")
             self.stats[f"event_{('ce', 'ue', 'format')[want >> 32]}"] += 1
 
-    def scrub_event(self, ram, info):
-        """An event of no key must be the scrubber's, for a word whose contents at some time in the last
-        SCRUB_WINDOW cycles give it."""
-        address = info & 0xFFFFF
+    def word_values(self, ram, address):
+        """The contents that a word has had in the last SCRUB_WINDOW cycles, the one before them and its
+        contents now."""
         history = self.history.get((ram, address), [])
         values = [raw for cycle, raw in history if cycle >= self.cycle - SCRUB_WINDOW]
         values += [raw for cycle, raw in history if cycle < self.cycle - SCRUB_WINDOW][-1:]
         if address < ram_words(ram):
             values.append(self.model.read(ram, address))
-        wanted = [read_event(raw, ram_codewords(ram), address, scrub=1) for raw in values]
+        return values
+
+    def later_word_event(self, ram, want, info, walk):
+        """Whether a key's event names a bank of its rule block after the wanted one, as that word's contents
+        at some time in the scrub window give it."""
+        if ram != RULE_RAM or walk is None or info >> 31 & 1:
+            return False
+        address = info & 0xFFFFF
+        blocks = [block for kind, block in walk.reads if kind == RULE_RAM]
+        if not blocks or address // 16 != blocks[-1][0] or address % 16 not in blocks[-1][1]:
+            return False
+        if address <= (want & 0xFFFFF):
+            return False
+        return info in [read_event(raw, ram_codewords(ram), address) for raw in self.word_values(ram, address)]
+
+    def scrub_event(self, ram, info):
+        """An event of no key must be the scrubber's, for a word whose contents at some time in the last
+        SCRUB_WINDOW cycles give it."""
+        address = info & 0xFFFFF
+        wanted = [read_event(raw, ram_codewords(ram), address, scrub=1) for raw in self.word_values(ram, address)]
         self.stats[f"scrub_{'ue' if info >> 32 else 'ce'}"] += 1
         self.check(self.scrub and info in wanted, f"RAM {ram}: event {info:#x} of no key")
 
