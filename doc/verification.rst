@@ -587,21 +587,21 @@ They assume the rules that the pipeline task proves (a token never meets a read,
 after reset, before any read, token or scrub access) and the update engine's rule that a token claims a commit already
 handed over.
 
-In every task the RAM is a stand-in with free read data. The proof script also makes free the walk state that the root
-table and the levels pass on and the ready of each table's write port in the pipeline task, and the error flags of every
-codeword in the table tasks, so the proof holds for every table content, walk and error. The pipeline task takes
-om_acl's falling-edge registers as a stand-in that hands each input on in the same step, because a step is one
-rising edge and the inputs change only then. The scrub interval is limited
-to 0 to 3 cycles. A scrub access can be made only from the cycle after it is chosen, so the free cycles are counted
-from then. A cycle counts as free for a scrub access when no lookup reads its RAM or bank and no scrub event
-waits behind a lookup's, and the ninth such cycle is the *K* of 9 that the interface specification gives for the ACL
-RAMs (section Scrubbing). The four tasks, each run by SymbiYosys as ``make formal`` runs it, took 137 s of process time
-in all (pipeline 28 s, root 8 s, level 20 s, rules 81 s). A copy of om_acl_table that holds the posted head back beside
-an aged read that waits for its event fails the level task's free-cycle property at step 12. The unit rows ``acl_unit``
-and ``acl_unit_pnr`` reach the same case in the rule RAM, where a key reads bank 0 in the cycle of a scrub read of
-another bank, so the read's event can wait behind the keys' events for many cycles. The levels cannot reach it inside
-om_acl, because a scrub read there takes a cycle without a key read and the hold ends four cycles later, before the next
-access can age, and the root table has no posted queue.
+In every task the RAM is a stand-in with free read data. The proof script also makes free the walk state that the
+root table and the levels pass on and the commit and posted readies of each table in the pipeline task, and the
+error flags of every codeword in the table tasks, so the proof holds for every table content, walk and error. The
+pipeline task takes om_acl's falling-edge registers as a stand-in that hands each input on in the same step, because
+a step is one rising edge and the inputs change only then. The scrub interval is limited to 0 to 3 cycles. A scrub
+access can be made only from the cycle after it is chosen, so the free cycles are counted from then. A cycle counts
+as free for a scrub access when no lookup reads its RAM or bank and no scrub event waits behind a lookup's, and the
+ninth such cycle is the *K* of 9 that the interface specification gives for the ACL RAMs (section Scrubbing). The
+four tasks, each run by SymbiYosys as ``make formal`` runs it, took 137 s of process time in all (pipeline 28 s,
+root 8 s, level 20 s, rules 81 s). A copy of om_acl_table that holds the posted head back beside an aged read that
+waits for its event fails the level task's free-cycle property at step 12. The unit rows ``acl_unit`` and
+``acl_unit_pnr`` reach the same case in the rule RAM, where a key reads bank 0 in the cycle of a scrub read of
+another bank, so the read's event can wait behind the keys' events for many cycles. The levels cannot reach it
+inside om_acl, because a scrub read there takes a cycle without a key read and the hold ends four cycles later,
+before the next access can age, and the root table has no posted queue.
 
 Protocol models
 ---------------

@@ -17,7 +17,7 @@ rules: abc pdr
 [script]
 pipeline: read_slang -DFORMAL --unroll-limit 200000 -I include -G ACL_WORD_BITS=2 -G ACL_ROW_BITS=1 -f acl.f om_ram_sp_free.sv om_acl_formal.sv --top om_acl_formal
 pipeline: cutpoint w:dut.walk_poison w:dut.walk_pending w:dut.walk_level w:dut.walk_ref w:dut.walk_block w:dut.walk_row w:dut.walk_banks
-pipeline: cutpoint w:*.table_wr_ready
+pipeline: cutpoint w:*.table_commit_ready w:*.table_posted_ready
 root: read_slang -DFORMAL -I include -G BANK_BITS=0 -G ROW_BITS=7 -G CODEWORDS=1 -G POSTED=0 -f table.f --top om_acl_table_formal
 level: read_slang -DFORMAL -I include -G BANK_BITS=0 -G ROW_BITS=2 -G CODEWORDS=4 -G POSTED=1 -f table.f --top om_acl_table_formal
 rules: read_slang -DFORMAL -I include -G BANK_BITS=4 -G ROW_BITS=1 -G CODEWORDS=6 -G POSTED=1 -f table.f --top om_acl_table_formal
