@@ -17,7 +17,7 @@ rules: abc pdr
 [script]
 pipeline: read_slang -DFORMAL --unroll-limit 200000 -I include -G ACL_WORD_BITS=2 -G ACL_ROW_BITS=1 -f acl.f om_ram_sp_free.sv om_acl_formal.sv --top om_acl_formal
 pipeline: cutpoint w:dut.walk_poison w:dut.walk_pending w:dut.walk_level w:dut.walk_ref w:dut.walk_block w:dut.walk_row w:dut.walk_banks
-pipeline: cutpoint w:*.table_wr_ready
+pipeline: cutpoint w:*.table_commit_ready w:*.table_posted_ready
 root: read_slang -DFORMAL -I include -G BANK_BITS=0 -G ROW_BITS=7 -G CODEWORDS=1 -G POSTED=0 -f table.f --top om_acl_table_formal
 level: read_slang -DFORMAL -I include -G BANK_BITS=0 -G ROW_BITS=2 -G CODEWORDS=4 -G POSTED=1 -f table.f --top om_acl_table_formal
 rules: read_slang -DFORMAL -I include -G BANK_BITS=4 -G ROW_BITS=1 -G CODEWORDS=6 -G POSTED=1 -f table.f --top om_acl_table_formal
@@ -45,8 +45,10 @@ om_acl_queue.v rtl/acl/om_acl_queue.v
 om_acl_table.v rtl/acl/om_acl_table.v
 om_acl_level.v rtl/acl/om_acl_level.v
 om_acl_rules.v rtl/acl/om_acl_rules.v
+om_fall_reg_pass.sv
 om_acl.v rtl/acl/om_acl.v
 om_ram_sp_free.sv formal/om_ram_sp_free.sv
+om_fall_reg_pass.sv formal/om_fall_reg_pass.sv
 om_acl_formal.sv formal/om_acl_formal.sv
 om_acl_table_formal.sv formal/om_acl_table_formal.sv
 
@@ -70,4 +72,5 @@ om_acl_queue.v
 om_acl_table.v
 om_acl_level.v
 om_acl_rules.v
+om_fall_reg_pass.sv
 om_acl.v
