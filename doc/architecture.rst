@@ -332,8 +332,8 @@ route RAMs hold unchanged: a commit joins a group only when the posted writes be
 into force whole, so a route change and an ACL change under one token are seen together. The fence drain point stays
 at the member table's read in stage 52, after the rule RAM's read in stage 47.
 
-Ports. om_acl takes every input in a register clocked on the falling edge (``om_fall_reg``) before any logic uses
-it, so each input bit loads exactly one register. Behind it the logic sees each input in the cycle that it comes, so
+Ports. om_acl takes every input but its reset in a register clocked on the falling edge (``om_fall_reg``) before
+any logic uses it, so each input bit loads exactly one register. Behind it the logic sees each input in the cycle that it comes, so
 a write is accepted, and a commit is in its queue, at the same edge as without the register. The reason is the
 unit's layout: its clock tree reaches the registers hundreds of picoseconds after the clock of the port delays, and
 a port that loaded registers directly missed hold by that much, with about a hundred registers per bit behind the
@@ -343,9 +343,8 @@ above. The scrub interval is registered once more, because the write-waiting out
 takes effect in om_acl one cycle after it does in the other units. A word write's level is decoded ahead of the
 register. The commit and posted queues write their free entry in every cycle and load their head register by the
 pointers alone, so the push does not steer the data. The write readies are decided from the ports' own fields and
-the same state that the units use, and every other output starts at a rising-edge register. The reset is retimed on
-the falling edge too. It reaches om_acl's registers at the first falling edge after the reset is asserted and leaves
-them at the falling edge before the rising edge at which the rest of om_top leaves reset. A token reaches its RAM at
+the same state that the units use, and every other output starts at a rising-edge register. The reset goes to the
+registers as in every other unit, and the layout pads its tree for removal. A token reaches its RAM at
 least its read stage plus three cycles after the acceptance of its commit, two cycles in om_upd's sequencer and two
 in intake, against the one cycle that the queue needs.
 
