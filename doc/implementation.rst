@@ -45,25 +45,23 @@ of the two. The target fails when the slack by the estimate is negative or nothi
      - Measured
    * - Worst setup slack by ideal clocks, before buffering
      - not negative
-     - −160 ps
+     - −291 ps
    * - Worst setup slack by the layout estimate
      - not negative
-     - +49 ps
+     - +23 ps
    * - Cells
      - no target
-     - 1,400,542
+     - 1,412,692
 
-The figures are from ``make synth`` on the RTL in which each bank of om_acl's rule table starts its write decision
-at registered copies of the chosen scrub access, which took 2 minutes on 4 threads. By ideal clocks the worst paths
-run from the read pointer of om_ecmp's member posted queue to the tracking registers of om_upd's decoder
-(``flip_rem_q``, −160 ps, and two more within 2 ps, 29 cells). om_acl has no path among the 20 worst. Before the
-change its rule table was worst (−250 ps), from the scrub hold flag (``table_scrub_held_q``) through an inverter with
-a fan-out of 455 and the bank's unbuffered write decision (about 1,020 ps) to the row-select registers of rule bank
-13's read muxes, and the next worst paths (−90 ps) ran in om_csr's error log. om_upd and om_ecmp did not change and
-had no path among the 20 worst of that synthesis, so their move comes from synthesis alone. By the estimate the
-worst path runs from a row-select register of memory level 2 to the level's flip response (+49 ps). The worst paths,
-and how they moved between syntheses, are listed among the known issues. The full geometry has not been through
-place and route.
+The figures are from ``make synth`` on the release RTL, which took about 8 minutes on 2 threads on a machine shared
+with other work. By ideal clocks the worst paths start at the key port's ``s_key_tvalid``, with its maximum input
+delay of 500 ps, and run through intake to the commit sequencer of om_upd (``queue_count_q``, −291 ps, −267 ps and
+−183 ps on three of its bits). The next worst paths, from om_upd's own control registers to the same sequencer's
+queue, are within −67 ps. No path of om_acl is among the 20 worst. By the estimate the worst
+path runs from om_csr's scrub register to the tracking registers of om_upd's decoder (+23 ps). The worst paths move
+between runs: on the RTL before om_acl took its inputs at the falling edge, which changes neither om_kin nor om_upd,
+a run of the same day on 2 threads gave −69 ps by ideal clocks, in om_upd's decoder, and +13 ps by the estimate, and
+an earlier run on 4 threads gave −160 ps and +49 ps. The full geometry has not been through place and route.
 
 Place and route
 ---------------
@@ -71,129 +69,151 @@ Place and route
 ``make pnr`` takes the place-and-route geometry of ``om_top`` (two 256-word tiles per level, RAM wrappers on the
 ASAP7 fakeram and fakeregfile macros) through synthesis and the stock OpenROAD flow at 400 MHz. It is timed at the
 slow (WC) and fast (BC) corners with separate minimum and maximum delays on every port. After synthesis this build
-has 1,141,032 cells, so it is laid out unit by unit from one configuration (``syn/pnr/config.mk``) and the constraints
-of ``syn/om_top.sdc``. The units are om_kin, om_dir, om_spt, om_eng (one of four engines), om_mem_level (one of
-eight levels), om_res, om_ecmp, om_upd and om_csr. The glue of ``om_top``, and of ``om_mem`` around its levels, is
-not laid out. ``make pnr-UNIT`` runs one unit, and ``make pnr`` runs every unit and then ``make pnr-gate``
-(section Gate-level tests) and prints each verdict.
+has about 1.14 million cells, so it is laid out unit by unit from one configuration (``syn/pnr/config.mk``) and the
+constraints of ``syn/om_top.sdc``. The units are om_kin, om_dir, om_spt, om_eng (one of four engines), om_mem_level
+(one of eight levels), om_res, om_ecmp, om_acl, om_upd and om_csr. The glue of ``om_top``, and of ``om_mem`` around
+its levels, is not laid out. ``make pnr-UNIT`` runs one unit, and ``make pnr`` runs every unit and then ``make
+pnr-gate`` (section Gate-level tests) and prints each verdict.
 
 A unit passes when every one of these holds:
 
-* setup slack at WC and hold slack at BC are not negative
+* setup and hold slack are not negative at WC and at BC, recovery and removal included
 * the router reports no DRC violation
 * every net of the final layout is routed, by both routing checks below
 * the routed netlist is proved equal to its RTL by the equivalence check
 
-Routing is judged on the final layout by two checks, and both counts must be 0. OpenROAD reads the DEF that the flow
-writes (``syn/pnr/routed_nets.tcl``) and counts the nets of two or more pins that have no wire or via. The router's
-wiring check counts the opens and other faults in the metal of each net of the final database (see
-``tools/README.rst``). The first check alone misses a net whose wire is broken, which the second finds. The detailed
-router's own log and DRC report give no count of unrouted nets, so neither is used. A check that does not run, or a
-report that is missing, cut short or holds a line that is not read, fails the unit (``syn/pnr/layout_figures.py``).
+The timing report of the final layout (``syn/pnr/corner_figures.tcl``) gives, for setup and for hold at each corner,
+the worst endpoint of each path group and every endpoint with negative slack. Recovery and removal are timed in the
+group of the asynchronous pins. Routing is judged on the final layout by two checks, and both counts must be 0.
+OpenROAD reads the DEF that the flow writes (``syn/pnr/routed_nets.tcl``) and counts the nets of two or more pins
+that have no wire or via. The router's wiring check counts the opens and other faults in the metal of each net of the
+final database (see ``tools/README.rst``). The first check alone misses a net whose wire is broken, which the second
+finds. The detailed router's own log and DRC report give no count of unrouted nets, so neither is used. A check that
+does not run, or a report that is missing, cut short or holds a line that is not read, fails the unit
+(``syn/pnr/layout_figures.py``).
 
-The figures below come from ``make pnr`` (or ``make pnr-UNIT``), with both routing checks. Cells include the buffers
-of the clock tree and of timing repair, and the macros, but not the tap and filler cells. Every unit in the table was
-proved equal to its RTL by the equivalence check.
+The figures below come from ``make pnr-UNIT``. Every unit passed, with no endpoint of negative slack at either corner,
+no router DRC violation, no unrouted net and no wiring fault, and was proved equal to its RTL. Cells include the
+buffers of the clock tree and of timing repair, and the macros, but not the tap and filler cells. Nine units were laid
+out on commit 3353696 and om_acl on commit 29647f9, and the RTL of every unit is the same in the release.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
+     - Setup WNS at WC
+     - Hold WNS at WC
+     - Setup WNS at BC
+     - Hold WNS at BC
      - Cells (macros)
      - Area (um²)
      - Utilization
-     - Setup WNS at WC
-     - Hold WNS at BC
-     - Router DRC
-     - Unrouted nets, wiring faults
+     - Signal nets
    * - om_kin
-     - 2,843 (0)
-     - 369
+     - +1,387 ps
+     - +23.2 ps
+     - +1,445 ps
+     - +23.9 ps
+     - 3,996 (0)
+     - 515
      - 54%
-     - +1,389 ps
-     - +26.1 ps
-     - 0
-     - 0 of 3,195 nets, 0
+     - 4,407
    * - om_dir
-     - 33,886 (38)
-     - 18,352
-     - 42%
-     - +604 ps
-     - +19.1 ps
-     - 0
-     - 0 of 37,286 nets, 0
+     - +423 ps
+     - +25.7 ps
+     - +982 ps
+     - +7.3 ps
+     - 37,032 (38)
+     - 18,533
+     - 43%
+     - 40,431
    * - om_spt
-     - 94,180 (8)
-     - 40,206
-     - 41%
-     - +492 ps
-     - +19.9 ps
-     - 0
-     - 0 of 94,752 nets, 0
+     - +344 ps
+     - +51.8 ps
+     - +1,025 ps
+     - +18.6 ps
+     - 113,361 (8)
+     - 41,760
+     - 43%
+     - 113,932
    * - om_eng
+     - +654 ps
+     - +47.8 ps
+     - +1,367 ps
+     - +17.2 ps
      - 94,360 (0)
      - 11,314
      - 50%
-     - +654 ps
-     - +17.2 ps
-     - 0
-     - 0 of 98,221 nets, 0
+     - 98,221
    * - om_mem_level
-     - 54,083 (4)
-     - 13,798
+     - +752 ps
+     - +57.2 ps
+     - +1,169 ps
+     - +25.0 ps
+     - 53,709 (4)
+     - 13,812
      - 44%
-     - +815 ps
-     - +20.0 ps
-     - 0
-     - 0 of 56,492 nets, 0
+     - 56,123
    * - om_res
-     - 25,492 (0)
-     - 3,678
+     - +814 ps
+     - +45.4 ps
+     - +1,256 ps
+     - +19.4 ps
+     - 30,133 (0)
+     - 4,356
      - 44%
-     - +869 ps
-     - +18.9 ps
-     - 0
-     - 0 of 25,789 nets, 0
+     - 30,450
    * - om_ecmp
-     - 10,243 (9)
-     - 4,669
+     - +849 ps
+     - +36.7 ps
+     - +1,190 ps
+     - +25.7 ps
+     - 10,091 (9)
+     - 4,673
      - 42%
-     - +828 ps
-     - +27.6 ps
-     - 0
-     - 0 of 11,343 nets, 0
-   * - om_csr
-     - 18,578 (0)
-     - 2,743
-     - 47%
-     - +974 ps
-     - +20.3 ps
-     - 0
-     - 0 of 19,242 nets, 0
+     - 11,189
+   * - om_acl
+     - +444 ps
+     - +41.7 ps
+     - +847 ps
+     - +16.9 ps
+     - 315,289 (82)
+     - 104,500
+     - 42%
+     - 339,330
    * - om_upd
+     - +572 ps
+     - +52.9 ps
+     - +1,342 ps
+     - +26.2 ps
      - 66,699 (20)
      - 14,597
      - 46%
-     - +572 ps
-     - +26.2 ps
-     - 0
-     - 0 of 68,624 nets, 0
+     - 68,624
+   * - om_csr
+     - +886 ps
+     - +37.3 ps
+     - +1,381 ps
+     - +19.6 ps
+     - 24,947 (0)
+     - 3,561
+     - 49%
+     - 26,029
 
-om_kin, om_res, om_ecmp and om_csr were laid out again on the RTL of release 1.2. The om_upd row is of the pipelined
-decoder of release 1.3, with its staging slots and a fetch FIFO of 512 beats, laid out by ``make pnr-om_upd``. Its
-FIFO doubles the register file macros to 20 fakeregfile_128x64. On the RTL with the ring-reset and CMD_CONS edge
-fixes and RING_IDLE held through a flip's copy-back, synthesis took 23 s, place and route 374 s on 3 threads beside
-other work, the two routing checks 18 s and the equivalence proof 37 s. An earlier run of the decoder before those
-fixes gave +721 ps and +29.8 ps, with its worst setup path at WC from the input port ``mem_map_wr_ready`` to the
-decoder's tracked word (``word_q``). The figures of om_dir,
-om_spt, om_eng and om_mem_level are from release 1.1, whose RTL of those units release 1.2 does not change. In the
-runs of release 1.2, place and route took 1 to 2.6 minutes a unit on 4 threads, on a machine shared with other work,
-the two routing checks 3 to 8 s and an equivalence proof 1 to 16 s. In earlier runs of om_dir, om_spt, om_eng and
-om_mem_level, place and route took up to 22 minutes and an equivalence proof up to 2.2 minutes.
+The least removal slack is +36.9 ps at BC (om_kin) and the least recovery slack +572 ps at WC (om_acl). On a machine
+shared with other work, place and route took 1 to 6 minutes a unit on 2 to 4 threads, and om_acl 17.5 minutes on 4
+threads. The two routing checks took 1 to 59 s and an equivalence proof 1 to 145 s.
+
+om_acl takes every input but its reset through a register clocked on the falling edge of the clock
+(``om_fall_reg``). Its clock tree reaches its 65,000 registers several hundred picoseconds after the clock of the
+port delays, so a port that loads registers directly misses hold by about that much, and its write ports load about
+a hundred registers per bit. Behind the falling-edge registers each input bit loads one register, with half a cycle
+of hold margin, and hold repair has only the reset tree left to pad for removal. The om_acl row is of the unit with
+those registers.
 
 om_upd's register file macros have their M4 pins one spacing away from their own supply straps. Its layout
 therefore moves each macro off the M5 tracks and blocks M5 behind the pins (``syn/pnr/om_upd.mk``). Without that
-the router left over 500 violations.
+the router left 1,917 violations, most of them within 1 um of a register file.
 
 Gate-level tests
 ----------------

@@ -33,35 +33,28 @@ yet built, targets not yet measured, and weaknesses found:
   scrubber off, so such an error meeting a scrub of the same RAM is not covered.
 - ``top_urpf_zero_length`` gives a bin a default of length 0, which the builder never makes, by changing the builder's
   record before the load, and its expected answers are fixed values, not the reference model's.
-- om_acl does not pass ``make pnr-om_acl``. After synthesis at the place-and-route geometry it has 274,546 cells,
-  65,173 of them registers, and 82 macros, and its clock tree of 17 levels reaches the registers 441 to 709 ps after
-  the clock port at WC and about 417 ps after it at BC. Against the input ports' minimum delay of 50 ps, 26,029
-  endpoints miss hold at BC (worst −367 ps), every one on a path from an input port, chiefly the word-write and token
-  ports, which feed the commit and posted queues of all eight levels directly (about 96 registers per data bit).
-  The flow's hold repair stopped at its buffer limit with the worst slack unchanged, also with a limit three times
-  higher, and the run was stopped in global routing, so no routed figure exists. Setup was met. With the input
-  minimum delay raised by the BC clock-tree delay, as if the driving registers sat on the same clock tree, a timing
-  run of the same layout met hold (+7 ps) and setup (+2 ps), but the constraints were not changed. Registering the
-  write and token inputs at the unit's boundary would also remove these paths, at a cycle on every ACL write, and was
-  not tried. The other nine units pass (implementation document, section Place and route).
 - ``make synth`` misses the clock by ideal clocks and meets it by the layout estimate. The worst setup slack is
-  −160 ps by ideal clocks before buffering and +49 ps by the synthesis tool's estimate of the layout, 1,400,542 cells
-  (implementation document, section Synthesis). The worst paths by ideal clocks run from the read pointer of
-  om_ecmp's member posted queue, through the queue's ready output, into the dispatch decision of om_upd's pipelined
-  decoder and its tracking registers (``flip_rem_q``, ``rule_next_q``), 29 cells. The decoder takes each target's
-  ready in the cycle of the dispatch. Registering the targets' ready, with the room for one more word that this needs
-  in each target queue, would take the path apart, and was not tried. om_acl's rule table, worst before at −250 ps
-  with the decoder in and −69 ps without it, now has no path among the 20 worst, since each rule bank starts its write
-  decision at its own copies of the chosen scrub access. Two earlier attempts on that path chose the scrub access a cycle
-  ahead (kept) and foresaw the posted head's compare from a copy of the posted queue's addresses (−112 ps, not kept).
-  A trial that loaded the RAM wrapper's row-select registers in every cycle was not kept either, because it changes
-  when the wrapper's read data stays valid for every RAM built from macros. The worst paths move between syntheses whenever other RTL changes. Release 1.2, before om_acl, gave
-  +141 ps by ideal clocks and +129 ps by the estimate, release 1.1 +68 and +106 ps. The full geometry has not been
-  placed and routed.
+  −291 ps by ideal clocks before buffering and +23 ps by the synthesis tool's estimate of the layout, 1,412,692 cells
+  (implementation document, section Synthesis). The worst paths by ideal clocks start at the key port's
+  ``s_key_tvalid``, with its maximum input delay of 500 ps, and run through intake to the queue count of om_upd's
+  commit sequencer. The worst paths move between runs of one RTL and whenever other RTL changes. On the RTL before
+  om_acl took its inputs at the falling edge, which changes neither om_kin nor om_upd, a run on 2 threads gave −69 ps
+  by ideal clocks, in om_upd's decoder, and +13 ps by the estimate, and a run on 4 threads gave −160 ps, from the read
+  pointer of om_ecmp's member posted queue into the dispatch of om_upd's decoder, and +49 ps. The decoder takes each
+  target's ready in the cycle of the dispatch. Registering the targets' ready, with the room for one more word that
+  this needs in each target queue, would take that path apart, and was not tried, nor was any change to the path from
+  the key port. Release 1.2, before om_acl, gave +141 ps by ideal clocks and +129 ps by the estimate, release 1.1 +68
+  and +106 ps. The full geometry has not been placed and routed.
+- om_acl takes its inputs at the falling edge of the clock, so in the full design the paths into its ports from
+  om_upd's dispatch and from the context and token pipelines of ``om_top`` have half a cycle. The unit's layout times
+  them against the ports' maximum delay of 500 ps, and the full design times them only in ``make synth``, where none
+  is among the 20 worst paths. A new scrub interval takes effect in om_acl one cycle after the other units.
+- The layout flow extracts the wiring of every unit with one set of RC figures for both corners, so the WC and BC
+  figures differ by the cell libraries alone.
 - The two rate rows with a slow host miss the node-word target, bound by the ring fetch. With host reads taking 400
   to 500 cycles, sixteen read bursts in flight bring 0.522 beats per cycle, and the command ring held an unread beat in
   every cycle of the window. The leaf-commit stream with its ACL changes takes 3.6 beats per node word and the
-  incremental stream 2.9, so ``top_rate75_slow_host`` lands 0.146 node words per cycle and
+  incremental stream 2.9, so ``top_rate75_slow_host`` writes 0.146 node words per cycle and
   ``top_rate75_slow_host_incremental`` 0.179, against 0.25. At that latency the target needs about 32 bursts in
   flight (a beat FIFO of twice the depth), which the plan does not give. Neither row stalled its key port. Both rows
   are listed in ``dv/known_issues.txt``. The five rate rows at the host's usual latency pass with the pipelined

@@ -12,9 +12,8 @@ list (ACL), and the result then carries the number of the first rule that matche
 
 This is release 1.3: five-tuple ACL classification, with the update engine's command decoder rebuilt as a pipeline
 that takes one ring beat per cycle. Targets that this release does not meet (the node-word rate at a host read latency
-of 400 to 500 cycles, the synthesis clock by ideal clocks, the layout of om_acl, the depth of the update engine's
-proof and the fit of some rule sets) are given under Measured results and in the known issues, each with its figure
-and cause.
+of 400 to 500 cycles, the synthesis clock by ideal clocks, the depth of the update engine's proof and the fit of some
+rule sets) are given under Measured results and in the known issues, each with its figure and cause.
 
 ```
  keys --> om_kin --> om_dir ------> om_eng 0..3 (8 levels) --> om_res <--> om_ecmp
@@ -117,12 +116,12 @@ tests, and `tools/README.rst` names the tool and version behind each step.
 | Key-to-result latency | at most 56 cycles, one value | 56 cycles for every result checked, with and without uRPF, resolved through an ECMP group or not, classified or not, the value that GEOMETRY gives | `make test` (every top-level test) |
 | Bytes per prefix, 256k IPv6 + 64k IPv4 at full geometry | at most 14 | 11.90 | `make fit` |
 | Five-tuple rule sets at full geometry: 1,536 IPv4 and 512 IPv6 rules over eight ACLs, acl-like | fit | met: 12,428 stored rules in 811 of 1,024 rows per bank (replication 6.09), 710 of 8,192 ACL words, largest set of rules that share a point and cannot be shadowed 9; reported only: ipc-like sets fit in 1,007 rows (13,996 rules, replication 6.85, overlap 13), fw-like sets are refused, a region keeping 17 to 21 rules at node depth 7 (see the known issues) | `make fit` |
-| No intake stall at 75% offered load with updates, and node-word writes, mostly posted stream. In this row and the four below every route names an ECMP group, every key is classified against one of six ACLs, and member, group and ACL updates run beside the routes (verification document, section Rate tests) | none; at least one every 4 cycles | none; 0.585 node words per cycle landed, 0.524 offered in the window, the command ring never without an unread beat; member words 0.070 per cycle executed, 5.43 group commits per 1,000 cycles; rule rows 0.057 and ACL words 0.0057 per cycle executed, 0.86 ACL root commits per 1,000 cycles | `make test-top_rate75` |
-| The same on a 58k table over 20,000 cycles, with the builder's incremental stream | none; at least one every 4 cycles | none; 0.273 node words per cycle landed, 0.279 offered, ring never without an unread beat, up to 9 batches in flight; member words 0.055 per cycle, 4.70 group commits per 1,000 cycles; rule rows 0.173 and ACL words 0.018 per cycle executed, 2.20 ACL root commits per 1,000 cycles | `make test-top_rate75_incremental` |
-| The same, in-place leaf commits alone over levels and engines | none; at least one every 4 cycles | none; 0.311 node words per cycle landed and offered, ring never without an unread beat; member words 0.064 per cycle, 5.00 group commits per 1,000 cycles; rule rows 0.181 and ACL words 0.020 per cycle executed, 2.05 ACL root commits per 1,000 cycles | `make test-top_rate75_leaf_commits` |
-| The same two streams with host reads of 400 to 500 cycles, leaf commits at every level and a fence every 32 updates | none; at least one every 4 cycles | none; not met: 0.146 (leaf commits) and 0.179 (incremental) node words per cycle landed, bound by the ring fetch at 0.52 beats read per cycle with sixteen bursts in flight; rule rows 0.169 and 0.121 per cycle executed (see the known issues) | `make test-top_rate75_slow_host`, `make test-top_rate75_slow_host_incremental` |
-| With uRPF on every key, 75% slot load (37.5% of cycles offer a key), incremental stream on a 58k table, from a pipe that offers no key in a second slot | no intake stall; at least one node-word write every 4 cycles | no stall (counters 5, 6, 7 and 16 still); 0.344 node words per cycle landed and offered, ring never without an unread beat; member words 0.068 per cycle, 5.40 group commits per 1,000 cycles; rule rows 0.215 and ACL words 0.023 per cycle executed, 2.45 ACL root commits per 1,000 cycles | `make test-top_urpf_rate75` |
-| The same with random arrivals that ignore the second slot: wait per key from first offer to transfer | measured, no target | mean 0.397 cycles, maximum 1 (all in second slots); no stall; 0.317 node words per cycle landed, 0.320 offered; member words 0.079 per cycle; rule rows 0.213 and ACL words 0.023 per cycle executed | `make test-top_urpf_rate75_random` |
+| No intake stall at 75% offered load with updates, and node-word writes, mostly posted stream. In this row and the four below every route names an ECMP group, every key is classified against one of six ACLs, and member, group and ACL updates run beside the routes (verification document, section Rate tests) | none; at least one every 4 cycles | none; 0.585 node words per cycle written (counter 9, which counts a word as the memory takes it), 0.524 offered in the window, the command ring never without an unread beat; member words 0.070 per cycle executed, 5.43 group commits per 1,000 cycles; rule rows 0.057 and ACL words 0.0057 per cycle executed, 0.86 ACL root commits per 1,000 cycles | `make test-top_rate75` |
+| The same on a 58k table over 20,000 cycles, with the builder's incremental stream | none; at least one every 4 cycles | none; 0.273 node words per cycle written, 0.279 offered, ring never without an unread beat, up to 9 batches in flight; member words 0.055 per cycle, 4.70 group commits per 1,000 cycles; rule rows 0.173 and ACL words 0.018 per cycle executed, 2.20 ACL root commits per 1,000 cycles | `make test-top_rate75_incremental` |
+| The same, in-place leaf commits alone over levels and engines | none; at least one every 4 cycles | none; 0.311 node words per cycle written and offered, ring never without an unread beat; member words 0.064 per cycle, 5.00 group commits per 1,000 cycles; rule rows 0.181 and ACL words 0.020 per cycle executed, 2.05 ACL root commits per 1,000 cycles | `make test-top_rate75_leaf_commits` |
+| The same two streams with host reads of 400 to 500 cycles, leaf commits at every level and a fence every 32 updates | none; at least one every 4 cycles | none; not met: 0.146 (leaf commits) and 0.179 (incremental) node words per cycle written, bound by the ring fetch at 0.52 beats read per cycle with sixteen bursts in flight; rule rows 0.169 and 0.121 per cycle executed (see the known issues) | `make test-top_rate75_slow_host`, `make test-top_rate75_slow_host_incremental` |
+| With uRPF on every key, 75% slot load (37.5% of cycles offer a key), incremental stream on a 58k table, from a pipe that offers no key in a second slot | no intake stall; at least one node-word write every 4 cycles | no stall (counters 5, 6, 7 and 16 still); 0.344 node words per cycle written and offered, ring never without an unread beat; member words 0.068 per cycle, 5.40 group commits per 1,000 cycles; rule rows 0.215 and ACL words 0.023 per cycle executed, 2.45 ACL root commits per 1,000 cycles | `make test-top_urpf_rate75` |
+| The same with random arrivals that ignore the second slot: wait per key from first offer to transfer | measured, no target | mean 0.397 cycles, maximum 1 (all in second slots); no stall; 0.317 node words per cycle written, 0.320 offered; member words 0.079 per cycle; rule rows 0.213 and ACL words 0.023 per cycle executed | `make test-top_urpf_rate75_random` |
 | Spread of a weighted group: each member's share of random flow hashes against its weight | two slots of a group receive numbers of mixed hash values that differ by at most one (checked over all 65,536 values); shares from traffic reported | the bound holds exactly for every size checked (verification document, section ECMP spread); from traffic, the largest deviation of a member's share from its weight is 2.0 standard errors over 16 members of 4 groups, 2.2 over 21 members and 0.9 over 8 members | `make model-test`, `make test` (`top_rate75_incremental`, `top_ecmp_random_29k`, `top_ecmp_random_58k`) |
 | Each tile gets a write slot at 75% load and above | at least once every 64 cycles | while anything waits no run of lookup slots is longer than BUBBLE (63 after reset), with or without uRPF; keys without uRPF see the bubble after 62 | `make test` (`kin_unit`, `top_urpf_pairs_meet`, `top_latency`), `make formal` (om_kin) |
 | A memory level's scrub pass beside a steady posted stream to one tile at 75% load, with a planted single-bit error in that tile | within the specification's bound with updates waiting (1,361,528 cycles at BUBBLE 63), error corrected; no stall and a node word every 4 cycles | first pass in 7,051 cycles, error corrected; no stall; 0.387 node words per cycle | `make test` (`top_scrub_posted_stream`) |
@@ -130,11 +129,11 @@ tests, and `tools/README.rst` names the tool and version behind each step.
 | The same on all cores | at most 30 minutes | not measured on all 8 cores of this machine: held to the other 6 cores (`taskset -c 2-7`) beside the 2-core run and other work, 27.7 min (1,662 s), closing line 222 passed, 2 failed (the two slow-host rate rows listed as known issues), exit 0 (commit 0a6bb69); formal 0 to 15 min (740 s CPU); test 0 to 24 min (3,200 s CPU); lint-format 0 to 0 min (1 s CPU); lint-full 0 to 1 min (49 s CPU); lint-sim 0 to 1 min (50 s CPU); lint-pnr 0 to 1 min (42 s CPU); elab 1 to 1 min (1 s CPU); model-test 2 to 3 min (53 s CPU); coverage 7 to 24 min (2,562 s CPU); cover 24 to 24 min; mutants 24 to 28 min (766 s CPU); 8,122 s of CPU time in all | `.ci/run` |
 | Test-plan cover points | none at zero | 200 points (14 of them for uRPF verdicts and source answers, 23 for ECMP, 55 for classification), none at zero | `make cover` |
 | Proofs | proved, or bounded with the depth stated; the update engine to a depth of at least 24 | 16 proved (two of om_ecmp's table scheduling, four of om_acl's RAM scheduling); not met for the update engine with the pipelined decoder: its ports and decode tasks bounded to depth 23 and its commits task to depth 19, the depths reached within the proof script's limit of 900 s a task (see the known issues) | `make formal` |
-| Worst setup slack, full geometry, ASAP7 slow corner, 400 MHz | not negative | not met by ideal clocks: −160 ps before buffering, from om_ecmp's member posted queue into the dispatch of om_upd's decoder; +49 ps by the synthesis tool's layout estimate (see the known issues) | `make synth` |
-| Cells after synthesis, full geometry | — | 1,400,542 | `make synth` |
+| Worst setup slack, full geometry, ASAP7 slow corner, 400 MHz | not negative | not met by ideal clocks: −291 ps before buffering, from the key port's `s_key_tvalid` through intake to om_upd's commit sequencer; +23 ps by the synthesis tool's layout estimate (see the known issues) | `make synth` |
+| Cells after synthesis, full geometry | — | 1,412,692 | `make synth` |
 | Line and branch coverage per unit | at least 90% of lines and of branches | every row (`make coverage-all`, 214 rows): 100% of lines and branches in every unit but om_csr (299 of 300 lines, 67 of 68 branches), om_upd 804 of 804 lines and 308 of 308 branches, no waiver, 13 of 13 checker cover points; the rows of `make coverage` (116): the same but om_upd 803 of 804 lines (verification document, section Line and branch coverage) | `make coverage-all`, `make coverage` |
 | Mutants (deliberate test bugs, `dv/mutants`) | every row killed, at most two waived with a proof | 75 rows run: 71 killed, 4 survivors proved equivalent with eqy (M07, M36, M68, M88), none waived; 18 rows have left the table because their lines are gone (verification document, section Mutants) | `make mutants` |
-| Layout at the place-and-route geometry, per unit: setup WNS at WC, hold WNS at BC, router DRC, unrouted nets and wiring faults | no negative slack, no violation, every net routed | not met: met in nine units, each proved equal to its RTL (om_upd with the pipelined decoder: setup +572 ps, hold +26.2 ps, 66,699 cells with 20 macros); om_acl misses hold at BC from its input ports (worst −367 ps before its per-bank write decision) and was not routed (implementation document, section Place and route, and the known issues) | `make pnr` |
+| Layout at the place-and-route geometry, per unit: setup and hold WNS at WC and at BC (recovery and removal included), router DRC, unrouted nets and wiring faults, equivalence with the RTL | no negative slack, no violation, every net routed, proved equal | met in all ten units, each proved equal to its RTL (nine laid out on commit 3353696, om_acl on commit 29647f9, the release RTL of each): least setup slack +344 ps at WC (om_spt) and +847 ps at BC (om_acl), least hold slack +23.2 ps at WC (om_kin) and +7.3 ps at BC (om_dir); om_acl +444 / +41.7 ps at WC and +847 / +16.9 ps at BC, 315,289 cells with 82 macros (implementation document, section Place and route) | `make pnr` |
 | Synthesized netlist of `om_top` at the place-and-route geometry: reset from x, and one top-level test | every control output known after reset; the test passes | both pass; the table test checked 18,460 answers and 9,798 ACL answers (12,313 keys, 5,344 matches, 4,454 no match) over 24,641 cycles, 151 s with its model build; synthesis 221 s, 1,141,032 cells | `make pnr-gate` |
 
 ## Known issues
