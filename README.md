@@ -124,7 +124,7 @@ tests, and `tools/README.rst` names the tool and version behind each step.
 | The same with random arrivals that ignore the second slot: wait per key from first offer to transfer | measured, no target | mean 0.397 cycles, maximum 1 (all in second slots); no stall; 0.317 node words per cycle written, 0.320 offered; member words 0.079 per cycle; rule rows 0.213 and ACL words 0.023 per cycle executed | `make test-top_urpf_rate75_random` |
 | Spread of a weighted group: each member's share of random flow hashes against its weight | two slots of a group receive numbers of mixed hash values that differ by at most one (checked over all 65,536 values); shares from traffic reported | the bound holds exactly for every size checked (verification document, section ECMP spread); from traffic, the largest deviation of a member's share from its weight is 2.0 standard errors over 16 members of 4 groups, 2.2 over 21 members and 0.9 over 8 members | `make model-test`, `make test` (`top_rate75_incremental`, `top_ecmp_random_29k`, `top_ecmp_random_58k`) |
 | Each tile gets a write slot at 75% load and above | at least once every 64 cycles | while anything waits no run of lookup slots is longer than BUBBLE (63 after reset), with or without uRPF; keys without uRPF see the bubble after 62 | `make test` (`kin_unit`, `top_urpf_pairs_meet`, `top_latency`), `make formal` (om_kin) |
-| A memory level's scrub pass beside a steady posted stream to one tile at 75% load, with a planted single-bit error in that tile | within the specification's bound with updates waiting (1,361,528 cycles at BUBBLE 63), error corrected; no stall and a node word every 4 cycles | first pass in 7,051 cycles, error corrected; no stall; 0.387 node words per cycle | `make test` (`top_scrub_posted_stream`) |
+| A memory level's scrub pass beside a steady posted stream to one tile at 75% load, with a planted single-bit error in that tile | within the specification's bound with updates waiting (1,361,528 cycles at BUBBLE 63), error corrected; no stall and a node word every 4 cycles | first pass in 6,971 cycles, error corrected; no stall; 0.376 node words per cycle | `make test` (`top_scrub_posted_stream`) |
 | `.ci/run` on a clean clone with an empty home folder, held to 2 cores (`taskset -c 0,1`) | at most 100 minutes | not met: 111 min (6,669 s), started beside the 6-core run below and other work, closing line 222 passed, 2 failed (the two slow-host rate rows listed as known issues), exit 0 (commit 0a6bb69); formal 0 to 27 min (1,027 s CPU); test 25 to 102 min (3,583 s CPU); lint-format 30 to 30 min (1 s CPU); lint-full 32 to 34 min (61 s CPU); lint-sim 34 to 37 min (70 s CPU); lint-pnr 37 to 39 min (56 s CPU); elab 39 to 39 min (2 s CPU); model-test 39 to 42 min (66 s CPU); coverage 42 to 104 min (2,627 s CPU); cover 102 to 102 min; mutants 102 to 111 min (876 s CPU); 9,403 s of CPU time in all | `.ci/run` |
 | The same on all cores | at most 30 minutes | not measured on all 8 cores of this machine: held to the other 6 cores (`taskset -c 2-7`) beside the 2-core run and other work, 27.7 min (1,662 s), closing line 222 passed, 2 failed (the two slow-host rate rows listed as known issues), exit 0 (commit 0a6bb69); formal 0 to 15 min (740 s CPU); test 0 to 24 min (3,200 s CPU); lint-format 0 to 0 min (1 s CPU); lint-full 0 to 1 min (49 s CPU); lint-sim 0 to 1 min (50 s CPU); lint-pnr 0 to 1 min (42 s CPU); elab 1 to 1 min (1 s CPU); model-test 2 to 3 min (53 s CPU); coverage 7 to 24 min (2,562 s CPU); cover 24 to 24 min; mutants 24 to 28 min (766 s CPU); 8,122 s of CPU time in all | `.ci/run` |
 | Test-plan cover points | none at zero | 200 points (14 of them for uRPF verdicts and source answers, 23 for ECMP, 55 for classification), none at zero | `make cover` |
