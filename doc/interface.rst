@@ -2168,7 +2168,8 @@ RAMs. It is dropped when a commit, a posted write or a flip entry has written th
 In the member table, an ACL level and the rule RAM, a posted write to the word or row that waits at the head of the
 posted queue drops it too. In a
 memory level a posted write to the word that waits at the head of the posted queue drops it too. ``SCRUB`` = 0
-stops the reads, and a write-back that is already due still completes.
+stops the reads, and a write-back that is already due still completes. The ACL scrubbers take a new ``SCRUB``
+value one cycle after the edge that accepts the write.
 
 A due access is made in the first cycle in which its tile, RAM or bank is free: no lookup reads it, no commit writes it
 and, in a memory level, the member table, an ACL level or the rule RAM, the posted-queue head does not target that

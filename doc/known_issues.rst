@@ -50,7 +50,7 @@ yet built, targets not yet measured, and weaknesses found:
 - om_acl takes its inputs at the falling edge of the clock, so in the full design the paths into its ports from
   om_upd's dispatch and from the context and token pipelines of ``om_top`` have half a cycle. The unit's layout times
   them against the ports' maximum delay of 500 ps, and the full design times them only in ``make synth``, where none
-  is among the 20 worst paths. A new scrub interval takes effect in om_acl one cycle after the other units.
+  is among the 20 worst paths.
 - The layout flow extracts the wiring of every unit with one set of RC figures for both corners, so the WC and BC
   figures differ by the cell libraries alone.
 - The two rate rows with a slow host miss the node-word target, bound by the ring fetch. With host reads taking 400
