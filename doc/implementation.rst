@@ -45,23 +45,21 @@ of the two. The target fails when the slack by the estimate is negative or nothi
      - Measured
    * - Worst setup slack by ideal clocks, before buffering
      - not negative
-     - −291 ps
+     - +83 ps
    * - Worst setup slack by the layout estimate
      - not negative
-     - +23 ps
+     - +41 ps
    * - Cells
      - no target
-     - 1,412,692
+     - 1,410,642
 
-The figures are from ``make synth`` on the release RTL, which took about 8 minutes on 2 threads on a machine shared
-with other work. By ideal clocks the worst paths start at the key port's ``s_key_tvalid``, with its maximum input
-delay of 500 ps, and run through intake to the commit sequencer of om_upd (``queue_count_q``, −291 ps, −267 ps and
-−183 ps on three of its bits). The next worst paths, from om_upd's own control registers to the same sequencer's
-queue, are within −67 ps. No path of om_acl is among the 20 worst. By the estimate the worst
-path runs from om_csr's scrub register to the tracking registers of om_upd's decoder (+23 ps). The worst paths move
-between runs: on the RTL before om_acl took its inputs at the falling edge, which changes neither om_kin nor om_upd,
-a run of the same day on 2 threads gave −69 ps by ideal clocks, in om_upd's decoder, and +13 ps by the estimate, and
-an earlier run on 4 threads gave −160 ps and +49 ps. The full geometry has not been through place and route.
+The figures are from ``make synth`` on commit 2a19462, which took about 2.5 minutes on 2 threads on a machine shared
+with other work. By ideal clocks the worst path runs within om_csr, from the error log's stage register to its count
+of lost entries (+83 ps), and by the estimate from a tile's read register in memory level 6 to that level's flip
+response (+41 ps). The token ready reaches om_upd's commit sequencer late in the cycle, from the key port's
+``s_key_tvalid`` through intake, so the sequencer computes each next state that a taken token changes both ways and
+the ready only selects. No path of om_upd's sequencer or of om_acl is among the 20 worst by ideal clocks. The full
+geometry has not been through place and route.
 
 Place and route
 ---------------
@@ -94,8 +92,9 @@ does not run, or a report that is missing, cut short or holds a line that is not
 
 The figures below come from ``make pnr-UNIT``. Every unit passed, with no endpoint of negative slack at either corner,
 no router DRC violation, no unrouted net and no wiring fault, and was proved equal to its RTL. Cells include the
-buffers of the clock tree and of timing repair, and the macros, but not the tap and filler cells. Nine units were laid
-out on commit 3353696 and om_acl on commit 29647f9, and the RTL of every unit is the same in the release.
+buffers of the clock tree and of timing repair, and the macros, but not the tap and filler cells. Eight units were
+laid out on commit 3353696, om_acl on commit 29647f9 and om_upd on commit 2a19462, and the RTL of every unit is the
+same at the current commit.
 
 .. list-table::
    :header-rows: 1
@@ -182,14 +181,14 @@ out on commit 3353696 and om_acl on commit 29647f9, and the RTL of every unit is
      - 42%
      - 339,330
    * - om_upd
-     - +572 ps
-     - +52.9 ps
-     - +1,342 ps
-     - +26.2 ps
-     - 66,699 (20)
-     - 14,597
-     - 46%
-     - 68,624
+     - +655 ps
+     - +20.6 ps
+     - +1,389 ps
+     - +3.5 ps
+     - 69,952 (20)
+     - 14,818
+     - 47%
+     - 71,871
    * - om_csr
      - +886 ps
      - +37.3 ps
@@ -212,8 +211,9 @@ of hold margin, and hold repair has only the reset tree left to pad for removal.
 those registers.
 
 om_upd's register file macros have their M4 pins one spacing away from their own supply straps. Its layout
-therefore moves each macro off the M5 tracks and blocks M5 behind the pins (``syn/pnr/om_upd.mk``). Without that
-the router left 1,917 violations, most of them within 1 um of a register file.
+therefore moves each macro off the M5 tracks and blocks M5 behind the pins (``syn/pnr/om_upd.mk``). Without that,
+on commit 2a19462, the router left 1,961 violations (730 of metal spacing, 305 shorts) and the final report refused
+to extract the layout.
 
 Gate-level tests
 ----------------

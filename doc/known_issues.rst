@@ -35,18 +35,6 @@ yet built, targets not yet measured, and weaknesses found:
   scrubber off, so such an error meeting a scrub of the same RAM is not covered.
 - ``top_urpf_zero_length`` gives a bin a default of length 0, which the builder never makes, by changing the builder's
   record before the load, and its expected answers are fixed values, not the reference model's.
-- ``make synth`` misses the clock by ideal clocks and meets it by the layout estimate. The worst setup slack is
-  −291 ps by ideal clocks before buffering and +23 ps by the synthesis tool's estimate of the layout, 1,412,692 cells
-  (implementation document, section Synthesis). The worst paths by ideal clocks start at the key port's
-  ``s_key_tvalid``, with its maximum input delay of 500 ps, and run through intake to the queue count of om_upd's
-  commit sequencer. The worst paths move between runs of one RTL and whenever other RTL changes. On the RTL before
-  om_acl took its inputs at the falling edge, which changes neither om_kin nor om_upd, a run on 2 threads gave −69 ps
-  by ideal clocks, in om_upd's decoder, and +13 ps by the estimate, and a run on 4 threads gave −160 ps, from the read
-  pointer of om_ecmp's member posted queue into the dispatch of om_upd's decoder, and +49 ps. The decoder takes each
-  target's ready in the cycle of the dispatch. Registering the targets' ready, with the room for one more word that
-  this needs in each target queue, would take that path apart, and was not tried, nor was any change to the path from
-  the key port. Release 1.2, before om_acl, gave +141 ps by ideal clocks and +129 ps by the estimate, release 1.1 +68
-  and +106 ps. The full geometry has not been placed and routed.
 - om_acl takes its inputs at the falling edge of the clock, so in the full design the paths into its ports from
   om_upd's dispatch and from the context and token pipelines of ``om_top`` have half a cycle. The unit's layout times
   them against the ports' maximum delay of 500 ps, and the full design times them only in ``make synth``, where none

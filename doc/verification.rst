@@ -63,6 +63,13 @@ leaf word written only before the reset reads cleared. The seven rate rows (sect
 and the netlist table test (``top_netlist_table_pnr``) about four fifths of its keys. Every other top-level row sends
 its keys unclassified, with random protocol, ports and ACL number, and checks each result as such.
 
+The two token rows (``top_token_slots_bubble63`` and ``top_token_slots_small_bubbles``) send keys that one entry
+answers, a VRF default, a short-prefix entry or a leaf word rewritten in place, while 24 commands change that entry,
+one version each, posted in bursts so that several commits wait for their tokens. Keys come at full rate, with
+one-cycle gaps, with uRPF at full rate and mixed, at ``BUBBLE`` 63 and at 1, 2 and 5. A later key never answers from
+an older version, two keys transferred one after the other differ by at most as many versions as there were cycles
+between them without a key and outside a second slot, and at full rate the versions still advance.
+
 ``make test`` runs every row, each in its own folder below ``build/test``, and ``make test-NAME`` runs one. A test
 passes only if the simulator exits with 0 before the time-out and cocotb's results list at least one test case, of
 which none failed, raised an error or was skipped. A failed assertion of a bound checker or an ``$error`` fails the
