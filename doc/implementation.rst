@@ -67,7 +67,7 @@ Place and route
 ``make pnr`` takes the place-and-route geometry of ``om_top`` (two 256-word tiles per level, RAM wrappers on the
 ASAP7 fakeram and fakeregfile macros) through synthesis and the stock OpenROAD flow at 400 MHz. It is timed at the
 slow (WC) and fast (BC) corners with separate minimum and maximum delays on every port. After synthesis this build
-has 1,144,900 cells, so it is laid out unit by unit from one configuration (``syn/pnr/config.mk``) and the
+has 1,145,225 cells, so it is laid out unit by unit from one configuration (``syn/pnr/config.mk``) and the
 constraints of ``syn/om_top.sdc``. The units are om_kin, om_dir, om_spt, om_eng (one of four engines), om_mem_level
 (one of eight levels), om_res, om_ecmp, om_acl, om_upd and om_csr. The glue of ``om_top``, and of ``om_mem`` around
 its levels, is not laid out. ``make pnr-UNIT`` runs one unit, and ``make pnr`` runs every unit and then ``make
@@ -248,14 +248,14 @@ rounds) is part of ``make test``, on the RTL at the same geometry (``top_netlist
      - Figures
    * - Synthesis of ``om_top``
      - done
-     - 1,144,900 cells, 443 s on 2 threads
+     - 1,145,225 cells, 104 s on 2 threads
    * - Reset test
      - pass
-     - every control output known in reset and after it, 56 s
+     - every control output known in reset and after it, 11 s
    * - Table test
      - pass
      - 18,460 answers checked (12,313 keys, 6,147 of them with uRPF, 3,542 results resolved through ECMP
        groups and 316 empty-group results) and 9,798 ACL answers (5,344 matches, 4,454 no match, 2,515 keys not
-       classified) over 24,641 cycles, 189 s with its model build
+       classified) over 24,641 cycles, 114 s with its model build
 
-The figures are from ``make pnr-gate`` on the release RTL (commit e848ee1), on a machine shared with other work.
+The figures are from ``make pnr-gate`` on commit 2a19462, on a machine shared with other work.
