@@ -333,8 +333,8 @@ a line of om_upd_dec is covered by ``top_ecc`` alone; and a line of om_dir_disp 
 ``top_rate75_leaf_commits`` and ``top_ecmp_window_edges`` alone. No single row covers all 38, and the two named
 rows do, at about 70 s of run time on Verilator against about 11,400 s for all top-level rows. The set of release
 1.2 (``top_update_stream``, ``top_ecc`` and ``top_ring_reset_cpl_queued``) also covers them, but it is one row
-larger. In the run of ``make coverage-all`` of release 1.3, with the pipelined update decoder, the set misses one point
-that all rows cover, so om_upd has 803 of 804 lines with the set against 804 with all rows, and every other unit's
+larger. In the run of ``make coverage-all`` on commit 2a19462, with the pipelined update decoder, the set misses one
+point that all rows cover, so om_upd has 819 of 820 lines with the set against 820 with all rows, and every other unit's
 figures and every checker cover point are equal. The point is the default arm of the decoder's state register
 (``om_upd_dec``), which only four top-level rows from a random initial state reach (``top_ecmp_group_sizes``,
 ``top_posted_before_commit``, ``top_shapes_poison`` and ``top_vacated_slot``), and ``top_ecc`` no longer does.

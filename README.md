@@ -131,7 +131,7 @@ tests, and `tools/README.rst` names the tool and version behind each step.
 | Proofs | proved, or bounded with the depth stated; the update engine to a depth of at least 24 | 16 proved (two of om_ecmp's table scheduling, four of om_acl's RAM scheduling); not met for the update engine with the pipelined decoder: its ports and decode tasks bounded to depth 23 and its commits task to depth 19, the depths reached within the proof script's limit of 900 s a task (see the known issues) | `make formal` |
 | Worst setup slack, full geometry, ASAP7 slow corner, 400 MHz | not negative | met: +83 ps by ideal clocks before buffering and +41 ps by the synthesis tool's layout estimate (commit 2a19462) | `make synth` |
 | Cells after synthesis, full geometry | — | 1,410,642 | `make synth` |
-| Line and branch coverage per unit | at least 90% of lines and of branches | every row (`make coverage-all`, 214 rows): 100% of lines and branches in every unit but om_csr (299 of 300 lines, 67 of 68 branches), om_upd 804 of 804 lines and 308 of 308 branches, no waiver, 13 of 13 checker cover points; the rows of `make coverage` (116): the same but om_upd 803 of 804 lines (verification document, section Line and branch coverage) | `make coverage-all`, `make coverage` |
+| Line and branch coverage per unit | at least 90% of lines and of branches | every row (`make coverage-all`, 219 rows): 100% of lines and branches in every unit but om_csr (299 of 300 lines, 67 of 68 branches), om_upd 820 of 820 lines and 336 of 336 branches, no waiver, 13 of 13 checker cover points; the rows of `make coverage` (116): the same but om_upd 819 of 820 lines (commit 2a19462; verification document, section Line and branch coverage) | `make coverage-all`, `make coverage` |
 | Mutants (deliberate test bugs, `dv/mutants`) | every row killed, at most two waived with a proof | 75 rows run: 71 killed, 4 survivors proved equivalent with eqy (M07, M36, M68, M88), none waived; 18 rows have left the table because their lines are gone (verification document, section Mutants) | `make mutants` |
 | Layout at the place-and-route geometry, per unit: setup and hold WNS at WC and at BC (recovery and removal included), router DRC, unrouted nets and wiring faults, equivalence with the RTL | no negative slack, no violation, every net routed, proved equal | met in all ten units, each proved equal to its RTL (eight laid out on commit 3353696, om_acl on commit 29647f9 and om_upd on commit 2a19462, the current RTL of each): least setup slack +344 ps at WC (om_spt) and +847 ps at BC (om_acl), least hold slack +20.6 ps at WC and +3.5 ps at BC (both om_upd); om_acl +444 / +41.7 ps at WC and +847 / +16.9 ps at BC, 315,289 cells with 82 macros; om_upd keeps its macro placement hooks, without which the router left 1,961 violations (implementation document, section Place and route) | `make pnr` |
 | Synthesized netlist of `om_top` at the place-and-route geometry: reset from x, and one top-level test | every control output known after reset; the test passes | both pass; the table test checked 18,460 answers and 9,798 ACL answers (12,313 keys, 5,344 matches, 4,454 no match) over 24,641 cycles, 114 s with its model build; synthesis 104 s, 1,145,225 cells (commit 2a19462) | `make pnr-gate` |
