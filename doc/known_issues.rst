@@ -4,15 +4,12 @@ Omegna-LPM known issues
 Tests that fail on the current RTL are listed in ``dv/known_issues.txt`` (two rate rows, see below). Features not
 yet built, targets not yet measured, and weaknesses found:
 
-- The time of ``.ci/run`` misses both targets. On all 8 cores of this machine, with ``make pnr-gate`` beside it for
-  its first 12 minutes, the run of commit 028528d took 42.4 min (2,545 s) against the all-core target of 30, with
-  18,359 s of CPU time, passing with the two slow-host rate rows counted as failed. That is about twice the CPU time
-  that the same checks took on this machine for commit 0a6bb69 (8,122 s), in every check alike, which points at the machine or its
-  load rather than at the three ACL rows added since (about 200 s of CPU time). The two-core run was made only for commit
-  0a6bb69: held to two cores (``taskset -c 0,1``) beside a six-core run and other jobs, it took 111 min (6,669 s)
-  against the target of 100 and CI's limit of 120, exit 0, with 9,403 s of CPU time. The README gives the breakdown
-  of each run by check. Most of the time is the simulators' own, and the formal check, which runs its proofs one at a
-  time, is the longest chain after the tests.
+- The time of ``.ci/run`` held to two cores misses its target. The two-core run was made only for commit 0a6bb69:
+  held to two cores (``taskset -c 0,1``) beside a six-core run and other jobs, it took 111 min (6,669 s) against the
+  target of 100 and CI's limit of 120, exit 0, with 9,403 s of CPU time. The all-core run of commit 9fca3a9 met its
+  target in 26.7 min with 9,516 s of CPU time. The README gives the breakdown of each run by check. Most of the time
+  is the simulators' own, and the formal check, which runs its proofs one at a time, is the longest chain after the
+  tests.
 - The acl-like fit target is met only because the rule RAM was doubled to 1,024 rows per bank. ``make fit`` stores
   the 2,040 rules of the eight acl-like lists that stay out of the root entries as 12,428 rules in 811 of the 1,024
   rows (16,384 rules), a replication of 6.09, while the trees take only 710 of the 8,192 ACL words. At the earlier

@@ -126,7 +126,7 @@ tests, and `tools/README.rst` names the tool and version behind each step.
 | Each tile gets a write slot at 75% load and above | at least once every 64 cycles | while anything waits no run of lookup slots is longer than BUBBLE (63 after reset), with or without uRPF; keys without uRPF see the bubble after 62 | `make test` (`kin_unit`, `top_urpf_pairs_meet`, `top_latency`), `make formal` (om_kin) |
 | A memory level's scrub pass beside a steady posted stream to one tile at 75% load, with a planted single-bit error in that tile | within the specification's bound with updates waiting (1,361,528 cycles at BUBBLE 63), error corrected; no stall and a node word every 4 cycles | first pass in 6,971 cycles, error corrected; no stall; 0.376 node words per cycle | `make test` (`top_scrub_posted_stream`) |
 | `.ci/run` on a clean clone with an empty home folder, held to 2 cores (`taskset -c 0,1`) | at most 100 minutes | not met: 111 min (6,669 s), started beside the 6-core run below and other work, closing line 222 passed, 2 failed (the two slow-host rate rows listed as known issues), exit 0 (commit 0a6bb69); formal 0 to 27 min (1,027 s CPU); test 25 to 102 min (3,583 s CPU); lint-format 30 to 30 min (1 s CPU); lint-full 32 to 34 min (61 s CPU); lint-sim 34 to 37 min (70 s CPU); lint-pnr 37 to 39 min (56 s CPU); elab 39 to 39 min (2 s CPU); model-test 39 to 42 min (66 s CPU); coverage 42 to 104 min (2,627 s CPU); cover 102 to 102 min; mutants 102 to 111 min (876 s CPU); 9,403 s of CPU time in all | `.ci/run` |
-| The same on all cores | at most 30 minutes | not met: 42.4 min (2,545 s) on all 8 cores of this machine, with `make pnr-gate` running beside it for its first 12 minutes, closing line 225 passed, 2 failed (the two slow-host rate rows listed as known issues), exit 0 (commit 028528d, whose code is the release's); formal 0 to 28 min (1,520 s CPU); test 0 to 37 min (8,182 s CPU); lint-format 0 to 0 min (3 s CPU); lint-full 0 to 2 min (100 s CPU); lint-sim 0 to 2 min (105 s CPU); lint-pnr 0 to 2 min (88 s CPU); elab 0 to 0 min (4 s CPU); model-test 0 to 3 min (126 s CPU); coverage 11 to 36 min (5,012 s CPU); cover 37 to 37 min; mutants 37 to 42 min (1,951 s CPU); 18,359 s of CPU time in all, about twice the 8,122 s that the same checks took on this machine for commit 0a6bb69, in every check alike | `.ci/run` |
+| The same on all cores | at most 30 minutes | met: 26.7 min (1,601 s) on all 8 cores of this machine, with `make coverage-all` running beside it for its first 20 minutes, closing line 227 passed, 2 failed (the two slow-host rate rows listed as known issues), exit 0 (commit 9fca3a9); formal 0 to 21 min (859 s CPU); test 0 to 22 min (3,835 s CPU); lint-format 0 to 0 min (1 s CPU); lint-full 0 to 4 min (60 s CPU); lint-sim 0 to 4 min (60 s CPU); lint-pnr 0 to 4 min (51 s CPU); elab 0 to 0 min (2 s CPU); model-test 0 to 4 min (63 s CPU); coverage 13 to 27 min (2,773 s CPU); cover 22 to 22 min; mutants 22 to 26 min (986 s CPU); 9,516 s of CPU time in all | `.ci/run` |
 | Test-plan cover points | none at zero | 200 points (14 of them for uRPF verdicts and source answers, 23 for ECMP, 55 for classification), none at zero | `make cover` |
 | Proofs | proved, or bounded with the depth stated; the update engine to a depth of at least 24 | 16 proved (two of om_ecmp's table scheduling, four of om_acl's RAM scheduling); not met for the update engine with the pipelined decoder: its ports and decode tasks bounded to depth 23 and its commits task to depth 19, the depths reached within the proof script's limit of 900 s a task (see the known issues) | `make formal` |
 | Worst setup slack, full geometry, ASAP7 slow corner, 400 MHz | not negative | met: +83 ps by ideal clocks before buffering and +41 ps by the synthesis tool's layout estimate (commit 2a19462) | `make synth` |
